@@ -1,0 +1,169 @@
+Tenino-TM microarchitecture
+===========================
+
+This manual describes the units inside ``tn_top`` and the interfaces between
+them. What is seen at the block's ports is in the interface specification
+(``interface.rst``). Types, widths and descriptor formats are in ``tn_pkg``.
+All field widths in ``tn_pkg`` are sized for the largest build (16 ports,
+32,768 cells, 8 classes, 4,096 groups); in a smaller build the unused upper
+bits are zero.
+
+Conventions
+-----------
+
+A cycle is named by the clock edge that ends it. "Registered" means the
+signal is a flop output. "Combinational" means it may depend on inputs of
+the same cycle. No interface below has a combinational path in both
+directions.
+
+Cell addresses are ``{row, bank}``: the low ``BANK_W`` bits select one of the
+eight banks, the upper bits the row inside the bank. A build with
+``NUM_CELLS`` cells has ``NUM_CELLS/8`` rows per bank.
+
+The queue of egress port ``p`` and class ``c`` is ``qid = p * NUM_CLASSES + c``.
+
+Cell write path
+---------------
+
+Writes are decided in one cycle, called *s* below.
+
+1. In cycle *s*, tn_fl presents ``o_alloc_ok[1:0]`` and ``o_alloc_cell[1:0]``.
+   Both are combinational from tn_fl's own flops and from ``i_bank_free``, and
+   never depend on ``i_alloc_take``. When both bits are set the two cells lie
+   in distinct banks, each marked free in ``i_bank_free``. ``o_alloc_ok[1]``
+   is never set without ``o_alloc_ok[0]``.
+2. tn_ing presents ``o_arb_req[g][p]``, the request of port ``p`` for grant
+   column ``g``. A port whose next request needs a cell requests column ``g``
+   only while ``i_alloc_ok[g]`` is set. A request that ends a packet (its last
+   cell, or an end-of-packet marker without a cell) is raised only while
+   ``i_pkt_ready`` is set.
+3. tn_arb grants at most one port per column and at most one column per port
+   (``o_gnt``, one-hot per column), combinationally.
+4. tn_ing raises ``o_alloc_take[g]`` for each granted column whose request
+   writes a cell. tn_fl pops ``o_alloc_cell[g]`` at the end of *s*.
+5. In *s+1* tn_ing presents the write lane ``o_wr[g]`` with ``o_wr_data[g]``
+   (registered), holding the address taken in *s* and, unless the cell is the
+   first of its packet, ``link_prev``, the address of the packet's previous
+   cell. In the same cycle it presents ``o_charge[g]`` for every written cell
+   and ``o_pkt[g]`` for every packet that ended in *s*. Lane 0 comes before
+   lane 1 in admission order.
+6. tn_buf registers the lane and writes the data bank and, when
+   ``link_valid`` is set, ``link[link_prev] = addr`` in cycle *s+2*.
+
+``o_wr_bank_free`` of tn_buf is registered. A bank shown free in cycle *s*
+has no read in the RAM cycle *s+2*, so an allocation made in *s* from that
+bank never collides with a read. tn_buf must accept two link writes per
+cycle to any banks, both in one bank included, without stalling; a link read
+issued after a link write was presented returns the written value.
+
+End-of-packet descriptor (``tn_pkt_t``)
+  ``port`` is the ingress port and ``meta`` its metadata word. ``head`` and
+  ``tail`` are the first and last written cells, ``cells`` the number of
+  cells written (zero when nothing was written), ``bytes`` the packet length.
+  ``reason`` is ``DROP_NONE``, or the reason the packet must be dropped that
+  tn_ing already knows: ``DROP_ERROR`` (``tuser`` at ``tlast``),
+  ``DROP_OVERSIZE`` (over 9,216 bytes) or ``DROP_INGRESS`` (the packet met
+  ``i_doom`` for its (port, group) while arriving). tn_adm turns
+  ``DROP_INGRESS`` into ``DROP_HEADROOM`` for a lossless group.
+
+Doom
+  ``o_doom[p][g]`` of tn_adm is registered. tn_ing checks it for the
+  packet's (port, group) before each cell request. Once a packet meets a set
+  bit, it writes no further cells, accepts and discards the rest of its
+  beats, and ends with a marker request that carries the cells already
+  written.
+
+Packet handshake
+  ``o_pkt_ready`` of tn_adm is registered. When it is low in cycle *t*, no
+  descriptor arrives in *t+1*. tn_adm lowers it while either of its
+  receivers (``i_enq_ready``, ``i_rel_ready``) is low.
+
+Any ready signal below named with the ``PKT_SKID`` rule is registered, and
+its receiver still accepts ``PKT_SKID`` lane entries from the cycle after it
+goes low.
+
+Admission
+---------
+
+tn_adm takes two descriptors per cycle. It charges ingress cells from
+``i_charge`` as they are written and returns them from ``i_free`` as they
+are freed. At the packet's decision it drops the packet or emits one
+``tn_enq_t`` per admitted copy on ``o_enq`` (lane order kept), and one
+``tn_rel_t`` for every dropped packet with at least one written cell on
+``o_rel``. Every drop gives one ``o_drop_evt`` (``queue_valid`` set when the
+packet had a valid unicast queue). Every admitted copy that is marked gives
+one ``o_mark_evt``. ``i_enq_ready`` (tn_qm) and ``i_rel_ready`` (tn_egr)
+follow the ``PKT_SKID`` rule.
+
+``i_deq`` carries every dequeued descriptor from tn_qm. At that point
+tn_adm returns the queue's cells (``desc.cells``) and one descriptor to the
+queue, to the ingress (port, group) of the descriptor, and to the global
+descriptor count.
+
+``o_port_busy[p]`` is set while a packet for egress port ``p`` is between
+tn_adm's decision and its enqueue output.
+
+Queues
+------
+
+tn_qm takes four enqueue lanes (0 and 1 from tn_adm, 2 and 3 reserved for
+multicast copies) and keeps lane order for enqueues to one queue in one
+cycle. ``o_enq_ready`` follows the ``PKT_SKID`` rule; when it must stall,
+all lanes stall together, so a later packet never overtakes an earlier one.
+
+``o_q_ready[q]`` is registered and set when queue ``q`` can be dequeued in
+this cycle. A dequeue presented on ``i_deq`` in cycle *t* is accepted; the
+scheduler never presents a queue whose ready bit is low, and never presents
+one queue in two consecutive cycles. ``o_deq_desc`` returns each dequeued
+descriptor, with its queue, a fixed number of cycles later, in dequeue
+order. ``o_port_empty[p]`` is registered and set when every queue of port
+``p`` is empty and no enqueue for it is held inside tn_qm.
+
+Scheduling
+----------
+
+tn_sch keeps ``SEL_DEPTH`` credits per egress port. Each selection uses one,
+and each pulse of ``i_desc_taken[p]`` from tn_egr returns one. A selection
+is made only with a credit, so tn_egr never holds more than ``SEL_DEPTH``
+selected packets per port that have not started. ``i_pause`` is sampled once
+and stops new selections of its class from the next cycle. ``i_flush``
+makes the port's queues eligible regardless of pause. DWRR deficits are
+charged from ``i_deq_desc`` (``desc.bytes``).
+
+Cell read path
+--------------
+
+tn_egr presents registered read requests ``o_rd_req[p]`` with
+``o_rd_cell[p]``. tn_buf grants at most two per cycle, in distinct banks,
+with ``o_rd_gnt`` (combinational). A granted request is consumed at the end
+of the cycle. Each read returns on ``o_rd_ret`` and ``o_rd_data`` a fixed
+number of cycles later, with the port, the address, the cell's data and
+its link (``next``). A port has at most two reads outstanding, and returns
+come in grant order.
+
+Link-only reads for the release engine use ``i_lnk_req``, ``o_lnk_gnt`` and
+``o_lnk_ret`` in the same way, lane by lane. They use link banks that no
+data read uses in that cycle.
+
+Frees
+-----
+
+tn_egr drives ``o_free`` (two lanes), each carrying a cell and the ingress
+port and group to which it is returned. tn_fl and tn_adm take every free in
+the cycle it is presented; neither can refuse it.
+
+Registers and counters
+----------------------
+
+tn_csr holds the shadow and active copies of the configuration and drives
+the active copy on ``o_pg_cfg``, ``o_q_cfg``, ``o_glb_cfg`` and
+``o_sch_cfg``. A commit copies every shadow register to the active copy in
+one cycle. The counter inputs of tn_csr are registered outputs of tn_adm and
+tn_fl.
+
+Initialization
+--------------
+
+tn_fl and tn_qm rebuild their free lists after reset and raise
+``o_init_done`` when they are finished. Until both are done, tn_ing keeps
+``o_rx_tready`` and ``o_meta_ready`` low.

@@ -1,0 +1,13 @@
+rtl/tn_pkg.sv
+rtl/tn_ram_sp.sv
+rtl/tn_ram_1r1w.sv
+rtl/tn_arb.sv
+rtl/tn_fl.sv
+rtl/tn_buf.sv
+rtl/tn_ing.sv
+rtl/tn_adm.sv
+rtl/tn_qm.sv
+rtl/tn_sch.sv
+rtl/tn_egr.sv
+rtl/tn_csr.sv
+rtl/tn_top.sv
