@@ -6,19 +6,20 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
-RTL = ROOT / "rtl"
+# the mutation runner points this at a faulted copy of rtl/
+RTL = Path(os.environ.get("TN_RTL_DIR", ROOT / "rtl"))
 
 
-def file_list(name):
-    """Sources of an .f list, one path per line relative to the repository."""
-    lines = (ROOT / "rtl" / name).read_text().split()
-    return [ROOT / line for line in lines if not line.startswith("//")]
+def file_list(name="tn_top.f"):
+    """Sources of an .f list; its lines name files under rtl/."""
+    lines = (RTL / name).read_text().split()
+    return [RTL / Path(line).name for line in lines if not line.startswith("//")]
 
 
 def run(toplevel, sources, test_module, build_name, parameters=None,
         testcase=None, extra_args=(), seed=1, test_dirs=()):
     """Compile with assertions on and fail unless every test passed."""
-    build_dir = ROOT / "build" / build_name
+    build_dir = Path(os.environ.get("TN_BUILD_DIR", ROOT / "build")) / build_name
     runner = get_runner("verilator")
     runner.build(
         sources=[str(s) for s in sources],

@@ -37,6 +37,13 @@ package tn_pkg;
   // selected packets a port may hold ahead of its egress stream
   localparam int unsigned SEL_DEPTH = 2;
 
+  // cells by which the free shared count can fall while a packet is being decided
+  localparam int unsigned FREE_MARGIN = 16;
+
+  // alpha codes: alpha = 2^(code - ALPHA_ONE), codes above ALPHA_MAX act as ALPHA_MAX
+  localparam int unsigned ALPHA_ONE = 7;
+  localparam int unsigned ALPHA_MAX = 10;
+
   // apb
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;

@@ -9,5 +9,7 @@ rtl/tn_adm.sv
 rtl/tn_qm.sv
 rtl/tn_sch.sv
 rtl/tn_egr.sv
+rtl/tn_csr_cfg.sv
+rtl/tn_csr_cnt.sv
 rtl/tn_csr.sv
 rtl/tn_top.sv

@@ -1,0 +1,12 @@
+import inspect
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+
+def pytest_pycollect_makeitem(collector, name, obj):
+    """Leave cocotb coroutine tests to the simulator; pytest runs only plain functions."""
+    if inspect.iscoroutinefunction(obj) or type(obj).__module__.startswith("cocotb"):
+        return []
+    return None

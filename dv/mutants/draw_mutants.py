@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults with shuf and append them to mutants.tsv."""
+
+import argparse
+import csv
+import re
+import subprocess
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "ci"]
+
+# fixed operator list: (name, kind, pattern, replacement)
+OPERATORS = [
+    ("eq_to_ne", "control", r"==", "!="),
+    ("ne_to_eq", "control", r"!=", "=="),
+    ("and_to_or", "control", r"&&", "||"),
+    ("or_to_and", "control", r"\|\|", "&&"),
+    ("ge_to_gt", "control", r" >= ", " > "),
+    ("lt_to_le", "control", r"(?<![<=]) < (?!=)", " <= "),
+    ("drop_not", "control", r"!(?!=)", ""),
+    ("true_to_false", "control", r"1'b1", "1'b0"),
+    ("plus_one_to_two", "data", r"\+ 1\b", "+ 2"),
+    ("minus_one_to_two", "data", r"- 1\b", "- 2"),
+    ("plus_to_minus", "data", r" \+ ", " - "),
+    ("bitand_to_bitor", "data", r" & ", " | "),
+    ("bitor_to_bitand", "data", r" \| ", " & "),
+    ("zero_to_ones", "data", r"'0\b", "'1"),
+    ("false_to_true", "data", r"1'b0", "1'b1"),
+]
+
+SKIP = re.compile(r"^\s*(//|module|endmodule|import|input|output|localparam|parameter|"
+                  r"typedef|assert|assume|cover|property|endproperty|logic|genvar|`)")
+
+
+def candidates(path, kind):
+    """(line number, text, operator) for every line an operator of this kind applies to."""
+    out = []
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if SKIP.match(text) or "@(posedge" in text and "assert" in text:
+            continue
+        for name, op_kind, pattern, _ in OPERATORS:
+            if op_kind == kind and re.search(pattern, text.split("//")[0]):
+                out.append((number, name))
+                break
+    return out
+
+
+def draw(lines, count, seed):
+    """Pick count entries with shuf, seeded so the draw can be repeated."""
+    if not lines:
+        return []
+    text = "\n".join(f"{n}\t{o}" for n, o in lines) + "\n"
+    source = f"<(yes {seed})"
+    result = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source={source}"],
+                            input=text, capture_output=True, text=True, check=True)
+    picked = []
+    for row in result.stdout.split("\n"):
+        if row:
+            number, name = row.split("\t")
+            picked.append((int(number), name))
+    return picked
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True, help="unit name, for example tn_fl")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--test", required=True, help="pytest node that must kill the mutants")
+    parser.add_argument("--seed", default="tenino")
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        with TABLE.open() as fh:
+            rows = list(csv.DictReader(fh, delimiter="\t"))
+    next_id = 1 + max((int(r["id"]) for r in rows), default=0)
+
+    files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
+    pool = {"control": [], "data": []}
+    for path in files:
+        for kind in pool:
+            pool[kind] += [(path, n, o) for n, o in candidates(path, kind)]
+
+    new_rows = []
+    halves = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    for kind, wanted in halves.items():
+        index = [(i, name) for i, (_, _, name) in enumerate(pool[kind])]
+        for i, _ in draw(index, wanted, f"{args.seed}-{args.unit}-{kind}"):
+            path, number, name = pool[kind][i]
+            _, _, pattern, replacement = next(o for o in OPERATORS if o[0] == name)
+            old = path.read_text().splitlines()[number - 1]
+            code, comment = (old.split("//", 1) + [None])[:2]
+            new = re.sub(pattern, replacement, code, count=1)
+            if comment is not None:
+                new += "//" + comment
+            new_rows.append({"id": next_id, "unit": args.unit,
+                             "file": str(path.relative_to(ROOT)), "line": number,
+                             "kind": kind, "operator": name, "old": old.strip(),
+                             "new": new.strip(), "test": args.test, "ci": "yes"})
+            next_id += 1
+
+    with TABLE.open("w", newline="") as fh:
+        writer = csv.DictWriter(fh, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows + new_rows)
+    print(f"added {len(new_rows)} rows for {args.unit}")
+
+
+if __name__ == "__main__":
+    main()
