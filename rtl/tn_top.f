@@ -5,6 +5,8 @@ rtl/tn_arb.sv
 rtl/tn_fl.sv
 rtl/tn_buf.sv
 rtl/tn_ing.sv
+rtl/tn_adm_alpha.sv
+rtl/tn_adm_ing.sv
 rtl/tn_adm.sv
 rtl/tn_qm.sv
 rtl/tn_sch.sv

@@ -1,0 +1,630 @@
+"""Unit testbench of tn_adm against the cycle model of the admission rules."""
+
+import os
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import tn_runner
+from adm_model import (
+    DECISION_LATENCY, DROP_DESC_POOL, DROP_ERROR, DROP_OVERSIZE, DROP_FLUSH, DROP_HEADROOM, DROP_INGRESS, DROP_NONE,
+    DROP_QUEUE_CELLS, DROP_QUEUE_DESC, FREE_MARGIN, AdmModel, Cfg, GlbCfg, PgCfg, Pkt, QCfg,
+    alpha)
+
+PKT_FIELDS = [("valid", 1), ("port", 4), ("mcast", 1), ("dest", 12), ("tc", 3), ("color", 2),
+              ("ecn", 1), ("pg", 3), ("head", 15), ("tail", 15), ("bytes", 14), ("cells", 7),
+              ("reason", 4)]
+CHARGE_FIELDS = [("valid", 1), ("port", 4), ("pg", 3)]
+FREE_FIELDS = [("valid", 1), ("addr", 15), ("port", 4), ("pg", 3)]
+ENQ_FIELDS = [("valid", 1), ("qid", 7), ("head", 15), ("tail", 15), ("bytes", 14),
+              ("cells", 7), ("mark", 1), ("shared", 1), ("port", 4), ("pg", 3)]
+REL_FIELDS = [("valid", 1), ("head", 15), ("cells", 7), ("port", 4), ("pg", 3)]
+DROP_FIELDS = [("valid", 1), ("reason", 4), ("queue_valid", 1), ("qid", 7), ("port", 4),
+               ("pg", 3)]
+MARK_FIELDS = [("valid", 1), ("qid", 7)]
+PG_FIELDS = [("lossless", 1), ("min", 16), ("headroom", 16), ("xoff", 16), ("xon", 16),
+             ("alpha", 4), ("desc_xoff", 16), ("desc_xon", 16)]
+Q_FIELDS = [("lossless", 1), ("min", 16), ("alpha2", 4), ("alpha1", 4), ("alpha0", 4),
+            ("desc_min", 16), ("desc_alpha", 4), ("mark", 16)]
+GLB_FIELDS = [("shared_size", 16), ("desc_reserve", 16)]
+COUNT_W = 16
+XOFF_LIMIT = 8
+
+
+def width(fields):
+    return sum(w for _, w in fields)
+
+
+def pack(fields, values):
+    word = 0
+    for name, w in fields:
+        word = (word << w) | (values.get(name, 0) & ((1 << w) - 1))
+    return word
+
+
+def unpack(fields, word):
+    out = {}
+    for name, w in reversed(fields):
+        out[name] = word & ((1 << w) - 1)
+        word >>= w
+    return out
+
+
+def pack_lanes(fields, lanes):
+    w = width(fields)
+    return sum(pack(fields, v) << (i * w) for i, v in enumerate(lanes))
+
+
+def unpack_lanes(fields, word, count):
+    w = width(fields)
+    return [unpack(fields, (word >> (i * w)) & ((1 << w) - 1)) for i in range(count)]
+
+
+def value(handle):
+    raw = handle.value
+    if hasattr(raw, "to_unsigned"):
+        return raw.to_unsigned()
+    return int(raw)
+
+
+def default_cfg(classes):
+    return Cfg(pg=[PgCfg() for _ in range(classes)], q=[QCfg() for _ in range(classes)],
+               glb=GlbCfg(shared_size=0, desc_reserve=0))
+
+
+class Bench:
+    """Drives every input each cycle and compares every output with the model."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.ports = len(dut.i_flush)
+        self.classes = len(dut.i_pg_cfg) // width(PG_FIELDS)
+        self.cells = int(os.environ["TN_ADM_CELLS"])
+        self.queues = self.ports * self.classes
+        self.desc_cap = self.cells - self.queues
+        self.model = AdmModel(self.ports, self.cells, self.classes)
+        self.cfg = default_cfg(self.classes)
+        self.flush = 0
+        self.enq_ready = 1
+        self.rel_ready = 1
+        self.live = {}
+        self.queued = [[] for _ in range(self.queues)]
+        self.decided = []
+        self.ready_before = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        for sig in (dut.i_charge, dut.i_free, dut.i_pkt, dut.i_deq, dut.i_flush):
+            sig.value = 0
+        dut.i_enq_ready.value = 1
+        dut.i_rel_ready.value = 1
+        self.drive_cfg()
+        await ClockCycles(dut.i_clk, 3)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def drive_cfg(self):
+        pg = [dict(vars(c)) for c in self.cfg.pg]
+        qs = []
+        for c in self.cfg.q:
+            v = dict(vars(c))
+            v["alpha0"], v["alpha1"], v["alpha2"] = c.alpha
+            qs.append(v)
+        self.dut.i_pg_cfg.value = pack_lanes(PG_FIELDS, pg)
+        self.dut.i_q_cfg.value = pack_lanes(Q_FIELDS, qs)
+        self.dut.i_glb_cfg.value = pack(GLB_FIELDS, vars(self.cfg.glb))
+
+    def commit(self, cfg):
+        self.cfg = cfg
+        self.drive_cfg()
+
+    def check(self):
+        dut, m = self.dut, self.model
+        enq = unpack_lanes(ENQ_FIELDS, value(dut.o_enq), 2)
+        rel = unpack_lanes(REL_FIELDS, value(dut.o_rel), 2)
+        drop = unpack_lanes(DROP_FIELDS, value(dut.o_drop_evt), 2)
+        mark = unpack_lanes(MARK_FIELDS, value(dut.o_mark_evt), 2)
+        for lane in range(2):
+            d = m.decisions[lane] if m.decisions else None
+            where = f"cycle {m.cycle} lane {lane}"
+            if d is None:
+                assert not (enq[lane]["valid"] or drop[lane]["valid"] or rel[lane]["valid"]
+                            or mark[lane]["valid"]), f"{where}: output without a packet"
+                continue
+            pkt = d.pkt
+            assert enq[lane]["valid"] == int(d.admit), f"{where}: admit {d}"
+            assert drop[lane]["valid"] == int(not d.admit), f"{where}: drop {d}"
+            if d.admit:
+                got = enq[lane]
+                want = dict(valid=1, qid=d.qid, head=pkt.head, tail=pkt.tail, bytes=pkt.bytes,
+                            cells=pkt.cells, mark=int(d.mark), shared=0, port=pkt.port,
+                            pg=pkt.pg)
+                assert got == want, f"{where}: enq {got} expected {want}"
+                assert mark[lane] == dict(valid=int(d.mark), qid=d.qid if d.mark else
+                                          mark[lane]["qid"]), f"{where}: mark"
+                assert not rel[lane]["valid"], f"{where}: release of an admitted packet"
+            else:
+                got = drop[lane]
+                want = dict(valid=1, reason=d.reason, queue_valid=int(d.queue_valid),
+                            qid=d.qid, port=pkt.port, pg=pkt.pg)
+                assert got == want, f"{where}: drop {got} expected {want}"
+                assert not mark[lane]["valid"], f"{where}: mark on a drop"
+                if pkt.cells:
+                    want = dict(valid=1, head=pkt.head, cells=pkt.cells, port=pkt.port,
+                                pg=pkt.pg)
+                    assert rel[lane] == want, f"{where}: rel {rel[lane]} expected {want}"
+                else:
+                    assert not rel[lane]["valid"], f"{where}: release of an empty packet"
+
+        xoff, doom = value(dut.o_xoff), value(dut.o_doom)
+        ing = value(dut.o_ing_cells)
+        ing_desc = value(dut.o_ing_desc)
+        for p in range(self.ports):
+            for g in range(self.classes):
+                i = p * self.classes + g
+                k = (p, g)
+                assert (xoff >> i) & 1 == m.xoff[k], f"cycle {m.cycle}: xoff {k}"
+                assert (doom >> i) & 1 == m.doom[k], f"cycle {m.cycle}: doom {k}"
+                got = (ing >> (i * COUNT_W)) & 0xFFFF
+                assert got == m.icells(p, g), f"cycle {m.cycle}: ingress cells {k} {got}"
+                got = (ing_desc >> (i * COUNT_W)) & 0xFFFF
+                assert got == m.dpg[k], f"cycle {m.cycle}: ingress descriptors {k} {got}"
+        qc, qd = value(dut.o_q_cells), value(dut.o_q_desc)
+        for q in range(self.queues):
+            assert (qc >> (q * COUNT_W)) & 0xFFFF == m.qc[q], f"cycle {m.cycle}: Qc[{q}]"
+            assert (qd >> (q * COUNT_W)) & 0xFFFF == m.qd[q], f"cycle {m.cycle}: Qd[{q}]"
+        assert value(dut.o_shared_used) == m.shared, f"cycle {m.cycle}: S"
+        assert value(dut.o_headroom_used) == m.headroom, f"cycle {m.cycle}: H"
+        assert value(dut.o_desc_used) == m.dused, f"cycle {m.cycle}: Dused"
+        assert value(dut.o_pkt_ready) == m.pkt_ready, f"cycle {m.cycle}: pkt_ready"
+        assert value(dut.o_port_busy) == m.port_busy, f"cycle {m.cycle}: port_busy"
+
+    async def cycle(self, charges=(), frees=(), pkts=(None, None), deqs=()):
+        """One clock: check what the outputs show, then drive this cycle's inputs."""
+        self.check()
+        ready_now = self.model.pkt_ready
+        pkts = list(pkts) + [None] * (2 - len(pkts))
+        if any(pkts):
+            assert self.ready_before, "packet driven after o_pkt_ready was low"
+        for k in charges:
+            self.live[k] = self.live.get(k, 0) + 1
+        for k in frees:
+            assert self.live.get(k, 0) > 0, f"stimulus frees an empty counter {k}"
+            self.live[k] -= 1
+        dut = self.dut
+        dut.i_charge.value = pack_lanes(CHARGE_FIELDS, [dict(valid=1, port=p, pg=g)
+                                                        for p, g in charges])
+        dut.i_free.value = pack_lanes(FREE_FIELDS, [dict(valid=1, addr=random.getrandbits(12),
+                                                         port=p, pg=g) for p, g in frees])
+        dut.i_pkt.value = pack_lanes(PKT_FIELDS, [dict(vars(p), valid=1) if p else {}
+                                                  for p in pkts])
+        dut.i_deq.value = pack_lanes(ENQ_FIELDS, [dict(valid=1, qid=q, cells=c, port=p, pg=g)
+                                                  for q, c, p, g in deqs])
+        dut.i_flush.value = self.flush
+        dut.i_enq_ready.value = self.enq_ready
+        dut.i_rel_ready.value = self.rel_ready
+        decisions = self.model.step(list(charges), list(frees), pkts, list(deqs), self.flush,
+                                    self.cfg, self.enq_ready, self.rel_ready)
+        for d in decisions:
+            if d is not None:
+                self.decided.append(d)
+                if d.admit:
+                    self.queued[d.qid].append((d.qid, d.pkt.cells, d.pkt.port, d.pkt.pg))
+        self.ready_before = ready_now
+        await FallingEdge(dut.i_clk)
+        return decisions
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    async def drain(self):
+        """Dequeue every admitted packet and free every charged cell."""
+        await self.idle(DECISION_LATENCY + 2)
+        while any(self.queued) or any(self.live.values()):
+            deqs = [q.pop(0) for q in [q for q in self.queued if q][:2]]
+            frees = [k for k, v in self.live.items() if v > 0][:2]
+            await self.cycle(frees=frees, deqs=deqs)
+        await self.idle(DECISION_LATENCY + 4)
+        m = self.model
+        assert all(v == 0 for v in m.qc) and m.dused == 0 and m.shared == 0, "counts left"
+
+    def outcomes(self, start):
+        return [(d.admit, d.reason) for d in self.decided[start:]]
+
+
+def lossy_cfg(bench, shared_size=16, q_min=0, codes=(0, 0, 0)):
+    cfg = default_cfg(bench.classes)
+    cfg.glb = GlbCfg(shared_size=shared_size, desc_reserve=0)
+    for c in range(bench.classes):
+        cfg.q[c] = QCfg(min=q_min, alpha=list(codes), desc_min=0xFFFF, desc_alpha=0)
+        cfg.pg[c] = PgCfg(min=0xFFFF)
+    return cfg
+
+
+async def start(dut):
+    bench = Bench(dut)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def test_last_cell_pair(dut):
+    """Two packets to one queue in one cycle with room for one: only lane 0 goes in."""
+    bench = await start(dut)
+    bench.commit(lossy_cfg(bench, q_min=6))
+    await bench.idle(3)
+    dest, tc = bench.ports - 1, 1
+    qid = dest * bench.classes + tc
+    for cells in (1, 2, 5):
+        while bench.model.qc[qid] + cells < 6:
+            await bench.cycle(pkts=[Pkt(dest=dest, tc=tc, cells=cells)])
+            await bench.idle(DECISION_LATENCY + 1)
+        pair = [Pkt(dest=dest, tc=tc, cells=cells, head=7), Pkt(dest=dest, tc=tc, cells=cells,
+                                                                 head=8)]
+        await bench.cycle(pkts=pair)
+        await bench.idle(DECISION_LATENCY + 1)
+        first, second = bench.decided[-2:]
+        assert first.admit and first.pkt.head == 7, "lane 0 takes the last room"
+        assert not second.admit and second.reason == DROP_QUEUE_CELLS, "lane 1 sees lane 0"
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """One queue fed every cycle on alternating lanes admits exactly up to its limit."""
+    bench = await start(dut)
+    bench.commit(lossy_cfg(bench, q_min=10))
+    await bench.idle(3)
+    for lanes in ([0], [1], [0, 1]):
+        before = len(bench.decided)
+        for i in range(12):
+            pkts = [None, None]
+            for lane in lanes:
+                pkts[lane] = Pkt(port=1, dest=0, tc=0, cells=1, head=i)
+            await bench.cycle(pkts=pkts)
+        await bench.idle(DECISION_LATENCY + 1)
+        admitted = sum(d.admit for d in bench.decided[before:])
+        assert admitted == 10, f"lanes {lanes}: {admitted} admitted"
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_alpha_codes(dut):
+    """Every alpha code of every color sets the queue limit to min plus alpha times FSc."""
+    bench = await start(dut)
+    free = 64
+    for code in range(16):
+        for color in range(4):
+            codes = [7, 7, 7]
+            codes[min(color, 2)] = code
+            bench.commit(lossy_cfg(bench, shared_size=FREE_MARGIN + free, q_min=3,
+                                   codes=codes))
+            await bench.idle(4)
+            limit = 3 + (free << (min(code, 10) - 7) if code >= 7 else free >> (7 - code))
+            before = len(bench.decided)
+            while True:
+                await bench.cycle(pkts=[Pkt(port=2, dest=1, tc=2, color=color, cells=8)])
+                await bench.idle(DECISION_LATENCY)
+                if not bench.decided[-1].admit:
+                    break
+            admitted = sum(d.admit for d in bench.decided[before:]) * 8
+            assert admitted == -(-limit // 8) * 8, f"code {code} color {color}: {admitted}"
+            assert bench.decided[-1].reason == DROP_QUEUE_CELLS
+            await bench.drain()
+
+
+@cocotb.test()
+async def test_mark(dut):
+    """ECN packets are marked once the queue reaches its mark level."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench, q_min=40)
+    for q in cfg.q:
+        q.mark = 5
+    bench.commit(cfg)
+    await bench.idle(3)
+    for i in range(8):
+        await bench.cycle(pkts=[Pkt(dest=2, tc=1, ecn=1, cells=2), Pkt(dest=2, tc=1, ecn=i & 1,
+                                                                      cells=2)])
+    await bench.idle(DECISION_LATENCY + 1)
+    marks = [d.mark for d in bench.decided]
+    assert marks[:3] == [False, False, False] and marks[4] and not marks[5] and marks[6]
+    await bench.drain()
+
+
+async def charge_until(bench, key, predicate, limit=400):
+    for _ in range(limit):
+        if predicate():
+            return
+        await bench.cycle(charges=[key])
+    raise AssertionError("condition never reached")
+
+
+@cocotb.test()
+async def test_xoff_hysteresis(dut):
+    """XOFF rises within the limit, holds until the headroom is empty, and repeats."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench, shared_size=4000)
+    group = bench.classes - 1
+    cfg.pg[group] = PgCfg(lossless=1, min=4, headroom=6, xoff=20, xon=10, alpha=10,
+                          desc_xoff=0xFFFF, desc_xon=0xFFFF)
+    bench.commit(cfg)
+    await bench.idle(4)
+    key = (1, group)
+    m = bench.model
+    latencies = []
+    for _ in range(3):
+        # fill to the threshold one cell per cycle and time the rise from the counter
+        while not (m.imin[key] >= 4 and m.ishr[key] >= 20):
+            await bench.cycle(charges=[key])
+        crossing = m.cycle
+        while not m.xoff[key]:
+            await bench.cycle()
+        latencies.append(m.cycle - crossing)
+        assert m.cycle - crossing <= XOFF_LIMIT, "xoff too late"
+        # past the headroom: doomed, charges keep counting
+        for _ in range(8):
+            await bench.cycle(charges=[key])
+        await bench.idle(3)
+        assert m.ihdr[key] == 8 and m.doom[key]
+        # ingress drop of a lossless group is a headroom drop
+        await bench.cycle(pkts=[Pkt(port=1, pg=group, dest=0, cells=2, reason=DROP_INGRESS)])
+        await bench.idle(DECISION_LATENCY + 1)
+        assert bench.decided[-1].reason == DROP_HEADROOM
+        # below xon with headroom still in use: held
+        while m.ishr[key] + m.ihdr[key] > 3:
+            await bench.cycle(frees=[key])
+        await bench.idle(3)
+        assert m.xoff[key] == 0 and m.ihdr[key] == 0
+        for _ in range(2):
+            await bench.cycle(charges=[key, key])
+        await bench.idle(4)
+    dut._log.info("xoff latency after the counter update: %s cycles", latencies)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_xoff_held_by_headroom(dut):
+    """XOFF raised by descriptors stays set while headroom is in use, over two episodes."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench, shared_size=4000, q_min=1000, codes=(10, 10, 10))
+    group = 1
+    cfg.pg[group] = PgCfg(lossless=1, min=0, headroom=50, xoff=1000, xon=10, alpha=10,
+                          desc_xoff=4, desc_xon=2)
+    bench.commit(cfg)
+    await bench.idle(4)
+    key = (2, group)
+    m = bench.model
+    for _ in range(2):
+        for _ in range(2):
+            pkt = Pkt(port=2, pg=group, dest=0, tc=0, cells=0)
+            await bench.cycle(pkts=[pkt, pkt])
+        await bench.idle(DECISION_LATENCY + 4)
+        assert m.xoff[key], "descriptor xoff"
+        for _ in range(6):
+            await bench.cycle(charges=[key])
+        await bench.idle(3)
+        assert m.ihdr[key] == 6 and m.ishr[key] == 0
+        while any(bench.queued):
+            await bench.cycle(deqs=[next(q for q in bench.queued if q).pop(0)])
+        for _ in range(10):
+            await bench.cycle()
+            assert m.xoff[key], "released with headroom in use"
+        for _ in range(6):
+            await bench.cycle(frees=[key])
+        await bench.idle(4)
+        assert not m.xoff[key], "held after the headroom emptied"
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_xoff_latency_alpha(dut):
+    """XOFF set by the alpha term of a falling free pool comes within the limit."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench, shared_size=FREE_MARGIN + 64)
+    group = 0
+    cfg.pg[group] = PgCfg(lossless=1, min=0, headroom=100, xoff=0xFFFF, xon=1, alpha=7,
+                          desc_xoff=0xFFFF, desc_xon=0xFFFF)
+    bench.commit(cfg)
+    await bench.idle(4)
+    key = (0, group)
+    m = bench.model
+    while m.ishr[key] < 64 - m.ishr[key]:
+        await bench.cycle(charges=[key])
+    crossing = m.cycle
+    while not m.xoff[key]:
+        await bench.cycle()
+    latency = m.cycle - crossing
+    dut._log.info("xoff latency through the free count: %d cycles", latency)
+    assert latency <= XOFF_LIMIT, "xoff rose too late"
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_lossy_doom(dut):
+    """A lossy group is doomed once its shared part reaches alpha times FSc, and recovers."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench, shared_size=FREE_MARGIN + 200)
+    cfg.pg[1] = PgCfg(min=5, alpha=5)
+    bench.commit(cfg)
+    await bench.idle(4)
+    key = (bench.ports - 1, 1)
+    m = bench.model
+    for _ in range(60):
+        await bench.cycle(charges=[key, key])
+        if m.doom[key]:
+            break
+    assert m.doom[key] and m.imin[key] == 5
+    assert m.ishr[key] >= alpha(5, max(0, 200 - m.ishr[key]))
+    for _ in range(20):
+        await bench.cycle(frees=[key, key])
+    await bench.idle(4)
+    assert not m.doom[key]
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_descriptors(dut):
+    """Queue descriptor limit, per-group descriptor XOFF and the lossless reserve."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench, q_min=0xFFFF, codes=(10, 10, 10))
+    cfg.glb = GlbCfg(shared_size=1000, desc_reserve=0)
+    cfg.q[0] = QCfg(min=0xFFFF, alpha=[10, 10, 10], desc_min=4, desc_alpha=0)
+    cfg.q[1] = QCfg(lossless=1, min=0, desc_min=0, desc_alpha=0)
+    cfg.pg[2] = PgCfg(lossless=1, min=0xFFFF, xoff=0xFFFF, xon=1, desc_xoff=12, desc_xon=6)
+    bench.commit(cfg)
+    await bench.idle(4)
+    limit = 4 + alpha(0, bench.desc_cap - FREE_MARGIN)
+    before = len(bench.decided)
+    for _ in range(limit // 2 + 4):
+        await bench.cycle(pkts=[Pkt(dest=0, tc=0, cells=1), Pkt(dest=0, tc=0, cells=0)])
+    await bench.idle(DECISION_LATENCY + 1)
+    assert bench.decided[-1].reason == DROP_QUEUE_DESC
+    admitted = sum(d.admit for d in bench.decided[before:])
+    assert limit - 2 <= admitted <= limit, f"{admitted} descriptors admitted, limit {limit}"
+    await bench.drain()
+    cfg.glb = GlbCfg(shared_size=1000, desc_reserve=bench.desc_cap - 30)
+    bench.commit(cfg)
+    await bench.idle(4)
+    # lossy copies stop at the reserve, lossless ones go on
+    before = len(bench.decided)
+    for i in range(40):
+        await bench.cycle(pkts=[Pkt(dest=2 + (i & 1), tc=2, cells=1),
+                                Pkt(port=3, pg=2, dest=2, tc=1, cells=1)])
+    await bench.idle(DECISION_LATENCY + 1)
+    lossy = [d for d in bench.decided[before:] if d.pkt.tc == 2]
+    lossless = [d for d in bench.decided[before:] if d.pkt.tc == 1]
+    assert any(d.reason == DROP_DESC_POOL for d in lossy)
+    assert all(d.admit for d in lossless)
+    assert bench.model.dused > 30
+    assert bench.model.xoff[(3, 2)], "descriptor xoff"
+    await bench.drain()
+    assert not bench.model.xoff[(3, 2)]
+
+
+@cocotb.test()
+async def test_desc_pool_lossless(dut):
+    """Lossless packets are dropped only when every descriptor is in use."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench)
+    cfg.q[0] = QCfg(lossless=1)
+    bench.commit(cfg)
+    await bench.idle(4)
+    sent = 0
+    while sent < bench.desc_cap + 6:
+        await bench.cycle(pkts=[Pkt(dest=sent % bench.ports, tc=0, cells=0),
+                                Pkt(dest=(sent + 1) % bench.ports, tc=0, cells=0)])
+        sent += 2
+    await bench.idle(DECISION_LATENCY + 1)
+    admitted = sum(d.admit for d in bench.decided)
+    assert admitted == bench.desc_cap
+    assert all(d.reason == DROP_DESC_POOL for d in bench.decided if not d.admit)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Copies for a port under flush are dropped and counted with their queue."""
+    bench = await start(dut)
+    bench.commit(lossy_cfg(bench, q_min=1000))
+    await bench.idle(3)
+    bench.flush = 1 << 2
+    for i in range(10):
+        await bench.cycle(pkts=[Pkt(dest=2, tc=1, cells=i % 3, head=i), Pkt(dest=3, tc=1)])
+    await bench.cycle()
+    bench.flush = 0
+    await bench.idle(DECISION_LATENCY + 1)
+    flushed = [d for d in bench.decided if d.pkt.dest == 2]
+    assert all(d.reason == DROP_FLUSH and d.queue_valid for d in flushed)
+    assert all(d.admit for d in bench.decided if d.pkt.dest == 3)
+    await bench.drain()
+
+
+def random_cfg(bench, rng):
+    cfg = default_cfg(bench.classes)
+    cfg.glb = GlbCfg(shared_size=rng.choice([16, 100, 400, 2000]),
+                     desc_reserve=rng.choice([0, bench.desc_cap - 60, bench.desc_cap + 5]))
+    for c in range(bench.classes):
+        cfg.pg[c] = PgCfg(lossless=rng.random() < 0.4, min=rng.randrange(0, 12),
+                          headroom=rng.randrange(0, 20), xoff=rng.randrange(0, 40),
+                          xon=rng.randrange(0, 20), alpha=rng.randrange(16),
+                          desc_xoff=rng.randrange(1, 30), desc_xon=rng.randrange(0, 15))
+        cfg.q[c] = QCfg(lossless=rng.random() < 0.25, min=rng.randrange(0, 30),
+                        alpha=[rng.randrange(16) for _ in range(3)],
+                        desc_min=rng.randrange(0, 10), desc_alpha=rng.randrange(16),
+                        mark=rng.randrange(0, 40))
+    return cfg
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random traffic, frees, dequeues, flushes, backpressure and commits."""
+    bench = await start(dut)
+    rng = random.Random(int(os.environ.get("TN_ADM_SEED", "7")))
+    keys = [(p, g) for p in range(bench.ports) for g in range(bench.classes)]
+    hot = rng.sample(keys, 3)
+    cycles = int(os.environ.get("TN_ADM_CYCLES", "6000"))
+    for n in range(cycles):
+        if n % 700 == 0:
+            bench.commit(random_cfg(bench, rng))
+        if rng.random() < 0.05:
+            bench.flush = rng.getrandbits(bench.ports) & rng.getrandbits(bench.ports)
+        bench.enq_ready = int(rng.random() > 0.1)
+        bench.rel_ready = int(rng.random() > 0.1)
+        charges = [rng.choice(hot if rng.random() < 0.7 else keys)
+                   for _ in range(rng.choice([0, 1, 2, 2]))]
+        live = [k for k, v in bench.live.items() if v > 0]
+        frees = []
+        for _ in range(rng.choice([0, 1, 2])):
+            if live:
+                k = rng.choice(live)
+                if bench.live[k] - frees.count(k) > 0:
+                    frees.append(k)
+        pkts = [None, None]
+        if bench.ready_before:
+            for lane in range(2):
+                if rng.random() < 0.6:
+                    port, group = rng.choice(hot if rng.random() < 0.5 else keys)
+                    reason = rng.choices([DROP_NONE, DROP_ERROR, DROP_OVERSIZE, DROP_INGRESS], [20, 1, 1, 2])[0]
+                    pkts[lane] = Pkt(port=port, pg=group, mcast=int(rng.random() < 0.03),
+                                     dest=rng.randrange(bench.ports + (1 if rng.random() < 0.03
+                                                                       else 0)),
+                                     tc=rng.randrange(bench.classes) if rng.random() < 0.5
+                                     else 0, color=rng.randrange(4), ecn=rng.randrange(2),
+                                     head=rng.getrandbits(15), tail=rng.getrandbits(15),
+                                     bytes=rng.getrandbits(14), cells=rng.choice(
+                                         [0, 1, 1, 2, 3, 5, 20, 127]), reason=reason)
+        deqs = []
+        if rng.random() < 0.5:
+            ready = [q for q in bench.queued if q]
+            for q in rng.sample(ready, min(len(ready), rng.choice([1, 2]))):
+                deqs.append(q.pop(0))
+        await bench.cycle(charges=charges, frees=frees, pkts=pkts, deqs=deqs)
+    bench.flush = 0
+    bench.enq_ready = bench.rel_ready = 1
+    await bench.drain()
+    reasons = {d.reason for d in bench.decided}
+    dut._log.info("decisions %d, reasons seen %s, marks %d", len(bench.decided),
+                  sorted(reasons), sum(d.mark for d in bench.decided))
+    assert {DROP_NONE, DROP_QUEUE_CELLS, DROP_FLUSH} <= reasons
+
+
+SIZES = {
+    "small": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
+    "full": {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8},
+}
+
+
+@pytest.mark.parametrize("name", sorted(SIZES))
+def test_adm(name, monkeypatch):
+    params = SIZES[name]
+    monkeypatch.setenv("TN_ADM_CELLS", str(params["NUM_CELLS"]))
+    sources = [tn_runner.RTL / f
+               for f in ("tn_pkg.sv", "tn_adm_alpha.sv", "tn_adm_ing.sv", "tn_adm.sv")]
+    tn_runner.run("tn_adm", sources, "test_adm", f"adm/{name}", parameters=params,
+                  test_dirs=[tn_runner.ROOT / "dv" / "unit"])

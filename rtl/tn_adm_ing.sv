@@ -1,0 +1,318 @@
+module tn_adm_ing
+  import tn_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS   = 16,
+    parameter int unsigned NUM_CLASSES = 8
+) (
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  tn_pg_cfg_t [NUM_CLASSES-1:0]                               i_pg_cfg,
+    input  logic       [    COUNT_W-1:0]                               i_shared_size,
+    input  tn_charge_t [            1:0]                               i_charge,
+    input  tn_free_t   [            1:0]                               i_free,
+    input  logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] i_desc,
+    output logic       [    COUNT_W-1:0]                               o_free_cells,
+    output logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              o_xoff,
+    output logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              o_doom,
+    output logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] o_cells,
+    output logic       [    COUNT_W-1:0]                               o_shared_used,
+    output logic       [    COUNT_W-1:0]                               o_headroom_used
+);
+  localparam int unsigned NUM_LANES = 2;
+  localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
+  localparam int unsigned FREE_W = COUNT_W + 2;
+  localparam int unsigned LANE_CNT_W = $clog2(NUM_LANES + 1) + 1;
+  localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
+
+  // a part's count plus this cycle's charges to it, capped at the lane count
+  function automatic logic [LANE_CNT_W-1:0] saturate_lanes(input logic [COUNT_W-1:0] count,
+                                                           input logic [LANE_CNT_W-1:0] added);
+    logic [LANE_CNT_W-1:0] low;
+    logic [LANE_CNT_W-1:0] sum;
+    low = count >= COUNT_W'(NUM_LANES) ? LANE_CNT_W'(NUM_LANES) : LANE_CNT_W'(count);
+    sum = low + added;
+    return sum > LANE_CNT_W'(NUM_LANES) ? LANE_CNT_W'(NUM_LANES) : sum;
+  endfunction
+
+  tn_charge_t [NUM_LANES-1:0] charge_r;
+  tn_free_t [NUM_LANES-1:0] free_r;
+
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] imin_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] imin_nxt;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ishr_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ishr_nxt;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ihdr_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ihdr_nxt;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] icells_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] icells_nxt;
+  logic [COUNT_W-1:0] shared_r;
+  logic [COUNT_W-1:0] shared_nxt;
+  logic [COUNT_W-1:0] headroom_r;
+  logic [COUNT_W-1:0] headroom_nxt;
+
+  // per-lane parts taken by the ingress updates, for S and H one cycle later
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_LANES-1:0] charge_shared_hit;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_LANES-1:0] charge_headroom_hit;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_LANES-1:0] free_shared_hit;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_LANES-1:0] free_headroom_hit;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_wrap;
+  logic [NUM_LANES-1:0] charge_shared_r;
+  logic [NUM_LANES-1:0] charge_shared_nxt;
+  logic [NUM_LANES-1:0] charge_headroom_r;
+  logic [NUM_LANES-1:0] charge_headroom_nxt;
+  logic [NUM_LANES-1:0] free_shared_r;
+  logic [NUM_LANES-1:0] free_shared_nxt;
+  logic [NUM_LANES-1:0] free_headroom_r;
+  logic [NUM_LANES-1:0] free_headroom_nxt;
+
+  // free count and group thresholds
+  logic [COUNT_W-1:0] free_cells_r;
+  logic [COUNT_W-1:0] free_cells_nxt;
+  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_alpha_r;
+  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_alpha_nxt;
+  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_r;
+  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_nxt;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_nxt;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] doom_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] doom_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_r <= '0;
+      free_r   <= '0;
+    end else begin
+      charge_r <= i_charge;
+      free_r   <= i_free;
+    end
+  end
+
+  // ingress accounting, charges before frees
+  // The lane counts are split between the parts first, so each counter sees one short
+  // compare and one add instead of four chained updates.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int g = 0; g < NUM_CLASSES; g++) begin
+        logic [NUM_LANES-1:0] charge_hit;
+        logic [NUM_LANES-1:0] free_hit;
+        logic [LANE_CNT_W-1:0] charges;
+        logic [LANE_CNT_W-1:0] frees;
+        logic signed [COUNT_W+1:0] room;
+        logic [LANE_CNT_W-1:0] to_min;
+        logic [LANE_CNT_W-1:0] to_shared;
+        logic [LANE_CNT_W-1:0] to_headroom;
+        logic [LANE_CNT_W-1:0] headroom_left;
+        logic [LANE_CNT_W-1:0] shared_left;
+        logic [LANE_CNT_W-1:0] from_headroom;
+        logic [LANE_CNT_W-1:0] from_shared;
+        logic [LANE_CNT_W-1:0] from_min;
+
+        for (int k = 0; k < NUM_LANES; k++) begin
+          charge_hit[k] = charge_r[k].valid && charge_r[k].port == PORT_W'(p)
+              && charge_r[k].pg == CLASS_W'(g);
+          free_hit[k] = free_r[k].valid && free_r[k].port == PORT_W'(p)
+              && free_r[k].pg == CLASS_W'(g);
+        end
+        charges = LANE_CNT_W'($countones(charge_hit));
+        frees = LANE_CNT_W'($countones(free_hit));
+
+        // charges
+        room = $signed((COUNT_W + 2)'(i_pg_cfg[g].min)) - $signed((COUNT_W + 2)'(imin_r[p][g]));
+        if (room >= $signed((COUNT_W + 2)'(charges))) begin
+          to_min = charges;
+        end else if (room > 0) begin
+          to_min = LANE_CNT_W'(room);
+        end else begin
+          to_min = '0;
+        end
+        if (i_pg_cfg[g].lossless && xoff_r[p][g]) begin
+          to_headroom = charges - to_min;
+          to_shared   = '0;
+        end else begin
+          to_headroom = '0;
+          to_shared   = charges - to_min;
+        end
+
+        // frees, from what the charges left
+        headroom_left = saturate_lanes(ihdr_r[p][g], to_headroom);
+        shared_left = saturate_lanes(ishr_r[p][g], to_shared);
+        from_headroom = frees < headroom_left ? frees : headroom_left;
+        from_shared = frees - from_headroom < shared_left ? frees - from_headroom : shared_left;
+        from_min = frees - from_headroom - from_shared;
+
+        imin_nxt[p][g] = imin_r[p][g] + COUNT_W'(to_min) - COUNT_W'(from_min);
+        ishr_nxt[p][g] = ishr_r[p][g] + COUNT_W'(to_shared) - COUNT_W'(from_shared);
+        ihdr_nxt[p][g] = ihdr_r[p][g] + COUNT_W'(to_headroom) - COUNT_W'(from_headroom);
+        icells_nxt[p][g] = icells_r[p][g] + COUNT_W'(charges) - COUNT_W'(frees);
+        ing_wrap[p][g] = (COUNT_W + 1)'(icells_r[p][g]) + (COUNT_W + 1)'(charges)
+            < (COUNT_W + 1)'(frees)
+            || (COUNT_W + 1)'(icells_r[p][g]) + (COUNT_W + 1)'(charges) > (COUNT_W + 1)'(COUNT_MAX);
+
+        // lane of each move, in lane order
+        for (int k = 0; k < NUM_LANES; k++) begin
+          logic [LANE_CNT_W-1:0] charge_rank;
+          logic [LANE_CNT_W-1:0] free_rank;
+          charge_rank = k == 0 ? '0 : LANE_CNT_W'(charge_hit[0]);
+          free_rank = k == 0 ? '0 : LANE_CNT_W'(free_hit[0]);
+          charge_headroom_hit[p][g][k] = charge_hit[k] && charge_rank >= to_min
+              && to_headroom != '0;
+          charge_shared_hit[p][g][k] = charge_hit[k] && charge_rank >= to_min && to_shared != '0;
+          free_headroom_hit[p][g][k] = free_hit[k] && free_rank < from_headroom;
+          free_shared_hit[p][g][k] = free_hit[k] && free_rank >= from_headroom
+              && free_rank < from_headroom + from_shared;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    charge_shared_nxt   = '0;
+    charge_headroom_nxt = '0;
+    free_shared_nxt     = '0;
+    free_headroom_nxt   = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int g = 0; g < NUM_CLASSES; g++) begin
+        charge_shared_nxt |= charge_shared_hit[p][g];
+        charge_headroom_nxt |= charge_headroom_hit[p][g];
+        free_shared_nxt |= free_shared_hit[p][g];
+        free_headroom_nxt |= free_headroom_hit[p][g];
+      end
+    end
+  end
+
+  always_comb begin
+    shared_nxt   = shared_r;
+    headroom_nxt = headroom_r;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      shared_nxt   = shared_nxt + COUNT_W'(charge_shared_r[k]) - COUNT_W'(free_shared_r[k]);
+      headroom_nxt = headroom_nxt + COUNT_W'(charge_headroom_r[k]) - COUNT_W'(free_headroom_r[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      imin_r            <= '0;
+      ishr_r            <= '0;
+      ihdr_r            <= '0;
+      icells_r          <= '0;
+      shared_r          <= '0;
+      headroom_r        <= '0;
+      charge_shared_r   <= '0;
+      charge_headroom_r <= '0;
+      free_shared_r     <= '0;
+      free_headroom_r   <= '0;
+    end else begin
+      imin_r            <= imin_nxt;
+      ishr_r            <= ishr_nxt;
+      ihdr_r            <= ihdr_nxt;
+      icells_r          <= icells_nxt;
+      shared_r          <= shared_nxt;
+      headroom_r        <= headroom_nxt;
+      charge_shared_r   <= charge_shared_nxt;
+      charge_headroom_r <= charge_headroom_nxt;
+      free_shared_r     <= free_shared_nxt;
+      free_headroom_r   <= free_headroom_nxt;
+    end
+  end
+
+  // free shared count less the margin
+  always_comb begin
+    logic signed [FREE_W-1:0] cells_left;
+    cells_left = $signed(FREE_W'(i_shared_size)) - $signed(FREE_W'(shared_r)) -
+        $signed(FREE_W'(FREE_MARGIN));
+    free_cells_nxt = cells_left < 0 ? '0 : COUNT_W'(cells_left);
+  end
+
+  // group thresholds
+  for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_alpha
+    tn_adm_alpha u_alpha (
+        .i_code (i_pg_cfg[g].alpha),
+        .i_free (free_cells_r),
+        .o_value(pg_alpha_nxt[g])
+    );
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_CLASSES; g++) begin
+      pg_xoff_thr_nxt[g] = ALPHA_VAL_W'(i_pg_cfg[g].xoff) < pg_alpha_nxt[g] ?
+          ALPHA_VAL_W'(i_pg_cfg[g].xoff) : pg_alpha_nxt[g];
+    end
+  end
+
+  // xoff and doom
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int g = 0; g < NUM_CLASSES; g++) begin
+        logic above_min;
+        logic set_xoff;
+        logic clear_xoff;
+        above_min = imin_r[p][g] >= i_pg_cfg[g].min;
+        set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[p][g]) >= pg_xoff_thr_r[g])
+                 || i_desc[p][g] >= i_pg_cfg[g].desc_xoff;
+        clear_xoff = ishr_r[p][g] < i_pg_cfg[g].xon && ihdr_r[p][g] == '0
+                   && i_desc[p][g] < i_pg_cfg[g].desc_xon;
+        xoff_nxt[p][g] = i_pg_cfg[g].lossless && (set_xoff || (xoff_r[p][g] && !clear_xoff));
+        if (i_pg_cfg[g].lossless) begin
+          doom_nxt[p][g] = xoff_r[p][g] && ihdr_r[p][g] >= i_pg_cfg[g].headroom;
+        end else begin
+          doom_nxt[p][g] = above_min && ALPHA_VAL_W'(ishr_r[p][g]) >= pg_alpha_r[g];
+        end
+      end
+    end
+  end
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_cells_r  <= '0;
+      pg_alpha_r    <= '0;
+      pg_xoff_thr_r <= '0;
+      xoff_r        <= '0;
+      doom_r        <= '0;
+    end else begin
+      free_cells_r  <= free_cells_nxt;
+      pg_alpha_r    <= pg_alpha_nxt;
+      pg_xoff_thr_r <= pg_xoff_thr_nxt;
+      xoff_r        <= xoff_nxt;
+      doom_r        <= doom_nxt;
+    end
+  end
+
+  assign o_free_cells = free_cells_r;
+  assign o_xoff = xoff_r;
+  assign o_doom = doom_r;
+  assign o_cells = icells_r;
+  assign o_shared_used = shared_r;
+  assign o_headroom_used = headroom_r;
+
+  a_ingress_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ing_wrap == '0);
+
+  a_shared_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (COUNT_W + 2)'(shared_r) + (COUNT_W + 2)'($countones(
+      charge_shared_r
+  )) >= (COUNT_W + 2)'($countones(
+      free_shared_r
+  )));
+
+  a_headroom_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (COUNT_W + 2)'(headroom_r) + (COUNT_W + 2)'($countones(
+      charge_headroom_r
+  )) >= (COUNT_W + 2)'($countones(
+      free_headroom_r
+  )));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_check
+      a_min_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        imin_nxt[p][g] <= imin_r[p][g] || imin_nxt[p][g] <= i_pg_cfg[g].min);
+
+      a_parts_sum :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        icells_r[p][g] == imin_r[p][g] + ishr_r[p][g] + ihdr_r[p][g]);
+    end
+  end
+endmodule
