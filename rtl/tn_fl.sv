@@ -1,20 +1,197 @@
 module tn_fl
   import tn_pkg::*;
 #(
-  parameter int unsigned NUM_CELLS = 32768
+    parameter int unsigned NUM_CELLS = 32768
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  output logic                       o_init_done,
-  input  logic [NUM_BANKS-1:0]       i_bank_free,
-  output logic [1:0]                 o_alloc_ok,
-  output logic [1:0][CELL_W-1:0]     o_alloc_cell,
-  input  logic [1:0]                 i_alloc_take,
-  input  tn_free_t [1:0]             i_free,
-  output logic [COUNT_W-1:0]         o_free_count
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    output logic                                 o_init_done,
+    input  logic     [NUM_BANKS-1:0]             i_bank_free,
+    output logic     [          1:0]             o_alloc_ok,
+    output logic     [          1:0][CELL_W-1:0] o_alloc_cell,
+    input  logic     [          1:0]             i_alloc_take,
+    input  tn_free_t [          1:0]             i_free,
+    output logic     [  COUNT_W-1:0]             o_free_count
 );
-  assign o_init_done = 1'b0;
-  assign o_alloc_ok = '0;
-  assign o_alloc_cell = '0;
-  assign o_free_count = '0;
+
+  localparam int unsigned NUM_ROWS = NUM_CELLS / NUM_BANKS;
+  localparam int unsigned ROW_BITS = $clog2(NUM_ROWS);
+  localparam int unsigned NUM_WORDS = NUM_ROWS / 2;
+  localparam int unsigned WORD_ADDR_W = $clog2(NUM_WORDS);
+  localparam int unsigned COUNT_BITS = $clog2(NUM_ROWS + 1);
+  localparam int unsigned CACHE_DEPTH = 6;
+
+  // initialization sweep
+  logic init_active_r;
+  logic init_active_nxt;
+  logic init_done_r;
+  logic init_done_nxt;
+  logic [WORD_ADDR_W-1:0] init_word_r;
+  logic [WORD_ADDR_W-1:0] init_word_nxt;
+
+  always_comb begin
+    init_word_nxt   = init_word_r;
+    init_active_nxt = init_active_r;
+    init_done_nxt   = init_done_r;
+    if (init_active_r) begin
+      init_word_nxt = init_word_r + 1'b1;
+      if (init_word_r == WORD_ADDR_W'(NUM_WORDS - 1)) begin
+        init_active_nxt = 1'b0;
+        init_done_nxt   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_active_r <= 1'b1;
+      init_done_r   <= 1'b0;
+      init_word_r   <= '0;
+    end else begin
+      init_active_r <= init_active_nxt;
+      init_done_r   <= init_done_nxt;
+      init_word_r   <= init_word_nxt;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // banks
+  logic [NUM_BANKS-1:0][1:0] bank_push;
+  logic [NUM_BANKS-1:0][1:0][ROW_BITS-1:0] bank_push_row;
+  logic [NUM_BANKS-1:0] bank_pop;
+  logic [NUM_BANKS-1:0] head_valid;
+  logic [NUM_BANKS-1:0][ROW_BITS-1:0] head_row;
+  logic [NUM_BANKS-1:0][COUNT_BITS-1:0] bank_count;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        bank_push[b][lane] = i_free[lane].valid && (i_free[lane].addr[BANK_W-1:0] == BANK_W'(b));
+        bank_push_row[b][lane] = i_free[lane].addr[BANK_W+:ROW_BITS];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
+    tn_fl_bank #(
+        .NUM_ROWS   (NUM_ROWS),
+        .CACHE_DEPTH(CACHE_DEPTH)
+    ) u_bank (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_init      (init_active_r),
+        .i_init_word (init_word_r),
+        .i_push      (bank_push[b]),
+        .i_push_row  (bank_push_row[b]),
+        .i_pop       (bank_pop[b]),
+        .o_head_valid(head_valid[b]),
+        .o_head_row  (head_row[b]),
+        .o_count     (bank_count[b])
+    );
+  end
+
+  // bank order by free cells
+  // The order is taken from last cycle's counts so that the choice below
+  // depends only on flops and i_bank_free. Ties go to the lower bank.
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] before_r;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] before_nxt;
+
+  always_comb begin
+    before_nxt = '0;
+    for (int a = 0; a < NUM_BANKS; a++) begin
+      for (int b = a + 1; b < NUM_BANKS; b++) begin
+        before_nxt[a][b] = (bank_count[a] >= bank_count[b]);
+        before_nxt[b][a] = (bank_count[a] < bank_count[b]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int a = 0; a < NUM_BANKS; a++) begin
+        for (int b = 0; b < NUM_BANKS; b++) before_r[a][b] <= (a < b);
+      end
+    end else begin
+      before_r <= before_nxt;
+    end
+  end
+
+  // two choices
+  logic [NUM_BANKS-1:0] eligible;
+  logic [NUM_BANKS-1:0] first_pick;
+  logic [NUM_BANKS-1:0] second_pick;
+
+  always_comb begin
+    eligible = init_done_r ? (i_bank_free & head_valid) : '0;
+    for (int a = 0; a < NUM_BANKS; a++) begin
+      first_pick[a] = eligible[a];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (b != a) first_pick[a] = first_pick[a] & (!eligible[b] | before_r[a][b]);
+      end
+    end
+    for (int a = 0; a < NUM_BANKS; a++) begin
+      second_pick[a] = eligible[a] & !first_pick[a];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (b != a) begin
+          second_pick[a] = second_pick[a] & (!eligible[b] | first_pick[b] | before_r[a][b]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_alloc_ok[0] = |first_pick;
+    o_alloc_ok[1] = |second_pick;
+    o_alloc_cell  = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (first_pick[b]) o_alloc_cell[0] = o_alloc_cell[0] | CELL_W'({head_row[b], BANK_W'(b)});
+      if (second_pick[b]) o_alloc_cell[1] = o_alloc_cell[1] | CELL_W'({head_row[b], BANK_W'(b)});
+    end
+    bank_pop = ({NUM_BANKS{i_alloc_take[0]}} & first_pick)
+        | ({NUM_BANKS{i_alloc_take[1]}} & second_pick);
+  end
+
+  // free count
+  logic [COUNT_W-1:0] free_count_r;
+  logic [COUNT_W-1:0] free_count_nxt;
+
+  always_comb begin
+    free_count_nxt = free_count_r
+        + COUNT_W'(i_free[0].valid) + COUNT_W'(i_free[1].valid)
+        - COUNT_W'(i_alloc_take[0]) - COUNT_W'(i_alloc_take[1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) free_count_r <= COUNT_W'(NUM_CELLS);
+    else free_count_r <= free_count_nxt;
+  end
+
+  assign o_free_count = free_count_r;
+
+  // count checks
+  logic [COUNT_W:0] bank_total;
+
+  always_comb begin
+    bank_total = '0;
+    for (int b = 0; b < NUM_BANKS; b++) bank_total = bank_total + (COUNT_W + 1)'(bank_count[b]);
+  end
+
+  // allocation checks
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_lane_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_alloc_take[lane] || o_alloc_ok[lane]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !o_alloc_ok[lane] || i_bank_free[o_alloc_cell[lane][BANK_W-1:0]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_alloc_ok[lane] || init_done_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_free[lane].valid || init_done_r);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ok[0] || !o_alloc_ok[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_alloc_ok[1] || o_alloc_cell[0][BANK_W-1:0] != o_alloc_cell[1][BANK_W-1:0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r <= COUNT_W'(NUM_CELLS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_done_r || free_count_r == COUNT_W'(NUM_CELLS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r == COUNT_W'(bank_total));
+
 endmodule

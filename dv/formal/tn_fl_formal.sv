@@ -1,0 +1,189 @@
+module tn_fl_formal
+  import tn_pkg::*;
+#(
+    parameter int unsigned NUM_CELLS = 64
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic     [   CELL_W-1:0]             i_watch,
+    output logic                                 o_init_done,
+    input  logic     [NUM_BANKS-1:0]             i_bank_free,
+    output logic     [          1:0]             o_alloc_ok,
+    output logic     [          1:0][CELL_W-1:0] o_alloc_cell,
+    input  logic     [          1:0]             i_alloc_take,
+    input  tn_free_t [          1:0]             i_free,
+    output logic     [  COUNT_W-1:0]             o_free_count
+);
+
+  localparam int unsigned NUM_ROWS = NUM_CELLS / NUM_BANKS;
+  localparam int unsigned ROW_BITS = $clog2(NUM_ROWS);
+  localparam int unsigned OUT_W = $clog2(NUM_ROWS + 1);
+
+  tn_fl #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_fl (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_init_done (o_init_done),
+      .i_bank_free (i_bank_free),
+      .o_alloc_ok  (o_alloc_ok),
+      .o_alloc_cell(o_alloc_cell),
+      .i_alloc_take(i_alloc_take),
+      .i_free      (i_free),
+      .o_free_count(o_free_count)
+  );
+
+  // start in reset
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  // watched cell
+  logic [CELL_W-1:0] watch_r;
+  logic watch_out_r;
+  logic [1:0] watch_taken;
+  logic [1:0] watch_freed;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      watch_taken[lane] = i_alloc_take[lane] && o_alloc_cell[lane] == i_watch;
+      watch_freed[lane] = i_free[lane].valid && i_free[lane].addr == i_watch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    watch_r <= i_watch;
+    if (!i_rst_n) watch_out_r <= 1'b0;
+    else if (|watch_taken) watch_out_r <= 1'b1;
+    else if (|watch_freed) watch_out_r <= 1'b0;
+  end
+
+  // cells outstanding per bank
+  logic [NUM_BANKS-1:0][OUT_W-1:0] out_r;
+  logic [NUM_BANKS-1:0][1:0] bank_taken;
+  logic [NUM_BANKS-1:0][1:0] bank_freed;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_taken[b] = '0;
+      bank_freed[b] = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        bank_taken[b] = bank_taken[b]
+            + 2'(i_alloc_take[lane] && o_alloc_cell[lane][BANK_W-1:0] == BANK_W'(b));
+        bank_freed[b] = bank_freed[b]
+            + 2'(i_free[lane].valid && i_free[lane].addr[BANK_W-1:0] == BANK_W'(b));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n) out_r[b] <= '0;
+      else out_r[b] <= out_r[b] + OUT_W'(bank_taken[b]) - OUT_W'(bank_freed[b]);
+    end
+  end
+
+  // legal environment
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (started_r) assume (i_watch == watch_r);
+    assume (i_watch[CELL_W-1:BANK_W+ROW_BITS] == '0);
+    for (int lane = 0; lane < 2; lane++) begin
+      assume (!i_alloc_take[lane] || o_alloc_ok[lane]);
+      assume (!i_free[lane].valid || i_free[lane].addr[CELL_W-1:BANK_W+ROW_BITS] == '0);
+    end
+    if (i_rst_n) begin
+      assume (!(watch_freed[0] && watch_freed[1]));
+      assume (!(|watch_freed) || watch_out_r);
+      for (int b = 0; b < NUM_BANKS; b++) assume (OUT_W'(bank_freed[b]) <= out_r[b]);
+    end
+  end
+`endif
+
+  // a cell is handed out again only after it was freed
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch_out_r && |watch_taken));
+
+`ifdef FORMAL
+  // copies of the watched cell held in its bank
+  localparam int unsigned COUNT_BITS = $clog2(NUM_ROWS + 1);
+  localparam int unsigned HITS_W = COUNT_BITS + 2;
+
+  logic [BANK_W-1:0] watch_bank;
+  logic [ROW_BITS-1:0] watch_row;
+  logic [NUM_BANKS-1:0][HITS_W-1:0] hits;
+
+  assign watch_bank = i_watch[BANK_W-1:0];
+  assign watch_row  = i_watch[BANK_W+:ROW_BITS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_hits
+    logic [  ROW_BITS-1:0] offset;
+    logic [2*ROW_BITS-1:0] word;
+
+    always_comb begin
+      hits[b] = '0;
+      for (int e = 0; e < NUM_ROWS; e++) begin
+        offset = ROW_BITS'(e) - u_fl.gen_bank[b].u_bank.head_r;
+        word   = u_fl.gen_bank[b].u_bank.u_ram.mem[e/2];
+        if (32'(offset) < 32'(u_fl.gen_bank[b].u_bank.stored_r)
+            && word[(e%2)*ROW_BITS+:ROW_BITS] == watch_row)
+          hits[b]++;
+      end
+      if (u_fl.gen_bank[b].u_bank.hold_valid_r && u_fl.gen_bank[b].u_bank.hold_row_r == watch_row) begin
+        hits[b]++;
+      end
+      if (u_fl.gen_bank[b].u_bank.read_valid_r) begin
+        word = u_fl.gen_bank[b].u_bank.u_ram.o_rdata;
+        if (u_fl.gen_bank[b].u_bank.read_high_r) begin
+          if (word[ROW_BITS+:ROW_BITS] == watch_row) hits[b]++;
+        end else begin
+          if (word[0+:ROW_BITS] == watch_row) hits[b]++;
+          if (u_fl.gen_bank[b].u_bank.read_two_r && word[ROW_BITS+:ROW_BITS] == watch_row)
+            hits[b]++;
+        end
+      end
+      if (u_fl.gen_bank[b].u_bank.fetch_valid_r) begin
+        word = u_fl.gen_bank[b].u_bank.fetch_word_r;
+        if (u_fl.gen_bank[b].u_bank.fetch_high_r) begin
+          if (word[ROW_BITS+:ROW_BITS] == watch_row) hits[b]++;
+        end else begin
+          if (word[0+:ROW_BITS] == watch_row) hits[b]++;
+          if (u_fl.gen_bank[b].u_bank.fetch_two_r && word[ROW_BITS+:ROW_BITS] == watch_row)
+            hits[b]++;
+        end
+      end
+      for (int k = 0; k < u_fl.CACHE_DEPTH; k++) begin
+        if (32'(k) < 32'(u_fl.gen_bank[b].u_bank.cache_count_r)
+            && u_fl.gen_bank[b].u_bank.cache_row_r[k] == watch_row)
+          hits[b]++;
+      end
+    end
+
+    // induction strengthening
+    always_comb begin
+      if (started_r && i_rst_n) begin
+        assert (32'(out_r[b]) + 32'(u_fl.bank_count[b]) == NUM_ROWS);
+        assert (u_fl.init_active_r || 32'(u_fl.gen_bank[b].u_bank.held_total) == 32'(u_fl.bank_count[b]));
+        assert (u_fl.init_active_r == !u_fl.init_done_r);
+        if (u_fl.init_active_r) begin
+          assert (32'(u_fl.gen_bank[b].u_bank.stored_r) == 2 * 32'(u_fl.init_word_r));
+          assert (u_fl.gen_bank[b].u_bank.head_r == '0);
+          assert (u_fl.gen_bank[b].u_bank.occupancy == '0);
+          assert (!u_fl.gen_bank[b].u_bank.hold_valid_r);
+          for (int w = 0; w < NUM_ROWS / 2; w++) begin
+            if (32'(w) < 32'(u_fl.init_word_r)) begin
+              assert (u_fl.gen_bank[b].u_bank.u_ram.mem[w] == {ROW_BITS'(2 * w + 1), ROW_BITS'(2 * w)});
+            end
+          end
+        end
+        if (BANK_W'(b) == watch_bank) begin
+          if (u_fl.init_active_r)
+            assert (!watch_out_r);
+            else assert (32'(hits[b]) + 32'(watch_out_r) == 1);
+        end
+      end
+    end
+  end
+`endif
+
+endmodule
