@@ -1,24 +1,476 @@
 module tn_qm
   import tn_pkg::*;
 #(
-  parameter  int unsigned NUM_PORTS   = 16,
-  parameter  int unsigned NUM_CELLS   = 32768,
-  parameter  int unsigned NUM_CLASSES = 8,
-  localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
+    parameter  int unsigned NUM_PORTS   = 16,
+    parameter  int unsigned NUM_CELLS   = 32768,
+    parameter  int unsigned NUM_CLASSES = 8,
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  output logic                        o_init_done,
-  input  tn_enq_t [3:0]               i_enq,
-  output logic                        o_enq_ready,
-  output logic [NUM_QUEUES-1:0]       o_q_ready,
-  input  tn_deq_t [1:0]               i_deq,
-  output tn_enq_t [1:0]               o_deq_desc,
-  output logic [NUM_PORTS-1:0]        o_port_empty
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    output logic                     o_init_done,
+    input  tn_enq_t [           3:0] i_enq,
+    output logic                     o_enq_ready,
+    output logic    [NUM_QUEUES-1:0] o_q_ready,
+    input  tn_deq_t [           1:0] i_deq,
+    output tn_enq_t [           1:0] o_deq_desc,
+    output logic    [ NUM_PORTS-1:0] o_port_empty
 );
-  assign o_init_done = 1'b0;
-  assign o_enq_ready = 1'b0;
-  assign o_q_ready = '0;
-  assign o_deq_desc = '0;
-  assign o_port_empty = '1;
+  localparam int unsigned Q_W = $clog2(NUM_QUEUES);
+  localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
+  localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
+  localparam int unsigned SLOT_W = $clog2(NUM_CELLS);
+  localparam int unsigned LEN_W = SLOT_W;
+  localparam int unsigned DESC_CAP = NUM_CELLS - NUM_QUEUES;
+  localparam int unsigned DESC_W = $bits(tn_desc_t);
+  localparam int unsigned ENTRY_W = DESC_W + SLOT_W;
+  localparam int unsigned POOL_ROWS = NUM_CELLS / NUM_BANKS;
+  localparam int unsigned POOL_ROW_W = $clog2(POOL_ROWS);
+  localparam int unsigned IN_DEPTH = 32;
+  localparam int unsigned IN_CNT_W = $clog2(IN_DEPTH + 1);
+  localparam int unsigned IN_ITEM_W = Q_W + DESC_W;
+  localparam int unsigned WRITE_DEPTH = 16;
+  localparam int unsigned WRITE_CNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam int unsigned SEQ_W = 6;
+  localparam int unsigned HELD_W = 7;
+
+  // bank write queues keep room for the rows already past the pop decision
+  localparam int unsigned WRITE_ROOM = WRITE_DEPTH - 12;
+
+  typedef struct packed {
+    tn_desc_t          desc;
+    logic [SLOT_W-1:0] next;
+  } entry_t;
+
+  // input queue
+  logic     [           3:0]                  in_push;
+  logic     [           3:0][  IN_ITEM_W-1:0] in_item;
+  logic     [  IN_CNT_W-1:0]                  in_count;
+  logic     [           3:0][  IN_ITEM_W-1:0] in_head;
+  logic     [           2:0]                  take;
+  logic     [    IN_CNT_W:0]                  in_count_nxt;
+  logic                                       enq_ready_r;
+  logic                                       enq_ready_nxt;
+
+  // free slots
+  logic                                       init_done;
+  logic     [           3:0]                  slot_ok;
+  logic     [           3:0][     SLOT_W-1:0] slot;
+  logic     [           1:0]                  free;
+  logic     [           1:0][     SLOT_W-1:0] free_slot;
+
+  // append stage
+  logic     [           3:0]                  append_valid_r;
+  logic     [           3:0]                  append_valid_nxt;
+  logic     [           3:0][        Q_W-1:0] append_qid_r;
+  logic     [           3:0][        Q_W-1:0] append_qid_nxt;
+  tn_desc_t [           3:0]                  append_desc_r;
+  tn_desc_t [           3:0]                  append_desc_nxt;
+  logic     [           3:0][     SLOT_W-1:0] append_slot_r;
+  logic     [           3:0][     SLOT_W-1:0] append_slot_nxt;
+
+  // write stage
+  logic     [           3:0]                  write_valid_r;
+  logic     [           3:0]                  write_valid_nxt;
+  logic     [           3:0][     SLOT_W-1:0] write_addr_r;
+  logic     [           3:0][     SLOT_W-1:0] write_addr_nxt;
+  entry_t   [           3:0]                  write_entry_r;
+  entry_t   [           3:0]                  write_entry_nxt;
+
+  // pool banks
+  logic     [ NUM_BANKS-1:0][            3:0] bank_push;
+  logic     [ NUM_BANKS-1:0][WRITE_CNT_W-1:0] bank_count;
+  logic     [ NUM_BANKS-1:0][      SEQ_W-1:0] bank_push_seq;
+  logic     [ NUM_BANKS-1:0][      SEQ_W-1:0] bank_write_seq;
+  logic     [ NUM_BANKS-1:0]                  bank_re;
+  logic     [ NUM_BANKS-1:0][ POOL_ROW_W-1:0] bank_raddr;
+  logic     [ NUM_BANKS-1:0][    ENTRY_W-1:0] bank_rdata;
+  logic     [           3:0][ POOL_ROW_W-1:0] write_row;
+  logic     [           3:0][    ENTRY_W-1:0] write_data;
+  logic                                       bank_room_r;
+  logic                                       bank_room_nxt;
+
+  // head refetch
+  logic     [ NUM_BANKS-1:0]                  issue;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] issue_queue;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_ptr_r;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_ptr_nxt;
+  logic     [ NUM_BANKS-1:0]                  read_valid_r;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] read_queue_r;
+  logic     [ NUM_BANKS-1:0]                  return_valid_r;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] return_queue_r;
+  entry_t   [ NUM_BANKS-1:0]                  return_entry_r;
+
+  // queue state
+  logic     [NUM_QUEUES-1:0][     SLOT_W-1:0] tail_r;
+  logic     [NUM_QUEUES-1:0][     SLOT_W-1:0] tail_nxt;
+  logic     [NUM_QUEUES-1:0][     SLOT_W-1:0] head_r;
+  logic     [NUM_QUEUES-1:0][     SLOT_W-1:0] head_nxt;
+  logic     [NUM_QUEUES-1:0][      LEN_W-1:0] len_r;
+  logic     [NUM_QUEUES-1:0][      LEN_W-1:0] len_nxt;
+  logic     [NUM_QUEUES-1:0]                  cached_r;
+  logic     [NUM_QUEUES-1:0]                  cached_nxt;
+  tn_desc_t [NUM_QUEUES-1:0]                  cache_desc_r;
+  tn_desc_t [NUM_QUEUES-1:0]                  cache_desc_nxt;
+  logic     [NUM_QUEUES-1:0][     SLOT_W-1:0] cache_next_r;
+  logic     [NUM_QUEUES-1:0][     SLOT_W-1:0] cache_next_nxt;
+  logic     [NUM_QUEUES-1:0]                  fetch_r;
+  logic     [NUM_QUEUES-1:0]                  fetch_nxt;
+  logic     [NUM_QUEUES-1:0]                  written_r;
+  logic     [NUM_QUEUES-1:0]                  written_nxt;
+  logic     [NUM_QUEUES-1:0][      SEQ_W-1:0] wait_seq_r;
+  logic     [NUM_QUEUES-1:0][      SEQ_W-1:0] wait_seq_nxt;
+  logic     [      SLOT_W:0]                  desc_count_r;
+  logic     [      SLOT_W:0]                  desc_count_nxt;
+  logic     [ NUM_PORTS-1:0][     HELD_W-1:0] held_r;
+  logic     [ NUM_PORTS-1:0][     HELD_W-1:0] held_nxt;
+  logic     [ NUM_PORTS-1:0]                  port_empty_r;
+  logic     [ NUM_PORTS-1:0]                  port_empty_nxt;
+  tn_enq_t  [           1:0]                  deq_desc_r;
+  tn_enq_t  [           1:0]                  deq_desc_nxt;
+
+  // input queue absorbs the skid after o_enq_ready drops
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      in_push[k] = i_enq[k].valid;
+      in_item[k] = {i_enq[k].qid[Q_W-1:0], i_enq[k].desc};
+    end
+  end
+
+  tn_qm_fifo #(
+      .WIDTH (IN_ITEM_W),
+      .DEPTH (IN_DEPTH),
+      .PUSH_N(4),
+      .POP_N (4)
+  ) u_in (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (in_push),
+      .i_push_data(in_item),
+      .i_pop_cnt  (take),
+      .o_count    (in_count),
+      .o_head     (in_head)
+  );
+
+  tn_qm_free #(
+      .NUM_CELLS (NUM_CELLS),
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_free (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(init_done),
+      .o_slot_ok  (slot_ok),
+      .o_slot     (slot),
+      .i_take     (take),
+      .i_free     (free),
+      .i_free_slot(free_slot)
+  );
+
+  // take entries that have a free slot each
+  always_comb begin
+    logic open;
+    take = '0;
+    open = init_done && bank_room_r;
+    for (int k = 0; k < 4; k++) begin
+      open = open && (IN_CNT_W'(k) < in_count) && slot_ok[k];
+      if (open) take = 3'(k + 1);
+    end
+
+    for (int k = 0; k < 4; k++) begin
+      append_valid_nxt[k] = (3'(k) < take);
+      append_qid_nxt[k]   = in_head[k][IN_ITEM_W-1-:Q_W];
+      append_desc_nxt[k]  = in_head[k][DESC_W-1:0];
+      append_slot_nxt[k]  = slot[k];
+    end
+
+    in_count_nxt = (IN_CNT_W + 1)'(in_count) - (IN_CNT_W + 1)'(take);
+    for (int k = 0; k < 4; k++) begin
+      in_count_nxt = in_count_nxt + (IN_CNT_W + 1)'(in_push[k]);
+    end
+    enq_ready_nxt = init_done && (32'(in_count_nxt) + 4 + PKT_SKID <= IN_DEPTH);
+  end
+
+  // list append, merged in lane order
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      write_valid_nxt[k] = append_valid_r[k];
+      write_addr_nxt[k]  = tail_r[append_qid_r[k]];
+      for (int j = 0; j < k; j++) begin
+        if (append_valid_r[j] && (append_qid_r[j] == append_qid_r[k]))
+          write_addr_nxt[k] = append_slot_r[j];
+      end
+      write_entry_nxt[k].desc = append_desc_r[k];
+      write_entry_nxt[k].next = append_slot_r[k];
+    end
+  end
+
+  // bank write queues
+  always_comb begin
+    logic [WRITE_CNT_W:0] level;
+    bank_room_nxt = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      write_row[k]  = write_addr_r[k][SLOT_W-1:BANK_W];
+      write_data[k] = write_entry_r[k];
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      level = (WRITE_CNT_W + 1)'(bank_count[b]) - (WRITE_CNT_W + 1)'(bank_count[b] != '0);
+      for (int k = 0; k < 4; k++) begin
+        bank_push[b][k] = write_valid_r[k] && (write_addr_r[k][BANK_W-1:0] == BANK_W'(b));
+        level = level + (WRITE_CNT_W + 1)'(bank_push[b][k]);
+      end
+      if (32'(level) > WRITE_ROOM) bank_room_nxt = 1'b0;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    tn_qm_bank #(
+        .ROWS (POOL_ROWS),
+        .WIDTH(ENTRY_W),
+        .DEPTH(WRITE_DEPTH),
+        .SEQ_W(SEQ_W)
+    ) u_bank (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_push     (bank_push[b]),
+        .i_push_row (write_row),
+        .i_push_data(write_data),
+        .o_count    (bank_count[b]),
+        .o_push_seq (bank_push_seq[b]),
+        .o_write_seq(bank_write_seq[b]),
+        .i_re       (bank_re[b]),
+        .i_raddr    (bank_raddr[b]),
+        .o_rdata    (bank_rdata[b])
+    );
+  end
+
+  // refetch picks, one per bank, rotating over the queues
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      issue[b] = 1'b0;
+      issue_queue[b] = '0;
+      for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+        if (fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b))) begin
+          issue[b] = 1'b1;
+          issue_queue[b] = Q_W'(q);
+        end
+      end
+      for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+        if (fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b))
+            && (Q_W'(q) >= pick_ptr_r[b])) begin
+          issue_queue[b] = Q_W'(q);
+        end
+      end
+      bank_re[b] = issue[b];
+      bank_raddr[b] = head_r[issue_queue[b]][SLOT_W-1:BANK_W];
+      pick_ptr_nxt[b] = issue[b] ? issue_queue[b] + Q_W'(1) : pick_ptr_r[b];
+    end
+  end
+
+  // queue state
+  always_comb begin
+    logic [      2:0] enq_n;
+    logic [SEQ_W-1:0] lag;
+    logic [      1:0] first;
+    logic [      1:0] last;
+    logic             deq;
+
+    tail_nxt = tail_r;
+    head_nxt = head_r;
+    len_nxt = len_r;
+    cached_nxt = cached_r;
+    cache_desc_nxt = cache_desc_r;
+    cache_next_nxt = cache_next_r;
+    fetch_nxt = fetch_r;
+    written_nxt = written_r;
+    wait_seq_nxt = wait_seq_r;
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      enq_n = '0;
+      first = '0;
+      last  = '0;
+      for (int k = 3; k >= 0; k--) begin
+        if (append_valid_r[k] && (append_qid_r[k] == Q_W'(q))) begin
+          if (enq_n == '0) last = 2'(k);
+          first = 2'(k);
+          enq_n = enq_n + 3'd1;
+        end
+      end
+      deq = (i_deq[0].valid && (i_deq[0].qid[Q_W-1:0] == Q_W'(q)))
+          || (i_deq[1].valid && (i_deq[1].qid[Q_W-1:0] == Q_W'(q)));
+
+      if (enq_n != '0) tail_nxt[q] = append_slot_r[last];
+      len_nxt[q] = len_r[q] + LEN_W'(enq_n) - LEN_W'(deq);
+
+      if (deq) begin
+        head_nxt[q]   = cache_next_r[q];
+        cached_nxt[q] = 1'b0;
+        if (len_r[q] > LEN_W'(1)) begin
+          fetch_nxt[q] = 1'b1;
+          written_nxt[q] = 1'b0;
+          wait_seq_nxt[q] = bank_push_seq[cache_next_r[q][BANK_W-1:0]];
+        end
+      end
+
+      // the new head is being appended in this cycle, so it is taken from the lane
+      if ((enq_n != '0) && ((len_r[q] == '0) || (deq && (len_r[q] == LEN_W'(1))))) begin
+        cached_nxt[q] = 1'b1;
+        cache_desc_nxt[q] = append_desc_r[first];
+        cache_next_nxt[q] = append_slot_r[first];
+      end
+
+      // a refetch waits until the head's own pool write has left its bank queue
+      lag = bank_write_seq[head_r[q][BANK_W-1:0]] - wait_seq_r[q];
+      if (fetch_r[q] && !written_r[q] && !lag[SEQ_W-1]) written_nxt[q] = 1'b1;
+
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (issue[b] && (issue_queue[b] == Q_W'(q))) fetch_nxt[q] = 1'b0;
+        if (return_valid_r[b] && (return_queue_r[b] == Q_W'(q))) begin
+          cached_nxt[q] = 1'b1;
+          cache_desc_nxt[q] = return_entry_r[b].desc;
+          cache_next_nxt[q] = return_entry_r[b].next;
+        end
+      end
+    end
+  end
+
+  // dequeue output and slot return
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      deq_desc_nxt[k].valid = i_deq[k].valid;
+      deq_desc_nxt[k].qid = i_deq[k].qid;
+      deq_desc_nxt[k].desc = cache_desc_r[i_deq[k].qid[Q_W-1:0]];
+      free[k] = i_deq[k].valid;
+      free_slot[k] = head_r[i_deq[k].qid[Q_W-1:0]];
+    end
+  end
+
+  // occupancy
+  always_comb begin
+    logic [PORT_IDX_W-1:0] port;
+    port = '0;
+    desc_count_nxt = desc_count_r;
+    held_nxt = held_r;
+    for (int k = 0; k < 4; k++) begin
+      if (append_valid_r[k]) begin
+        desc_count_nxt = desc_count_nxt + (SLOT_W + 1)'(1);
+        port = append_qid_r[k][Q_W-1:CLASS_SH];
+        held_nxt[port] = held_nxt[port] - HELD_W'(1);
+      end
+      if (i_enq[k].valid) begin
+        port = i_enq[k].qid[Q_W-1:CLASS_SH];
+        held_nxt[port] = held_nxt[port] + HELD_W'(1);
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (i_deq[k].valid) desc_count_nxt = desc_count_nxt - (SLOT_W + 1)'(1);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_empty_nxt[p] = (held_nxt[p] == '0);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (len_nxt[p*NUM_CLASSES+c] != '0) port_empty_nxt[p] = 1'b0;
+      end
+    end
+  end
+
+  // data registers
+  always_ff @(posedge i_clk) begin
+    append_qid_r   <= append_qid_nxt;
+    append_desc_r  <= append_desc_nxt;
+    append_slot_r  <= append_slot_nxt;
+    write_addr_r   <= write_addr_nxt;
+    write_entry_r  <= write_entry_nxt;
+    cache_desc_r   <= cache_desc_nxt;
+    cache_next_r   <= cache_next_nxt;
+    wait_seq_r     <= wait_seq_nxt;
+    read_queue_r   <= issue_queue;
+    return_queue_r <= read_queue_r;
+    return_entry_r <= bank_rdata;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enq_ready_r    <= 1'b0;
+      bank_room_r    <= 1'b0;
+      append_valid_r <= '0;
+      write_valid_r  <= '0;
+      pick_ptr_r     <= '0;
+      read_valid_r   <= '0;
+      return_valid_r <= '0;
+      cached_r       <= '0;
+      fetch_r        <= '0;
+      written_r      <= '0;
+      desc_count_r   <= '0;
+      held_r         <= '0;
+      port_empty_r   <= '1;
+      deq_desc_r     <= '0;
+      len_r          <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        tail_r[q] <= SLOT_W'(q);
+        head_r[q] <= SLOT_W'(q);
+      end
+    end else begin
+      enq_ready_r    <= enq_ready_nxt;
+      bank_room_r    <= bank_room_nxt;
+      append_valid_r <= append_valid_nxt;
+      write_valid_r  <= write_valid_nxt;
+      pick_ptr_r     <= pick_ptr_nxt;
+      read_valid_r   <= issue;
+      return_valid_r <= read_valid_r;
+      cached_r       <= cached_nxt;
+      fetch_r        <= fetch_nxt;
+      written_r      <= written_nxt;
+      desc_count_r   <= desc_count_nxt;
+      held_r         <= held_nxt;
+      port_empty_r   <= port_empty_nxt;
+      deq_desc_r     <= deq_desc_nxt;
+      len_r          <= len_nxt;
+      tail_r         <= tail_nxt;
+      head_r         <= head_nxt;
+    end
+  end
+
+  assign o_init_done  = init_done;
+  assign o_enq_ready  = enq_ready_r;
+  assign o_q_ready    = cached_r;
+  assign o_deq_desc   = deq_desc_r;
+  assign o_port_empty = port_empty_r;
+
+  for (genvar k = 0; k < 2; k++) begin : g_deq_check
+    a_deq_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_deq[k].valid || cached_r[i_deq[k].qid[Q_W-1:0]]);
+
+    a_deq_not_repeated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_deq[k].valid && deq_desc_r[0].valid) || (i_deq[k].qid != deq_desc_r[0].qid));
+
+    a_deq_not_repeated_1 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_deq[k].valid && deq_desc_r[1].valid) || (i_deq[k].qid != deq_desc_r[1].qid));
+  end
+
+  a_deq_lanes_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_deq[0].valid && i_deq[1].valid) || (i_deq[0].qid != i_deq[1].qid));
+
+  a_pool_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(desc_count_r) <= DESC_CAP);
+
+  a_enq_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done || (in_push == '0));
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
+    a_cached_not_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !cached_r[q] || (len_r[q] != '0));
+
+    a_empty_head_is_tail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(len_r[q] == '0) || (head_r[q] == tail_r[q] && !fetch_r[q]));
+
+    a_refetch_only_uncached :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !fetch_r[q] || !cached_r[q]);
+
+    a_length_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(len_r[q]) <= DESC_CAP);
+  end
 endmodule

@@ -9,6 +9,9 @@ rtl/tn_ing.sv
 rtl/tn_adm_alpha.sv
 rtl/tn_adm_ing.sv
 rtl/tn_adm.sv
+rtl/tn_qm_fifo.sv
+rtl/tn_qm_bank.sv
+rtl/tn_qm_free.sv
 rtl/tn_qm.sv
 rtl/tn_sch.sv
 rtl/tn_egr.sv

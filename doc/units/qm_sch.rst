@@ -1,0 +1,217 @@
+Queue manager and scheduler
+===========================
+
+This note covers ``tn_qm`` and ``tn_sch``. Their ports and the contracts
+between them are given in the microarchitecture manual under "Queues",
+"Scheduling" and "Initialization".
+
+Queue manager
+-------------
+
+Every queue is a linked list in a descriptor pool of ``NUM_CELLS`` entries.
+An entry contains one ``tn_desc_t`` and the index of the next entry. The pool
+is split into eight ``tn_ram_1r1w`` banks by the low three bits of the entry
+index. Each queue owns one pre-allocated, empty tail entry, so an enqueue is
+a single pool write: the descriptor and a newly allocated next index are
+written into the current tail entry, and the new entry becomes the tail. The
+pool therefore holds at most ``DESC_CAP = NUM_CELLS - NUM_QUEUES``
+descriptors. After reset, queue ``q`` owns entry ``q`` and every other entry
+is on the free list.
+
+The following state is kept in flops for every queue:
+
+================ ========================================================
+register         contents
+================ ========================================================
+``tail_r``       pre-allocated tail entry
+``head_r``       entry holding the head descriptor
+``len_r``        descriptors in the queue
+``cached_r``     the head descriptor is held in ``cache_desc_r`` (this is
+                 ``o_q_ready``)
+``cache_desc_r`` head descriptor
+``cache_next_r`` index of the entry after the head
+``fetch_r``      the head entry must be read from the pool
+``written_r``    the pool write of the head entry has completed
+================ ========================================================
+
+Enqueue pipeline
+~~~~~~~~~~~~~~~~
+
+=========== ==============================================================
+stage       work
+=========== ==============================================================
+input       Valid lanes of ``i_enq`` are packed in lane order into a
+            32-entry input queue.
+take        Up to four entries leave the input queue in order, each with a
+            free entry from the free list. An entry is taken only when its
+            free entry is available and every bank write queue has room.
+append      Entries for one queue are chained in lane order. The first is
+            written into the queue's tail entry, each later one into the
+            entry allocated for the one before it. The tail and length are
+            updated, and an empty queue loads its head cache directly from
+            the lane.
+write       The pool writes are pushed into per-bank write queues of 16
+            entries, and each bank writes one entry per cycle.
+=========== ==============================================================
+
+``o_enq_ready`` is registered. It is low while more than 12 entries would be
+held in the input queue after the current cycle, which leaves room for the
+``PKT_SKID`` entries that may still arrive. The take stage stops while any
+bank write queue would hold more than four entries, which covers the two rows
+already past it. Every lane stalls together, so order between packets is
+kept.
+
+Dequeue and head refetch
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dequeue presented on ``i_deq`` in cycle *t* returns the cached head
+descriptor on ``o_deq_desc`` in *t+1*. The head entry goes back to the free
+list, the next entry becomes the head, and ``o_q_ready`` falls. When the next
+head is being appended in cycle *t* it is cached at once from the append
+stage. Otherwise it is read from the pool.
+
+A head read must not pass the pool write of the same entry, which may still
+wait in a bank write queue. Each bank counts the writes pushed and the writes
+done. The dequeue records the push count of the new head's bank, and the read
+is issued only when the done count has reached it. Each bank issues one read
+per cycle, with rotating priority over the waiting queues. The read data is
+registered and then loaded into the head cache.
+
+============================================== ===========================
+path                                           latency
+============================================== ===========================
+``i_enq`` to ``o_q_ready``, empty queue, idle  3 cycles
+``i_deq`` to ``o_deq_desc``                    1 cycle
+``i_deq`` to ``o_q_ready``, head read needed   5 cycles or more
+============================================== ===========================
+
+One queue can therefore be dequeued at most once every five cycles, which is
+well above the packet rate of one port.
+
+Free list
+~~~~~~~~~
+
+The free list is one FIFO striped over four ``tn_ram_1r1w`` memories of
+``NUM_CELLS/4`` entries. The *k*-th allocation of a cycle is taken from the
+stripe after the last one used, and frees are written to the stripes in the
+same rotation, so the stripes never differ by more than one entry. Each
+stripe keeps up to four entries prefetched in flops. This gives four
+allocations and two frees per cycle. The initialization sweep writes every
+entry above the queues' own tail entries, four per cycle, and ``o_init_done``
+rises about ``(NUM_CELLS - NUM_QUEUES) / 4`` cycles after reset.
+
+``o_port_empty[p]`` is computed from the next-state lengths and from a count
+per port of enqueues held in the input queue and the take stage.
+
+Scheduler
+---------
+
+Selection takes two stages. In cycle *t* each port chooses one queue and
+registers it as a request. In cycle *t+1* a request is dropped when its
+queue was selected in cycle *t* or its class has just been paused, and
+``tn_arb`` grants up to two of the remaining ports with rotating priority.
+``o_deq`` is registered and shows the grants in cycle *t+2*. A port whose
+request is not granted asks again in the next cycle.
+
+A queue is eligible when ``i_q_ready`` is set, it was not selected in the
+previous cycle, and its class is not paused, or its port is being flushed.
+The minimum, maximum and port shapers are to be added to this eligibility
+term. A port requests when it holds a credit and has a queue that can be
+chosen, counting a request still waiting in the second stage as a credit
+already spent. The chosen queue is, among the eligible queues of the highest
+eligible group, the first one with a positive deficit, starting from the
+class after the port's last selection. The packets of a group's queues are
+therefore interleaved within a round instead of being sent a quantum at a
+time. With a queue keeping the turn, the unit test measured a share error
+above 0.02.
+
+Credits
+~~~~~~~
+
+Each port starts with ``SEL_DEPTH`` credits. A selection uses one, and a
+pulse of ``i_desc_taken`` returns one, so no more than ``SEL_DEPTH`` selected
+packets of a port are waiting to begin.
+
+Deficits
+~~~~~~~~
+
+Each queue has a signed 19-bit deficit in bytes. The bytes of a selected
+packet are subtracted when its descriptor arrives on ``i_deq_desc``, two
+cycles after the grant, so a queue can be chosen once more before its charge
+is seen. A round ends when the served group has no eligible queue with a
+positive deficit and no queue with a positive deficit that is requested or
+was selected in the last 15 cycles. The second condition keeps the round
+open while a queue's head is being read again in ``tn_qm``. At the end of a
+round, every queue of the group that is ready, requested or was selected in
+the last 15 cycles and whose deficit is at most its quantum gets its quantum
+added. The limit of one quantum stops a paused queue from collecting quanta
+without bound. A queue that is neither ready nor requested nor recently
+selected is taken as empty and loses a positive deficit, while a negative
+one is kept.
+
+The share error grows with the sum of the quanta of a group, because a
+window that ends inside a round sees a skewed mix. The unit test uses quanta
+of 600 to 3,000 bytes, so the sum for eight queues is at most 24 KB.
+
+Pause bound
+~~~~~~~~~~~
+
+``i_pause`` is registered once. A pause bit sampled high at the clock edge
+that ends cycle *t* stops grants of its class from cycle *t+1*, in both
+stages. A grant made in cycle *t* holds a credit after that edge like every
+earlier one, so at most ``SEL_DEPTH`` = 2 packets of the class begin after
+the pause bit is sampled high. ``i_flush`` is registered in the same way and removes the pause
+term for its port.
+
+Verification
+------------
+
+Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
+32,768 cells and 8 classes::
+
+   python3 -m pytest -q dv/unit/test_qm.py dv/unit/test_sch.py
+
+The ``tn_qm`` testbench checks every returned descriptor and its latency
+against a FIFO model per queue, and checks ``o_port_empty`` in every cycle.
+The ``tn_sch`` testbench models ``tn_qm`` as backlogged queues whose ready bit
+drops for a random time after each dequeue, and the egress as one packet at a
+time per port that returns a credit when it takes a descriptor.
+
+================================ ============================================
+test                             check
+================================ ============================================
+``all_lanes_one_queue``          four enqueues per cycle to one queue, with
+                                 two dequeues per cycle
+``enqueue_and_dequeue_together`` enqueue and dequeue of a one-entry queue
+                                 in one cycle
+``empty_queue_then_dequeue``     ready exactly 3 cycles after an enqueue to an
+                                 empty queue, then an immediate dequeue
+``pool_full``                    ``DESC_CAP`` descriptors, turned over at the
+                                 limit, drained, and filled again
+``random_traffic``               random lanes and dequeue rates, order per
+                                 queue
+``bank_conflicts``               every write of a cycle in one bank, which
+                                 drops ``o_enq_ready`` and uses the skid
+``dwrr_shares``                  share error at most 0.02 over every 256 KB
+                                 window of every port, packets of 64 to 1,518
+                                 bytes
+``strict_priority``              every selection is from the highest group
+                                 eligible two cycles earlier, with credits,
+                                 pause and the previous-cycle rule checked in
+                                 every cycle
+``pause_bound``                  at most 2 packets of a paused class begin,
+                                 at every offset from a 64-byte packet start,
+                                 while other classes keep being served
+``flush_ignores_pause``          a flushed port serves paused classes
+================================ ============================================
+
+The last run gave these results:
+
+=========================================== ===============================
+quantity                                    result
+=========================================== ===============================
+worst share error over 256 KB windows       0.0137 (limit 0.02)
+most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
+``tn_sch`` setup slack, slow corner         +200 ps after synthesis, before
+                                            placement and buffering
+=========================================== ===============================

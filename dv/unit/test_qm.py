@@ -1,0 +1,268 @@
+"""Unit testbench of tn_qm against a per-queue FIFO model."""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import tn_runner
+
+DESC_W = 60
+QUEUE_W = 7
+ENQ_W = 1 + QUEUE_W + DESC_W
+PKT_SKID = 16
+ENQ_TO_READY = 3
+
+
+def value(handle):
+    raw = handle.value
+    if hasattr(raw, "to_unsigned"):
+        return raw.to_unsigned()
+    return int(raw)
+
+
+class Bench:
+    """Drives the enqueue lanes and the dequeue port, and checks every returned descriptor."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.num_queues = len(dut.o_q_ready)
+        self.num_ports = len(dut.o_port_empty)
+        self.num_classes = self.num_queues // self.num_ports
+        self.num_cells = int(os.environ["TN_QM_CELLS"])
+        self.desc_cap = self.num_cells - self.num_queues
+        self.model = [deque() for _ in range(self.num_queues)]
+        self.outstanding = [0] * self.num_ports
+        self.expect = []
+        self.last_deq = set()
+        self.skid = PKT_SKID
+        self.sent = 0
+        self.returned = 0
+        self.stalls = 0
+        self.cycle = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_enq.value = 0
+        dut.i_deq.value = 0
+        await ClockCycles(dut.i_clk, 4)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        for _ in range(self.num_cells):
+            await FallingEdge(dut.i_clk)
+            if value(dut.o_init_done):
+                break
+        assert value(dut.o_init_done), "initialization sweep never finished"
+
+    def may_send(self, ready):
+        """Lane entries allowed this cycle under the skid rule."""
+        if ready:
+            self.skid = PKT_SKID
+            return 4
+        return min(4, self.skid)
+
+    async def step(self, enq, deq_pick):
+        """One cycle: check outputs, then drive enq (list of (qid, desc)) and dequeues."""
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        self.check_outputs()
+        ready = value(dut.o_enq_ready)
+        q_ready = value(dut.o_q_ready)
+        self.stalls += not ready
+
+        allowed = self.may_send(ready)
+        enq = enq[:allowed]
+        if not ready:
+            self.skid -= len(enq)
+        word = 0
+        for lane, (qid, desc) in enumerate(enq):
+            self.model[qid].append(desc)
+            self.outstanding[qid // self.num_classes] += 1
+            word |= ((1 << (ENQ_W - 1)) | (qid << DESC_W) | desc) << (lane * ENQ_W)
+        dut.i_enq.value = word
+        self.sent += len(enq)
+
+        ready_queues = [q for q in range(self.num_queues)
+                        if (q_ready >> q) & 1 and q not in self.last_deq]
+        picks = deq_pick(ready_queues)[:2]
+        assert len(set(picks)) == len(picks)
+        word = 0
+        self.expect = []
+        for lane, qid in enumerate(picks):
+            assert self.model[qid], f"queue {qid} shows ready while the model holds nothing"
+            self.expect.append((qid, self.model[qid].popleft()))
+            self.outstanding[qid // self.num_classes] -= 1
+            word |= ((1 << QUEUE_W) | qid) << (lane * (QUEUE_W + 1))
+        dut.i_deq.value = word
+        self.last_deq = set(picks)
+        return len(enq)
+
+    def check_outputs(self):
+        dut = self.dut
+        out = value(dut.o_deq_desc)
+        got = []
+        for lane in range(2):
+            entry = (out >> (lane * ENQ_W)) & ((1 << ENQ_W) - 1)
+            if entry >> (ENQ_W - 1):
+                got.append(((entry >> DESC_W) & ((1 << QUEUE_W) - 1), entry & ((1 << DESC_W) - 1)))
+        assert got == self.expect, f"cycle {self.cycle}: dequeued {got}, expected {self.expect}"
+        self.returned += len(got)
+        empty = value(dut.o_port_empty)
+        for port in range(self.num_ports):
+            want = self.outstanding[port] == 0
+            assert ((empty >> port) & 1) == want, (
+                f"cycle {self.cycle}: port {port} empty flag {(empty >> port) & 1}, "
+                f"{self.outstanding[port]} descriptors outstanding")
+
+    async def drain(self, limit=None):
+        self.dut._log.info("o_enq_ready was low in %d cycles", self.stalls)
+        limit = limit or 8 * self.num_cells
+        for _ in range(limit):
+            if not any(self.model) and not self.expect:
+                break
+            await self.step([], lambda ready: ready[:2])
+        await self.step([], lambda ready: [])
+        await self.step([], lambda ready: [])
+        assert not any(self.model), "descriptors left in the model after the drain"
+        assert value(self.dut.o_q_ready) == 0, "a queue shows ready after the drain"
+
+    def desc(self):
+        return random.getrandbits(DESC_W)
+
+
+async def start(dut, seed):
+    random.seed(seed)
+    bench = Bench(dut)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def all_lanes_one_queue(dut):
+    bench = await start(dut, 11)
+    qid = bench.num_queues - 1
+    for _ in range(400):
+        await bench.step([(qid, bench.desc()) for _ in range(4)], lambda ready: ready[:2])
+    await bench.drain()
+    for cycle in range(400):
+        qid = (cycle // 7) % bench.num_queues
+        await bench.step([(qid, bench.desc()) for _ in range(4)], lambda ready: ready[:2])
+    await bench.drain()
+
+
+@cocotb.test()
+async def enqueue_and_dequeue_together(dut):
+    bench = await start(dut, 12)
+    qid = 3
+    await bench.step([(qid, bench.desc())], lambda ready: [])
+    for _ in range(600):
+        await bench.step([(qid, bench.desc())],
+                         lambda ready: [q for q in ready if q == qid])
+    await bench.drain()
+
+
+@cocotb.test()
+async def empty_queue_then_dequeue(dut):
+    bench = await start(dut, 13)
+    for _ in range(200):
+        qid = random.randrange(bench.num_queues)
+        await bench.step([(qid, bench.desc())], lambda ready: [])
+        for wait in range(1, ENQ_TO_READY + 1):
+            seen = []
+            await bench.step([], lambda ready: seen.extend(ready) or ready[:1])
+            assert (qid in seen) == (wait == ENQ_TO_READY), (
+                f"queue {qid} ready state {qid in seen} {wait} cycles after its enqueue")
+        await bench.step([], lambda ready: [])
+
+
+@cocotb.test()
+async def pool_full(dut):
+    bench = await start(dut, 14)
+    for round_ in range(2):
+        while bench.sent < (round_ + 1) * bench.desc_cap:
+            want = min(4, (round_ + 1) * bench.desc_cap - bench.sent)
+            enq = [(random.randrange(bench.num_queues), bench.desc()) for _ in range(want)]
+            await bench.step(enq, lambda ready: [])
+        total = sum(len(q) for q in bench.model)
+        assert total == bench.desc_cap
+        for _ in range(50):
+            await bench.step([], lambda ready: [])
+
+        # keep the pool full while it turns over, so that slots run short and the skid is used
+        for _ in range(3000):
+            room = bench.desc_cap - sum(len(q) for q in bench.model)
+            enq = [(random.randrange(bench.num_queues), bench.desc()) for _ in range(min(4, room))]
+            await bench.step(enq, lambda ready: ready[:2])
+        await bench.drain()
+        bench.sent = (round_ + 1) * bench.desc_cap
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    bench = await start(dut, 15)
+    hot = random.sample(range(bench.num_queues), 3)
+    for cycle in range(6000):
+        room = bench.desc_cap - sum(len(q) for q in bench.model)
+        lanes = min(room, random.choice([0, 1, 2, 4, 4]))
+        enq = []
+        for _ in range(lanes):
+            qid = random.choice(hot) if random.random() < 0.4 else random.randrange(bench.num_queues)
+            enq.append((qid, bench.desc()))
+        rate = 0.3 if (cycle // 500) % 2 else 1.0
+
+        def pick(ready):
+            random.shuffle(ready)
+            return [q for q in ready if random.random() < rate][:2]
+        await bench.step(enq, pick)
+    await bench.drain()
+
+
+@cocotb.test()
+async def bank_conflicts(dut):
+    """Crowd the free list with slots of one pool bank, then write only into that bank."""
+    bench = await start(dut, 16)
+    # with no dequeue since reset, slots are handed out in order above the queues' own tail
+    # slots, so queue 0 is given every enqueue whose new slot falls in bank 0
+    others = list(range(1, bench.num_queues))
+    order = [0 if (bench.num_queues + k) % 8 == 0 else random.choice(others)
+             for k in range(bench.desc_cap)]
+    first = 0
+    while first < len(order):
+        enq = [(qid, bench.desc()) for qid in order[first:first + 4]]
+        first += await bench.step(enq, lambda ready: [])
+    bench.stalls = 0
+
+    # dequeue queue 0 alone, which puts only bank 0 slots on the free list
+    freed = len(bench.model[0])
+    while bench.model[0]:
+        await bench.step([], lambda ready: [q for q in ready if q == 0])
+    for _ in range(8):
+        await bench.step([], lambda ready: [])
+
+    sent = 0
+    while sent < freed:
+        enq = [(0, bench.desc()) for _ in range(min(4, freed - sent))]
+        sent += await bench.step(enq, lambda ready: [])
+    assert bench.stalls > 0, "o_enq_ready never dropped, so the skid path was not exercised"
+    await bench.drain()
+
+
+SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
+LARGE = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8}
+
+
+@pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
+def test_qm(name, params, monkeypatch):
+    monkeypatch.setenv("TN_QM_CELLS", str(params["NUM_CELLS"]))
+    sources = [tn_runner.RTL / f for f in (
+        "tn_pkg.sv", "tn_ram_1r1w.sv", "tn_qm_fifo.sv", "tn_qm_bank.sv",
+        "tn_qm_free.sv", "tn_qm.sv")]
+    tn_runner.run("tn_qm", sources, "test_qm", f"qmsch/qm_{name}",
+                  parameters=params, test_dirs=[tn_runner.ROOT / "dv" / "unit"])

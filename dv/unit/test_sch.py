@@ -1,0 +1,322 @@
+"""Unit testbench of tn_sch with simple models of tn_qm and of the egress credit returns."""
+
+import math
+import random
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import tn_runner
+
+SEL_DEPTH = 2
+QUEUE_W = 7
+DESC_W = 60
+ENQ_W = 1 + QUEUE_W + DESC_W
+BYTES_LSB = 16
+CFG_W = 19
+LINE_BYTES_PER_CYCLE = 25e9 / 8 / 425e6
+GAP_BYTES = 20
+WINDOW = 256 * 1024
+SHARE_LIMIT = 0.02
+
+
+def value(handle):
+    raw = handle.value
+    if hasattr(raw, "to_unsigned"):
+        return raw.to_unsigned()
+    return int(raw)
+
+
+class Bench:
+    """Backlogged queues behind a tn_qm model and per-port egress streams that return credits."""
+
+    def __init__(self, dut, sizes, speed=1.0, refetch=(0, 4)):
+        self.dut = dut
+        self.num_queues = len(dut.i_q_ready)
+        self.num_ports = len(dut.i_flush)
+        self.num_classes = self.num_queues // self.num_ports
+        self.sizes = sizes
+        self.rate = LINE_BYTES_PER_CYCLE * speed
+        self.refetch = refetch
+        self.group = [0] * self.num_queues
+        self.quantum = [2048] * self.num_queues
+        self.backlog = [0] * self.num_queues
+        self.down = [(0, 0)] * self.num_queues
+        self.returning = []
+        self.fifo = [deque() for _ in range(self.num_ports)]
+        self.busy_until = [0] * self.num_ports
+        self.outstanding = [0] * self.num_ports
+        self.starts = [[] for _ in range(self.num_ports)]
+        self.pause = [[0] * self.num_classes for _ in range(self.num_ports)]
+        self.flush = [0] * self.num_ports
+        self.pause_seen = [[0] * self.num_classes for _ in range(self.num_ports)]
+        self.flush_seen = [0] * self.num_ports
+        self.driven_pause = [[0] * self.num_classes for _ in range(self.num_ports)]
+        self.driven_flush = [0] * self.num_ports
+        self.history = []
+        self.prev_sel = set()
+        self.selections = 0
+        self.cycle = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        for name in ("i_pause", "i_flush", "i_q_ready", "i_deq_desc", "i_desc_taken"):
+            getattr(dut, name).value = 0
+        self.write_cfg()
+        await ClockCycles(dut.i_clk, 4)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def write_cfg(self):
+        word = 0
+        for q in range(self.num_queues):
+            word |= ((self.quantum[q] << 3) | self.group[q]) << (q * CFG_W)
+        self.dut.i_sch_cfg.value = word
+
+    def ready(self, q):
+        start, end = self.down[q]
+        return self.backlog[q] > 0 and not (start <= self.cycle < end)
+
+    def check_selection(self, picks):
+        """Check the selections shown now: the port choice against the inputs of two cycles
+        ago, and the credit, pause and previous-cycle rules against those of the last cycle."""
+        if len(self.history) < 2:
+            assert not picks
+            return
+        ports = set()
+        for qid in picks:
+            port, cls = divmod(qid, self.num_classes)
+            assert port not in ports, f"cycle {self.cycle}: two selections for port {port}"
+            ports.add(port)
+            for age, (ready, pause, flush, prev, credit) in zip((2, 1), self.history):
+                assert ready[qid], f"cycle {self.cycle}: queue {qid} not ready {age} cycles ago"
+                assert qid not in prev, f"cycle {self.cycle}: queue {qid} selected twice in a row"
+                assert flush[port] or not pause[port][cls], (
+                    f"cycle {self.cycle}: queue {qid} paused {age} cycles ago")
+            assert self.history[1][4][port] > 0, (
+                f"cycle {self.cycle}: port {port} selected without a credit")
+            ready, pause, flush, prev, _ = self.history[0]
+            eligible = [port * self.num_classes + c for c in range(self.num_classes)
+                        if ready[port * self.num_classes + c]
+                        and port * self.num_classes + c not in prev
+                        and (flush[port] or not pause[port][c])]
+            top = max(self.group[q] for q in eligible)
+            assert self.group[qid] == top, (
+                f"cycle {self.cycle}: queue {qid} of group {self.group[qid]} "
+                f"selected while group {top} was eligible")
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        deq = value(dut.o_deq)
+        picks = []
+        for lane in range(2):
+            entry = (deq >> (lane * (QUEUE_W + 1))) & ((1 << (QUEUE_W + 1)) - 1)
+            if entry >> QUEUE_W:
+                picks.append(entry & ((1 << QUEUE_W) - 1))
+        self.check_selection(picks)
+
+        # tn_qm model: the descriptor follows one cycle later, the head refetch takes a while
+        returning = self.returning
+        self.returning = []
+        for qid in picks:
+            assert self.backlog[qid] > 0
+            self.backlog[qid] -= 1
+            size = random.choice(self.sizes) if isinstance(self.sizes, list) else self.sizes(qid)
+            gap = random.randint(*self.refetch)
+            self.down[qid] = (self.cycle + 1, self.cycle + 1 + gap)
+            self.returning.append((qid, size))
+            port = qid // self.num_classes
+            self.outstanding[port] += 1
+            assert self.outstanding[port] <= SEL_DEPTH, f"port {port} holds too many selections"
+            self.selections += 1
+        word = 0
+        for lane, (qid, size) in enumerate(returning):
+            word |= ((1 << (ENQ_W - 1)) | (qid << DESC_W) | (size << BYTES_LSB)) << (lane * ENQ_W)
+            self.fifo[qid // self.num_classes].append((qid, size))
+        dut.i_deq_desc.value = word
+
+        # egress model: take the next descriptor once the current packet is out
+        taken = 0
+        for port in range(self.num_ports):
+            if self.fifo[port] and self.busy_until[port] <= self.cycle:
+                qid, size = self.fifo[port].popleft()
+                self.busy_until[port] = self.cycle + math.ceil((size + GAP_BYTES) / self.rate)
+                self.outstanding[port] -= 1
+                self.starts[port].append((self.cycle, qid, size))
+                taken |= 1 << port
+        dut.i_desc_taken.value = taken
+
+        ready_word = 0
+        ready = [False] * self.num_queues
+        for q in range(self.num_queues):
+            if self.ready(q):
+                ready[q] = True
+                ready_word |= 1 << q
+        dut.i_q_ready.value = ready_word
+
+        pause_word = 0
+        for port in range(self.num_ports):
+            for cls in range(self.num_classes):
+                pause_word |= self.pause[port][cls] << (port * self.num_classes + cls)
+        dut.i_pause.value = pause_word
+        dut.i_flush.value = sum(f << p for p, f in enumerate(self.flush))
+
+        # what tn_sch sees in this cycle: pause and flush registered from the last cycle
+        credit = [SEL_DEPTH - self.outstanding[p] for p in range(self.num_ports)]
+        self.history = (self.history + [(ready, self.driven_pause, list(self.driven_flush),
+                                         set(picks), credit)])[-2:]
+        self.driven_pause = [list(row) for row in self.pause]
+        self.driven_flush = list(self.flush)
+
+    def share_errors(self, port, queues):
+        """Largest absolute share error of the given backlogged queues over every window."""
+        starts = self.starts[port]
+        weights = {q: self.quantum[q] for q in queues}
+        total_weight = sum(weights.values())
+        worst = 0.0
+        windows = 0
+        for first in range(len(starts)):
+            got = {q: 0 for q in queues}
+            total = 0
+            for _, qid, size in starts[first:]:
+                if total >= WINDOW:
+                    break
+                got[qid] += size
+                total += size
+            if total < WINDOW:
+                break
+            windows += 1
+            for q in queues:
+                worst = max(worst, abs(got[q] / total - weights[q] / total_weight))
+        return worst, windows
+
+
+def backlog_all(bench):
+    for q in range(bench.num_queues):
+        bench.backlog[q] = 10 ** 9
+
+
+@cocotb.test()
+async def dwrr_shares(dut):
+    random.seed(21)
+    bench = Bench(dut, list(range(64, 1519)), speed=4.0)
+    for q in range(bench.num_queues):
+        bench.quantum[q] = random.choice([600, 900, 1200, 1800, 2400, 3000])
+    await bench.reset()
+    backlog_all(bench)
+    for _ in range(45000):
+        await bench.step()
+    for port in range(bench.num_ports):
+        queues = list(range(port * bench.num_classes, (port + 1) * bench.num_classes))
+        worst, windows = bench.share_errors(port, queues)
+        assert windows >= 100, f"port {port}: only {windows} complete windows"
+        assert worst <= SHARE_LIMIT, f"port {port}: share error {worst:.4f} over {windows} windows"
+        dut._log.info("port %d: worst share error %.4f over %d windows", port, worst, windows)
+
+
+@cocotb.test()
+async def strict_priority(dut):
+    random.seed(22)
+    bench = Bench(dut, list(range(64, 1519)), speed=2.0, refetch=(0, 12))
+    for q in range(bench.num_queues):
+        bench.group[q] = random.randrange(4)
+        bench.quantum[q] = random.choice([1600, 3200, 9000])
+    await bench.reset()
+    for _ in range(6000):
+        for q in range(bench.num_queues):
+            if bench.backlog[q] == 0 and random.random() < 0.02:
+                bench.backlog[q] = random.randint(1, 20)
+        await bench.step()
+    served = {bench.group[qid] for port in bench.starts for _, qid, _ in port}
+    assert len(served) == 4, "not every group was served"
+    assert bench.selections > 300, f"only {bench.selections} selections"
+
+
+@cocotb.test()
+async def pause_bound(dut):
+    random.seed(23)
+    bench = Bench(dut, [64], speed=1.0)
+    await bench.reset()
+    backlog_all(bench)
+    paused_cls = 1
+    period = math.ceil((64 + GAP_BYTES) / bench.rate)
+    worst = 0
+    offsets = set()
+    for trial in range(3 * period):
+        # raise pause a given number of cycles after a packet of port 0 began
+        for _ in range(40):
+            await bench.step()
+        seen = len(bench.starts[0])
+        while len(bench.starts[0]) == seen:
+            await bench.step()
+        for _ in range(trial % period):
+            await bench.step()
+        for port in range(bench.num_ports):
+            bench.pause[port][paused_cls] = 1
+        await bench.step()
+        sampled = bench.cycle
+        offsets.add((sampled - bench.starts[0][-1][0]) % period)
+        for _ in range(6 * period):
+            await bench.step()
+        for port in range(bench.num_ports):
+            late = [c for c, qid, _ in bench.starts[port]
+                    if c > sampled and qid % bench.num_classes == paused_cls]
+            others = [c for c, qid, _ in bench.starts[port]
+                      if c > sampled and qid % bench.num_classes != paused_cls]
+            assert len(late) <= SEL_DEPTH, (
+                f"port {port}: {len(late)} packets of a paused class began after the pause was sampled")
+            assert len(others) >= 4, f"port {port}: unpaused classes stalled during pause"
+            worst = max(worst, len(late))
+        for port in range(bench.num_ports):
+            bench.pause[port][paused_cls] = 0
+    assert len(offsets) == period, f"pause offsets covered {sorted(offsets)} of {period}"
+    dut._log.info("at most %d packets began after pause over %d offsets", worst, len(offsets))
+
+
+@cocotb.test()
+async def flush_ignores_pause(dut):
+    random.seed(24)
+    bench = Bench(dut, list(range(64, 1519)), speed=2.0)
+    await bench.reset()
+    backlog_all(bench)
+    for port in range(bench.num_ports):
+        for cls in range(bench.num_classes):
+            bench.pause[port][cls] = 1
+    for _ in range(20):
+        await bench.step()
+    mark = bench.cycle
+    for _ in range(500):
+        await bench.step()
+    for port in range(bench.num_ports):
+        assert not [c for c, _, _ in bench.starts[port] if c > mark], f"port {port} sent while paused"
+    flushed = list(range(0, bench.num_ports, 2))
+    for port in flushed:
+        bench.flush[port] = 1
+    mark = bench.cycle + 2
+    for _ in range(1500):
+        await bench.step()
+    for port in range(bench.num_ports):
+        served = {qid % bench.num_classes for c, qid, _ in bench.starts[port] if c > mark}
+        if port in flushed:
+            assert served == set(range(bench.num_classes)), (
+                f"flushed port {port} served only classes {sorted(served)}")
+        else:
+            assert not served, f"paused port {port} was served without flush"
+
+
+SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
+LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
+
+
+@pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
+def test_sch(name, params):
+    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_arb.sv", "tn_sch.sv")]
+    tn_runner.run("tn_sch", sources, "test_sch", f"qmsch/sch_{name}",
+                  parameters=params, test_dirs=[tn_runner.ROOT / "dv" / "unit"])
