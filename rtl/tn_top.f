@@ -14,6 +14,9 @@ rtl/tn_qm_bank.sv
 rtl/tn_qm_free.sv
 rtl/tn_qm.sv
 rtl/tn_sch.sv
+rtl/tn_egr_port.sv
+rtl/tn_egr_rel_lane.sv
+rtl/tn_egr_rel.sv
 rtl/tn_egr.sv
 rtl/tn_csr_cfg.sv
 rtl/tn_csr_cnt.sv

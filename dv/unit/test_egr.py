@@ -1,0 +1,530 @@
+"""Unit test of tn_egr against models of tn_buf, tn_sch and tn_adm."""
+
+import random
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import tn_runner
+
+CELL_W = 15
+PORT_W = 4
+CLASS_W = 3
+QUEUE_W = 7
+BYTES_W = 14
+NCELL_W = 7
+CELL_BYTES = 128
+BEATS_PER_CELL = 16
+SEL_DEPTH = 2
+PKT_SKID = 16
+DROP_FLUSH = 8
+RD_LATENCY = 5
+LNK_LATENCY = 5
+# the first packets of a port all wait for their reads at once
+WARM_UP = 3
+
+DESC_FIELDS = [("head", CELL_W), ("tail", CELL_W), ("bytes", BYTES_W), ("cells", NCELL_W),
+               ("mark", 1), ("shared", 1), ("port", PORT_W), ("pg", CLASS_W)]
+ENQ_FIELDS = [("valid", 1), ("qid", QUEUE_W)] + DESC_FIELDS
+RD_RET_FIELDS = [("valid", 1), ("port", PORT_W), ("addr", CELL_W), ("next", CELL_W)]
+REL_FIELDS = [("valid", 1), ("head", CELL_W), ("cells", NCELL_W), ("port", PORT_W),
+              ("pg", CLASS_W)]
+LNK_REQ_FIELDS = [("valid", 1), ("addr", CELL_W)]
+LNK_RET_FIELDS = [("valid", 1), ("addr", CELL_W), ("next", CELL_W)]
+FREE_FIELDS = [("valid", 1), ("addr", CELL_W), ("port", PORT_W), ("pg", CLASS_W)]
+DROP_FIELDS = [("valid", 1), ("reason", 4), ("queue_valid", 1), ("qid", QUEUE_W),
+               ("port", PORT_W), ("pg", CLASS_W)]
+
+
+def width(fields):
+    return sum(w for _, w in fields)
+
+
+def pack(fields, values):
+    word = 0
+    for name, w in fields:
+        word = (word << w) | (values.get(name, 0) & ((1 << w) - 1))
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, w in reversed(fields):
+        values[name] = word & ((1 << w) - 1)
+        word >>= w
+    return values
+
+
+def pack_lanes(fields, lanes):
+    w = width(fields)
+    return sum(pack(fields, lane) << (w * i) for i, lane in enumerate(lanes))
+
+
+def unpack_lanes(fields, word, count):
+    w = width(fields)
+    return [unpack(fields, (word >> (w * i)) & ((1 << w) - 1)) for i in range(count)]
+
+
+def field(word, index, w):
+    return (word >> (index * w)) & ((1 << w) - 1)
+
+
+class Memory:
+    """Cell data and links, with a record of which cells have been freed."""
+
+    def __init__(self, num_cells, rng):
+        self.rng = rng
+        self.unused = list(range(num_cells))
+        rng.shuffle(self.unused)
+        self.data = {}
+        self.link = {}
+        self.freed = {}
+
+    def chain(self, cells):
+        addrs = [self.unused.pop() for _ in range(cells)]
+        for i, addr in enumerate(addrs):
+            self.data[addr] = self.rng.getrandbits(CELL_BYTES * 8)
+            self.link[addr] = addrs[i + 1] if i + 1 < cells else self.rng.getrandbits(CELL_W)
+        return addrs
+
+    def payload(self, addrs, length):
+        raw = b"".join(self.data[a].to_bytes(CELL_BYTES, "little") for a in addrs)
+        return raw[:length]
+
+
+class Env:
+    def __init__(self, dut, num_ports, num_classes, num_cells, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.num_ports = num_ports
+        self.num_classes = num_classes
+        self.mem = Memory(num_cells, self.rng)
+        self.pending = [deque() for _ in range(num_ports)]
+        self.credits = [SEL_DEPTH] * num_ports
+        self.in_flight = [deque() for _ in range(num_ports)]
+        self.received = [[] for _ in range(num_ports)]
+        self.beats = [[] for _ in range(num_ports)]
+        self.discards = []
+        self.rel_pending = deque()
+        self.rel_sent = []
+        self.rel_budget = PKT_SKID + 2
+        self.rel_stalls = 0
+        self.expect_free = {}
+        self.rd_pipe = deque([[] for _ in range(RD_LATENCY)])
+        self.lnk_pipe = deque([[None, None] for _ in range(LNK_LATENCY)])
+        self.outstanding = [0] * num_ports
+        self.errors = []
+        self.tready_prob = 1.0
+        self.grant_prob = 1.0
+        # reads wait a cycle or two, and at most one in three waits this long
+        self.grant_wait = 0
+        self.req_hold = {}
+        self.short_reads = {}
+        self.lnk_grant_prob = 1.0
+        self.flush = 0
+        self.cycle = 0
+        self.gap_beats = 0
+        self.gap_left = []
+        self.tready = 0
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+
+    def add_packet(self, port, length, cls=None):
+        cells = (length + CELL_BYTES - 1) // CELL_BYTES
+        addrs = self.mem.chain(cells)
+        cls = self.rng.randrange(self.num_classes) if cls is None else cls
+        pkt = {
+            "qid": port * self.num_classes + cls,
+            "head": addrs[0], "tail": addrs[-1], "bytes": length, "cells": cells,
+            "mark": self.rng.randrange(2), "port": self.rng.randrange(16),
+            "pg": self.rng.randrange(8), "addrs": addrs,
+            "payload": self.mem.payload(addrs, length),
+        }
+        for a in addrs:
+            self.expect_free[a] = (pkt["port"], pkt["pg"])
+        self.pending[port].append(pkt)
+
+    def add_chain(self, cells):
+        addrs = self.mem.chain(cells)
+        rel = {"valid": 1, "head": addrs[0], "cells": cells,
+               "port": self.rng.randrange(16), "pg": self.rng.randrange(8)}
+        for a in addrs:
+            self.expect_free[a] = (rel["port"], rel["pg"])
+        self.rel_pending.append(rel)
+
+    def outstanding_work(self):
+        return (any(self.pending) or any(self.in_flight) or self.rel_pending
+                or len(self.mem.freed) < len(self.expect_free))
+
+    async def reset(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_deq_desc.value = 0
+        dut.i_flush.value = 0
+        dut.i_rd_gnt.value = 0
+        dut.i_rd_ret.value = 0
+        dut.i_rd_data.value = 0
+        dut.i_rel.value = 0
+        dut.i_lnk_gnt.value = 0
+        dut.i_lnk_ret.value = 0
+        dut.i_tx_tready.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def step(self):
+        dut = self.dut
+        n = self.num_ports
+        self.cycle += 1
+
+        # descriptors taken return credits
+        taken = int(dut.o_desc_taken.value)
+        for p in range(n):
+            if taken >> p & 1:
+                self.credits[p] += 1
+
+        # frees
+        for free in unpack_lanes(FREE_FIELDS, int(dut.o_free.value), 2):
+            if not free["valid"]:
+                continue
+            addr = free["addr"]
+            if addr not in self.expect_free:
+                self.error(f"free of unknown cell {addr}")
+            elif addr in self.mem.freed:
+                self.error(f"cell {addr} freed twice")
+            elif self.expect_free[addr] != (free["port"], free["pg"]):
+                self.error(f"cell {addr} freed to {free['port']},{free['pg']}")
+            self.mem.freed[addr] = self.cycle
+
+        # discard events
+        for evt in unpack_lanes(DROP_FIELDS, int(dut.o_disc_evt.value), 2):
+            if evt["valid"]:
+                self.discards.append(evt)
+
+        # egress streams
+        tvalid = int(dut.o_tx_tvalid.value)
+        tdata = int(dut.o_tx_tdata.value)
+        tkeep = int(dut.o_tx_tkeep.value)
+        tlast = int(dut.o_tx_tlast.value)
+        tuser = int(dut.o_tx_tuser.value)
+        tready = 0
+        if len(self.gap_left) != n:
+            self.gap_left = [0] * n
+        for p in range(n):
+            if self.gap_left[p]:
+                self.gap_left[p] -= 1
+            elif self.rng.random() < self.tready_prob:
+                tready |= 1 << p
+            if (tvalid & tready) >> p & 1:
+                keep = field(tkeep, p, 8)
+                data = field(tdata, p, 64).to_bytes(8, "little")
+                last = tlast >> p & 1
+                if not last and keep != 0xFF:
+                    self.error(f"port {p} tkeep {keep:#x} inside a packet")
+                if keep == 0 or keep & (keep + 1):
+                    self.error(f"port {p} tkeep {keep:#x} not contiguous")
+                nbytes = bin(keep).count("1")
+                self.beats[p].append((data[:nbytes], tuser >> p & 1))
+                if last:
+                    self.received[p].append(self.beats[p])
+                    self.beats[p] = []
+                    self.gap_left[p] = self.gap_beats
+        self.tready = tready
+        dut.i_tx_tready.value = tready
+
+        # cell reads: two grants in distinct banks
+        req = int(dut.o_rd_req.value)
+        cells = int(dut.o_rd_cell.value)
+        order = [p for p in range(n) if req >> p & 1]
+        self.rng.shuffle(order)
+        gnt = 0
+        granted = []
+        banks = set()
+        for p in order:
+            addr = field(cells, p, CELL_W)
+            if p not in self.req_hold:
+                long_wait = self.short_reads.get(p, 2) >= 2 and self.rng.random() < 0.3
+                self.short_reads[p] = 0 if long_wait else self.short_reads.get(p, 2) + 1
+                self.req_hold[p] = self.grant_wait if long_wait else self.rng.randint(0, 2)
+            if self.req_hold[p]:
+                self.req_hold[p] -= 1
+                continue
+            if len(granted) < 2 and addr & 7 not in banks and self.rng.random() < self.grant_prob:
+                del self.req_hold[p]
+                banks.add(addr & 7)
+                gnt |= 1 << p
+                granted.append((p, addr))
+                self.outstanding[p] += 1
+                if self.outstanding[p] > 2:
+                    self.error(f"port {p} has three reads outstanding")
+        dut.i_rd_gnt.value = gnt
+        self.rd_pipe.append(granted)
+        returning = self.rd_pipe.popleft()
+        rets = []
+        datas = []
+        for p, addr in returning:
+            if addr in self.mem.freed:
+                self.error(f"cell {addr} read after its free")
+            self.outstanding[p] -= 1
+            rets.append({"valid": 1, "port": p, "addr": addr,
+                         "next": self.mem.link.get(addr, 0)})
+            datas.append(self.mem.data.get(addr, 0))
+        while len(rets) < 2:
+            rets.append({})
+            datas.append(0)
+        dut.i_rd_ret.value = pack_lanes(RD_RET_FIELDS, rets)
+        dut.i_rd_data.value = datas[0] | (datas[1] << (CELL_BYTES * 8))
+
+        # link-only reads, lane by lane
+        lnk_reqs = unpack_lanes(LNK_REQ_FIELDS, int(dut.o_lnk_req.value), 2)
+        lnk_gnt = 0
+        issued = [None, None]
+        for lane, lnk in enumerate(lnk_reqs):
+            if lnk["valid"] and self.rng.random() < self.lnk_grant_prob:
+                lnk_gnt |= 1 << lane
+                issued[lane] = lnk["addr"]
+        dut.i_lnk_gnt.value = lnk_gnt
+        self.lnk_pipe.append(issued)
+        lnk_rets = []
+        for addr in self.lnk_pipe.popleft():
+            if addr is None:
+                lnk_rets.append({})
+                continue
+            if addr in self.mem.freed:
+                self.error(f"link of cell {addr} read after its free")
+            lnk_rets.append({"valid": 1, "addr": addr, "next": self.mem.link.get(addr, 0)})
+        dut.i_lnk_ret.value = pack_lanes(LNK_RET_FIELDS, lnk_rets)
+
+        # released chains, with the skid after ready falls
+        if int(dut.o_rel_ready.value):
+            self.rel_budget = PKT_SKID + 2
+        else:
+            self.rel_stalls += 1
+        rel = []
+        for _ in range(2):
+            if self.rel_pending and self.rel_budget > 0 and self.rng.random() < 0.7:
+                rel.append(self.rel_pending.popleft())
+                self.rel_budget -= 0 if int(dut.o_rel_ready.value) else 1
+            else:
+                rel.append({})
+        self.rel_sent.extend(r for r in rel if r)
+        dut.i_rel.value = pack_lanes(REL_FIELDS, rel)
+
+        # scheduler selections
+        lanes = []
+        ports = list(range(n))
+        self.rng.shuffle(ports)
+        for p in ports * 2:
+            if len(lanes) < 2 and self.pending[p] and self.credits[p] > 0:
+                if self.rng.random() < 0.8:
+                    pkt = self.pending[p].popleft()
+                    self.credits[p] -= 1
+                    self.in_flight[p].append(pkt)
+                    lanes.append(dict(pkt, valid=1))
+        while len(lanes) < 2:
+            lanes.append({})
+        dut.i_deq_desc.value = pack_lanes(ENQ_FIELDS, lanes)
+        dut.i_flush.value = self.flush
+
+    async def run(self, limit):
+        for _ in range(limit):
+            await FallingEdge(self.dut.i_clk)
+            self.step()
+            if not self.outstanding_work() and all(not b for b in self.beats):
+                break
+        for _ in range(20):
+            await FallingEdge(self.dut.i_clk)
+            self.step()
+
+    def check(self):
+        errors = list(self.errors)
+        disc_by_port = [[] for _ in range(self.num_ports)]
+        for evt in self.discards:
+            if evt["reason"] != DROP_FLUSH or not evt["queue_valid"]:
+                errors.append(f"bad discard event {evt}")
+            disc_by_port[evt["qid"] // self.num_classes].append(evt)
+        for p in range(self.num_ports):
+            got = self.received[p]
+            disc = disc_by_port[p]
+            sent = list(self.in_flight[p])
+            if self.pending[p]:
+                errors.append(f"port {p}: {len(self.pending[p])} packets never selected")
+            i = 0
+            d = 0
+            for pkt in sent:
+                beats = got[i] if i < len(got) else None
+                if beats is not None and b"".join(b for b, _ in beats) == pkt["payload"]:
+                    if any(u != pkt["mark"] for _, u in beats):
+                        errors.append(f"port {p}: tuser differs from mark")
+                    i += 1
+                elif d < len(disc) and (disc[d]["qid"], disc[d]["port"], disc[d]["pg"]) == (
+                        pkt["qid"], pkt["port"], pkt["pg"]):
+                    d += 1
+                else:
+                    errors.append(f"port {p}: packet of {pkt['bytes']} bytes neither sent nor discarded")
+                    break
+            if i != len(got):
+                errors.append(f"port {p}: {len(got) - i} unexpected packets")
+            if d != len(disc):
+                errors.append(f"port {p}: {len(disc) - d} unexpected discard events")
+        missing = [a for a in self.expect_free if a not in self.mem.freed]
+        if missing:
+            errors.append(f"{len(missing)} cells never freed, first {missing[:4]}")
+        if int(self.dut.o_port_idle.value) != (1 << self.num_ports) - 1:
+            errors.append(f"port idle {int(self.dut.o_port_idle.value):#x} after drain")
+        assert not errors, "\n".join(errors[:20])
+
+
+def ports_of(dut):
+    return len(dut.o_tx_tvalid)
+
+
+def classes_of(dut):
+    return int(dut.NUM_CLASSES.value)
+
+
+def cells_of(dut):
+    return int(dut.NUM_CELLS.value)
+
+
+async def start(dut, seed):
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    env = Env(dut, ports_of(dut), classes_of(dut), cells_of(dut), seed)
+    await env.reset()
+    return env
+
+
+def random_length(rng):
+    pick = rng.random()
+    if pick < 0.4:
+        return rng.randint(64, 128)
+    if pick < 0.8:
+        return rng.randint(129, 1518)
+    if pick < 0.95:
+        return rng.randint(60, 300)
+    return rng.randint(1519, 9216)
+
+
+@cocotb.test()
+async def mixed_traffic(dut):
+    """Random lengths on every port with backpressure, grant loss and released chains."""
+    env = await start(dut, 11)
+    env.tready_prob = 0.7
+    env.grant_prob = 0.7
+    env.lnk_grant_prob = 0.6
+    for p in range(env.num_ports):
+        for _ in range(12):
+            env.add_packet(p, random_length(env.rng))
+    for _ in range(150):
+        env.add_chain(env.rng.choice([1, 1, 2, 3, 12, 72]))
+    await env.run(60000)
+    env.check()
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Short packets at line rate leave without an idle cycle between them."""
+    env = await start(dut, 12)
+    # preamble and gap of 20 bytes, and 27.2 against 25 Gb/s
+    env.gap_beats = 3
+    for p in range(env.num_ports):
+        for _ in range(40):
+            env.add_packet(p, env.rng.choice([64, 65, 128, 129, 200, 256]))
+    started = [False] * env.num_ports
+    gaps = 0
+    for _ in range(20000):
+        await FallingEdge(dut.i_clk)
+        env.step()
+        tvalid = int(dut.o_tx_tvalid.value)
+        for p in range(env.num_ports):
+            started[p] = len(env.received[p]) >= WARM_UP
+            waiting = len(env.received[p]) + 1 < len(env.in_flight[p]) + len(env.pending[p])
+            if started[p] and waiting and env.tready >> p & 1 and not tvalid >> p & 1:
+                gaps += 1
+        if not env.outstanding_work():
+            break
+    await env.run(100)
+    env.check()
+    dut._log.info("idle cycles between queued packets: %d", gaps)
+    assert gaps == 0, f"{gaps} idle cycles between queued packets"
+
+
+@cocotb.test()
+async def long_read_waits(dut):
+    """Reads that wait 16 cycles for a grant, one in three at most, leave no gap inside a packet."""
+    env = await start(dut, 16)
+    env.grant_wait = 16
+    for p in range(env.num_ports):
+        for _ in range(6):
+            env.add_packet(p, env.rng.choice([64, 1518, 9216]))
+    await env.run(60000)
+    env.check()
+
+
+@cocotb.test()
+async def release_rate(dut):
+    """Short and long chains drain at close to two frees per cycle."""
+    env = await start(dut, 13)
+    for _ in range(400):
+        env.add_chain(env.rng.choice([1, 2, 3, 4, 8, 20]))
+    cells = sum(1 for _ in env.expect_free)
+    begin = env.cycle
+    await env.run(20000)
+    env.check()
+    rate = cells / (max(env.mem.freed.values()) - begin)
+    dut._log.info("release rate %.2f frees per cycle", rate)
+    assert rate > 1.8, f"release rate {rate:.2f} frees per cycle"
+
+
+@cocotb.test()
+async def release_backpressure(dut):
+    """Scarce link grants fill the release queue, and ready falls without a loss."""
+    env = await start(dut, 15)
+    env.lnk_grant_prob = 0.1
+    for _ in range(300):
+        env.add_chain(env.rng.choice([1, 2, 4, 9]))
+    await env.run(60000)
+    env.check()
+    assert env.rel_stalls > 100, f"release ready was low for only {env.rel_stalls} cycles"
+
+
+@cocotb.test()
+async def flush_port(dut):
+    """A flushed port discards what it has selected and frees every cell."""
+    env = await start(dut, 14)
+    env.tready_prob = 0.5
+    for p in range(env.num_ports):
+        for _ in range(20):
+            env.add_packet(p, random_length(env.rng))
+    for _ in range(40):
+        env.add_chain(env.rng.choice([1, 2, 5]))
+    for _ in range(300):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.flush = 0b10 | (1 << (env.num_ports - 1))
+    for _ in range(3000):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.flush = 0
+    await env.run(60000)
+    env.check()
+    assert env.discards, "no packet was discarded"
+
+
+PARAMS = {
+    "small": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
+    "large": {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8},
+}
+
+
+@pytest.mark.parametrize("size", sorted(PARAMS))
+def test_egr(size):
+    sources = [tn_runner.RTL / name for name in (
+        "tn_pkg.sv", "tn_egr_port.sv", "tn_egr_rel_lane.sv", "tn_egr_rel.sv", "tn_egr.sv")]
+    tn_runner.run("tn_egr", sources, "test_egr", f"egr/{size}", parameters=PARAMS[size],
+                  extra_args=["--public-params"], test_dirs=[tn_runner.ROOT / "dv" / "unit"])

@@ -1,0 +1,246 @@
+module tn_egr_rel_lane
+  import tn_pkg::*;
+#(
+    parameter int unsigned CHAINS     = 4,
+    parameter int unsigned FREE_DEPTH = 8
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_load,
+    input  tn_rel_t     i_load_rel,
+    output logic        o_load_ready,
+    output tn_lnk_req_t o_lnk_req,
+    input  logic        i_lnk_gnt,
+    input  tn_lnk_ret_t i_lnk_ret,
+    output tn_free_t    o_free,
+    input  logic        i_free_pop
+);
+
+  localparam int unsigned CHAIN_IDX_W = $clog2(CHAINS);
+  localparam int unsigned FREE_IDX_W = $clog2(FREE_DEPTH);
+  localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int unsigned FLIGHT_W = $clog2(CHAINS + 1);
+
+  typedef enum logic [1:0] {
+    CHAIN_IDLE = 2'd0,
+    CHAIN_LINK = 2'd1,
+    CHAIN_WAIT = 2'd2,
+    CHAIN_LAST = 2'd3
+  } chain_state_e;
+
+  chain_state_e [CHAINS-1:0] chain_state_r;
+  chain_state_e [CHAINS-1:0] chain_state_nxt;
+  logic [CHAINS-1:0][CELL_W-1:0] chain_addr_r;
+  logic [CHAINS-1:0][CELL_W-1:0] chain_addr_nxt;
+  logic [CHAINS-1:0][NCELL_W-1:0] chain_left_r;
+  logic [CHAINS-1:0][NCELL_W-1:0] chain_left_nxt;
+  logic [CHAINS-1:0][PORT_W-1:0] chain_port_r;
+  logic [CHAINS-1:0][PORT_W-1:0] chain_port_nxt;
+  logic [CHAINS-1:0][CLASS_W-1:0] chain_pg_r;
+  logic [CHAINS-1:0][CLASS_W-1:0] chain_pg_nxt;
+  logic [CHAIN_IDX_W-1:0] link_ptr_r;
+  logic [CHAIN_IDX_W-1:0] link_ptr_nxt;
+  logic [CHAIN_IDX_W-1:0] last_ptr_r;
+  logic [CHAIN_IDX_W-1:0] last_ptr_nxt;
+
+  tn_lnk_req_t req_r;
+  tn_lnk_req_t req_nxt;
+  logic [FLIGHT_W-1:0] flight_r;
+  logic [FLIGHT_W-1:0] flight_nxt;
+
+  tn_free_t [FREE_DEPTH-1:0] free_r;
+  tn_free_t [FREE_DEPTH-1:0] free_nxt;
+  logic [FREE_IDX_W-1:0] free_wr_r;
+  logic [FREE_IDX_W-1:0] free_wr_nxt;
+  logic [FREE_IDX_W-1:0] free_rd_r;
+  logic [FREE_IDX_W-1:0] free_rd_nxt;
+  logic [FREE_COUNT_W-1:0] free_count_r;
+  logic [FREE_COUNT_W-1:0] free_count_nxt;
+
+  logic [CHAINS-1:0] ret_match;
+  logic [CHAINS-1:0] link_want;
+  logic [CHAINS-1:0] last_want;
+  logic [CHAINS-1:0] idle;
+  logic [CHAIN_IDX_W-1:0] ret_idx;
+  logic [CHAIN_IDX_W-1:0] link_idx;
+  logic [CHAIN_IDX_W-1:0] last_idx;
+  logic [CHAIN_IDX_W-1:0] load_idx;
+  logic link_found;
+  logic last_found;
+  logic load_found;
+  logic [FREE_COUNT_W:0] room_used;
+  logic push;
+  tn_free_t push_free;
+  logic req_load;
+  logic issue;
+  logic last_push;
+
+  // first set bit at or after a rotating start
+  function automatic logic [CHAIN_IDX_W:0] pick(input logic [CHAINS-1:0] want,
+                                                input logic [CHAIN_IDX_W-1:0] start);
+    logic [  CHAIN_IDX_W:0] found;
+    logic [CHAIN_IDX_W-1:0] idx;
+    found = '0;
+    for (int k = CHAINS - 1; k >= 0; k--) begin
+      idx = start + CHAIN_IDX_W'(k);
+      if (want[idx]) found = {1'b1, idx};
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CHAINS; c++) begin
+      ret_match[c] = i_lnk_ret.valid && chain_state_r[c] == CHAIN_WAIT
+          && chain_addr_r[c] == i_lnk_ret.addr;
+      link_want[c] = chain_state_r[c] == CHAIN_LINK;
+      last_want[c] = chain_state_r[c] == CHAIN_LAST;
+      idle[c] = chain_state_r[c] == CHAIN_IDLE;
+    end
+    ret_idx = '0;
+    for (int c = CHAINS - 1; c >= 0; c--) begin
+      if (ret_match[c]) ret_idx = CHAIN_IDX_W'(c);
+    end
+    {link_found, link_idx} = pick(link_want, link_ptr_r);
+    {last_found, last_idx} = pick(last_want, last_ptr_r);
+    {load_found, load_idx} = pick(idle, '0);
+  end
+
+  always_comb begin
+    chain_state_nxt = chain_state_r;
+    chain_addr_nxt  = chain_addr_r;
+    chain_left_nxt  = chain_left_r;
+    chain_port_nxt  = chain_port_r;
+    chain_pg_nxt    = chain_pg_r;
+    link_ptr_nxt    = link_ptr_r;
+    last_ptr_nxt    = last_ptr_r;
+    req_nxt         = req_r;
+    flight_nxt      = flight_r;
+    free_nxt        = free_r;
+    free_wr_nxt     = free_wr_r;
+    free_rd_nxt     = free_rd_r;
+    free_count_nxt  = free_count_r;
+    push            = 1'b0;
+    push_free       = '0;
+
+    // every link read in flight owns a free entry
+    room_used       = (FREE_COUNT_W + 1)'(free_count_r) + (FREE_COUNT_W + 1)'(flight_r);
+
+    // link returned, free the cell and step on
+    if (i_lnk_ret.valid) begin
+      push                     = 1'b1;
+      push_free.valid          = 1'b1;
+      push_free.addr           = chain_addr_r[ret_idx];
+      push_free.port           = chain_port_r[ret_idx];
+      push_free.pg             = chain_pg_r[ret_idx];
+      chain_addr_nxt[ret_idx]  = i_lnk_ret.next;
+      chain_left_nxt[ret_idx]  = chain_left_r[ret_idx] - 1'b1;
+      chain_state_nxt[ret_idx] = chain_left_r[ret_idx] == NCELL_W'(2) ? CHAIN_LAST : CHAIN_LINK;
+      flight_nxt               = flight_nxt - 1'b1;
+    end
+
+    // last cell needs no link read
+    last_push = !i_lnk_ret.valid && last_found && room_used < (FREE_COUNT_W + 1)'(FREE_DEPTH);
+    if (last_push) begin
+      push                      = 1'b1;
+      push_free.valid           = 1'b1;
+      push_free.addr            = chain_addr_r[last_idx];
+      push_free.port            = chain_port_r[last_idx];
+      push_free.pg              = chain_pg_r[last_idx];
+      chain_state_nxt[last_idx] = CHAIN_IDLE;
+      last_ptr_nxt              = last_idx + 1'b1;
+    end
+
+    // link read
+    req_load = !req_r.valid || i_lnk_gnt;
+    issue = req_load && link_found && room_used + (FREE_COUNT_W + 1)'(2) <= (FREE_COUNT_W + 1)'(FREE_DEPTH);
+    if (req_load) begin
+      req_nxt.valid = issue;
+    end
+    if (issue) begin
+      req_nxt.addr              = chain_addr_r[link_idx];
+      chain_state_nxt[link_idx] = CHAIN_WAIT;
+      link_ptr_nxt              = link_idx + 1'b1;
+      flight_nxt                = flight_nxt + 1'b1;
+    end
+
+    // new chain
+    if (i_load) begin
+      chain_state_nxt[load_idx] = i_load_rel.cells == NCELL_W'(1) ? CHAIN_LAST : CHAIN_LINK;
+      chain_addr_nxt[load_idx]  = i_load_rel.head;
+      chain_left_nxt[load_idx]  = i_load_rel.cells;
+      chain_port_nxt[load_idx]  = i_load_rel.port;
+      chain_pg_nxt[load_idx]    = i_load_rel.pg;
+    end
+
+    // free fifo
+    if (push) begin
+      free_nxt[free_wr_r] = push_free;
+      free_wr_nxt         = free_wr_r + 1'b1;
+      free_count_nxt      = free_count_nxt + 1'b1;
+    end
+    if (i_free_pop) begin
+      free_rd_nxt    = free_rd_r + 1'b1;
+      free_count_nxt = free_count_nxt - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_state_r <= {CHAINS{CHAIN_IDLE}};
+      link_ptr_r    <= '0;
+      last_ptr_r    <= '0;
+      req_r         <= '0;
+      flight_r      <= '0;
+      free_wr_r     <= '0;
+      free_rd_r     <= '0;
+      free_count_r  <= '0;
+    end else begin
+      chain_state_r <= chain_state_nxt;
+      link_ptr_r    <= link_ptr_nxt;
+      last_ptr_r    <= last_ptr_nxt;
+      req_r         <= req_nxt;
+      flight_r      <= flight_nxt;
+      free_wr_r     <= free_wr_nxt;
+      free_rd_r     <= free_rd_nxt;
+      free_count_r  <= free_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    chain_addr_r <= chain_addr_nxt;
+    chain_left_r <= chain_left_nxt;
+    chain_port_r <= chain_port_nxt;
+    chain_pg_r   <= chain_pg_nxt;
+    free_r       <= free_nxt;
+  end
+
+  assign o_load_ready = |idle;
+  assign o_lnk_req    = req_r;
+
+  always_comb begin
+    o_free       = free_r[free_rd_r];
+    o_free.valid = free_count_r != '0;
+  end
+
+  // checks
+  a_ret_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lnk_ret.valid |-> $onehot(ret_match));
+
+  a_load_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> load_found);
+
+  a_free_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(free_count_r) <= FREE_DEPTH && (!i_free_pop || free_count_r != '0));
+
+  a_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lnk_req.valid && !i_lnk_gnt |=> o_lnk_req.valid && $stable(
+      o_lnk_req.addr
+  ));
+
+  a_chain_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load |-> i_load_rel.valid && i_load_rel.cells != '0);
+
+endmodule
