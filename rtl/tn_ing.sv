@@ -1,39 +1,146 @@
 module tn_ing
   import tn_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS   = 16,
-  parameter int unsigned NUM_CLASSES = 8
+    parameter int unsigned NUM_PORTS   = 16,
+    parameter int unsigned NUM_CLASSES = 8
 ) (
-  input  logic                                     i_clk,
-  input  logic                                     i_rst_n,
-  input  logic                                     i_init_done,
-  input  logic [NUM_PORTS-1:0]                     i_rx_tvalid,
-  output logic [NUM_PORTS-1:0]                     o_rx_tready,
-  input  logic [NUM_PORTS-1:0][DATA_W-1:0]         i_rx_tdata,
-  input  logic [NUM_PORTS-1:0][KEEP_W-1:0]         i_rx_tkeep,
-  input  logic [NUM_PORTS-1:0]                     i_rx_tlast,
-  input  logic [NUM_PORTS-1:0]                     i_rx_tuser,
-  input  logic [NUM_PORTS-1:0]                     i_meta_valid,
-  output logic [NUM_PORTS-1:0]                     o_meta_ready,
-  input  tn_meta_t [NUM_PORTS-1:0]                 i_meta,
-  output logic [1:0][NUM_PORTS-1:0]                o_arb_req,
-  input  logic [1:0][NUM_PORTS-1:0]                i_gnt,
-  input  logic [1:0]                               i_alloc_ok,
-  input  logic [1:0][CELL_W-1:0]                   i_alloc_cell,
-  output logic [1:0]                               o_alloc_take,
-  input  logic                                     i_pkt_ready,
-  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]    i_doom,
-  output tn_cell_wr_t [1:0]                        o_wr,
-  output logic [1:0][CELL_DATA_W-1:0]              o_wr_data,
-  output tn_charge_t [1:0]                         o_charge,
-  output tn_pkt_t [1:0]                            o_pkt
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_init_done,
+    input  logic        [NUM_PORTS-1:0]                  i_rx_tvalid,
+    output logic        [NUM_PORTS-1:0]                  o_rx_tready,
+    input  logic        [NUM_PORTS-1:0][     DATA_W-1:0] i_rx_tdata,
+    input  logic        [NUM_PORTS-1:0][     KEEP_W-1:0] i_rx_tkeep,
+    input  logic        [NUM_PORTS-1:0]                  i_rx_tlast,
+    input  logic        [NUM_PORTS-1:0]                  i_rx_tuser,
+    input  logic        [NUM_PORTS-1:0]                  i_meta_valid,
+    output logic        [NUM_PORTS-1:0]                  o_meta_ready,
+    input  tn_meta_t    [NUM_PORTS-1:0]                  i_meta,
+    output logic        [          1:0][  NUM_PORTS-1:0] o_arb_req,
+    input  logic        [          1:0][  NUM_PORTS-1:0] i_gnt,
+    input  logic        [          1:0]                  i_alloc_ok,
+    input  logic        [          1:0][     CELL_W-1:0] i_alloc_cell,
+    output logic        [          1:0]                  o_alloc_take,
+    input  logic                                         i_pkt_ready,
+    input  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_doom,
+    output tn_cell_wr_t [          1:0]                  o_wr,
+    output logic        [          1:0][CELL_DATA_W-1:0] o_wr_data,
+    output tn_charge_t  [          1:0]                  o_charge,
+    output tn_pkt_t     [          1:0]                  o_pkt
 );
-  assign o_rx_tready = '0;
-  assign o_meta_ready = '0;
-  assign o_arb_req = '0;
-  assign o_alloc_take = '0;
-  assign o_wr = '0;
-  assign o_wr_data = '0;
-  assign o_charge = '0;
-  assign o_pkt = '0;
+
+  logic        [NUM_PORTS-1:0][            1:0] port_req;
+  logic        [NUM_PORTS-1:0][            1:0] port_gnt;
+  logic        [NUM_PORTS-1:0]                  port_needs_cell;
+  tn_cell_wr_t [NUM_PORTS-1:0]                  port_wr;
+  logic        [NUM_PORTS-1:0][CELL_DATA_W-1:0] port_wr_data;
+  tn_charge_t  [NUM_PORTS-1:0]                  port_charge;
+  tn_pkt_t     [NUM_PORTS-1:0]                  port_pkt;
+
+  tn_cell_wr_t [          1:0]                  wr_r;
+  tn_cell_wr_t [          1:0]                  wr_nxt;
+  logic        [          1:0][CELL_DATA_W-1:0] wr_data_r;
+  logic        [          1:0][CELL_DATA_W-1:0] wr_data_nxt;
+  tn_charge_t  [          1:0]                  charge_r;
+  tn_charge_t  [          1:0]                  charge_nxt;
+  tn_pkt_t     [          1:0]                  pkt_r;
+  tn_pkt_t     [          1:0]                  pkt_nxt;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign port_gnt[p] = {i_gnt[1][p], i_gnt[0][p]};
+
+    tn_ing_port #(
+        .NUM_CLASSES(NUM_CLASSES),
+        .PORT       (p)
+    ) u_port (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_init_done (i_init_done),
+        .i_rx_tvalid (i_rx_tvalid[p]),
+        .o_rx_tready (o_rx_tready[p]),
+        .i_rx_tdata  (i_rx_tdata[p]),
+        .i_rx_tkeep  (i_rx_tkeep[p]),
+        .i_rx_tlast  (i_rx_tlast[p]),
+        .i_rx_tuser  (i_rx_tuser[p]),
+        .i_meta_valid(i_meta_valid[p]),
+        .o_meta_ready(o_meta_ready[p]),
+        .i_meta      (i_meta[p]),
+        .o_req       (port_req[p]),
+        .i_gnt       (port_gnt[p]),
+        .i_alloc_ok  (i_alloc_ok),
+        .i_alloc_cell(i_alloc_cell),
+        .o_needs_cell(port_needs_cell[p]),
+        .i_pkt_ready (i_pkt_ready),
+        .i_doom      (i_doom[p]),
+        .o_wr        (port_wr[p]),
+        .o_wr_data   (port_wr_data[p]),
+        .o_charge    (port_charge[p]),
+        .o_pkt       (port_pkt[p])
+    );
+  end
+
+  // grant muxes, and-or over the one-hot grant of each column
+  always_comb begin
+    o_arb_req    = '0;
+    o_alloc_take = '0;
+    wr_nxt       = '0;
+    wr_data_nxt  = '0;
+    charge_nxt   = '0;
+    pkt_nxt      = '0;
+    for (int g = 0; g < 2; g++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        o_arb_req[g][p] = port_req[p][g];
+        if (i_gnt[g][p]) begin
+          o_alloc_take[g] = o_alloc_take[g] | port_needs_cell[p];
+          wr_nxt[g]       = wr_nxt[g] | port_wr[p];
+          wr_data_nxt[g]  = wr_data_nxt[g] | port_wr_data[p];
+          charge_nxt[g]   = charge_nxt[g] | port_charge[p];
+          pkt_nxt[g]      = pkt_nxt[g] | port_pkt[p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r     <= '0;
+      charge_r <= '0;
+      pkt_r    <= '0;
+    end else begin
+      wr_r     <= wr_nxt;
+      charge_r <= charge_nxt;
+      pkt_r    <= pkt_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < 2; g++) begin
+      if (wr_nxt[g].valid) wr_data_r[g] <= wr_data_nxt[g];
+    end
+  end
+
+  assign o_wr      = wr_r;
+  assign o_wr_data = wr_data_r;
+  assign o_charge  = charge_r;
+  assign o_pkt     = pkt_r;
+
+  // assertions
+  for (genvar g = 0; g < 2; g++) begin : g_column_checks
+    grant_one_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_gnt[g] & (i_gnt[g] - 1'b1)) == '0);
+
+    take_needs_alloc_ok :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_alloc_take[g] || i_alloc_ok[g]);
+
+    packet_end_needs_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !pkt_nxt[g].valid || i_pkt_ready);
+
+    charge_with_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_charge[g].valid == o_wr[g].valid);
+  end
+
+  write_lanes_distinct_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_wr[0].valid && o_wr[1].valid) || o_wr[0].addr != o_wr[1].addr);
+
 endmodule

@@ -4,7 +4,9 @@ rtl/tn_ram_1r1w.sv
 rtl/tn_arb.sv
 rtl/tn_fl_bank.sv
 rtl/tn_fl.sv
+rtl/tn_buf_link.sv
 rtl/tn_buf.sv
+rtl/tn_ing_port.sv
 rtl/tn_ing.sv
 rtl/tn_adm_alpha.sv
 rtl/tn_adm_ing.sv

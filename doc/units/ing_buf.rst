@@ -1,0 +1,167 @@
+Cellizers and cell buffer
+=========================
+
+tn_ing packs the ingress streams into cells and requests their writes.
+tn_buf holds the cells and their links and schedules the bank reads. Both
+follow the cell write and cell read paths of the microarchitecture manual.
+
+Cellizer
+--------
+
+tn_ing contains one ``tn_ing_port`` per ingress port. Each port holds one
+metadata word ahead of its packet and three cell slots in flops. One slot is
+being filled while up to two complete cells wait for a grant. When three
+cells are complete, ``o_rx_tready`` is lowered until a grant frees a slot. On
+the first beat of a packet ``o_rx_tready`` also stays low until a metadata
+word is held.
+
+Beat *k* of a cell is placed at bits ``[64*k +: 64]``, so byte *i* of the
+packet lands at bits ``[8*(i mod 128) +: 8]`` of its cell. Bytes of the last
+beat that ``tkeep`` does not cover are written as zero. The byte count takes
+``tkeep`` of the last beat as a run from byte 0.
+
+The oldest complete cell of a port requests a grant column. A request that
+needs a cell is raised on column *g* only while ``i_alloc_ok[g]`` is set, and
+a request that ends a packet only while ``i_pkt_ready`` is set. A marker
+request writes no cell and may take either column. The granted port pops its
+cell in the grant cycle *s*, takes the address of its column and remembers it
+as the previous cell of the packet.
+
+The grant mux is an AND-OR over the one-hot grant of each column, placed in
+cycle *s* and followed by the lane registers. Every lane output in *s+1* is a
+flop output.
+
+Drops found while a packet arrives
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - handling
+     - ``reason``
+   * - ``tuser`` set with ``tlast``
+     - the last cell is still written
+     - ``DROP_ERROR``
+   * - length passes 9,216 bytes
+     - the partial cell and the remaining beats are discarded, a marker ends
+       the packet
+     - ``DROP_OVERSIZE``
+   * - ``i_doom`` set for the packet's (port, group) when one of its cells is
+       about to request
+     - no further cell is written, the remaining beats are discarded, a
+       marker ends the packet
+     - ``DROP_INGRESS``
+
+``DROP_INGRESS`` takes precedence over the other two reasons, and
+``DROP_OVERSIZE`` over ``DROP_ERROR``. A packet of exactly 9,216 bytes is
+legal and writes 72 cells. The ``bytes`` field of an oversized packet holds
+the count at the beat that passed the limit (at most 9,224). A doomed packet
+keeps counting its bytes to ``tlast`` under the same limit. The
+end-of-packet descriptor of a marker carries the cells already written, with
+``head`` and ``tail`` zero when there are none.
+
+Cell buffer
+-----------
+
+The data are held in eight banks of ``tn_ram_sp`` (1,024 bits by
+``NUM_CELLS/8`` words). A cell address is ``{row, bank}``. Every bank is
+read or written at most once per cycle. Reads have priority, and a write
+never meets a read because tn_fl allocates only from banks that
+``o_wr_bank_free`` shows free.
+
+Write path
+~~~~~~~~~~
+
+tn_buf registers the write lanes in *s+1* and writes the data banks in
+*s+2*. A lane with ``link_valid`` places ``link[link_prev] = addr`` in the
+write queue of the link bank of ``link_prev`` in the same cycle.
+
+Each of the eight link banks is a ``tn_ram_1r1w`` of ``CELL_W`` bits by
+``NUM_CELLS/8`` words behind a 16-entry write queue. The queue takes two
+entries per cycle and writes one per cycle into the RAM, so a pair of link
+writes to one bank never stalls the cell writes. A read of a link bank is
+compared with every queue entry, including the one being written, and the
+newest matching entry replaces the RAM data. An older entry for the same row
+is hidden from the comparison when a newer one arrives. A link read issued in
+*s+1* or later therefore returns the value written with the lane presented
+in *s+1*.
+
+The queue cannot overflow. Only the last written cell of each ingress port
+can still receive a link write, so at most ``NUM_PORTS`` such cells lie in
+one bank when the queue starts to fill. While the queue is not empty it
+drains one entry per cycle, and at most one new cell per cycle is written
+into the bank. The occupancy therefore stays at or below ``NUM_PORTS``.
+
+Read scheduler
+~~~~~~~~~~~~~~
+
+The scheduler grants up to two of the ports' requests per cycle, in distinct
+banks. The first grant goes to the first requesting port at or after a
+rotating pointer. The second grant goes to the first requesting port, in the
+same rotation, whose cell lies in another bank. The pointer then moves to
+the port after the first grant. Link-only reads take the link banks that no
+data read of the same cycle uses, lane 0 first, and two link-only reads are
+never granted in one bank.
+
+A read granted in cycle *g* uses its banks in RAM cycle *g+3*.
+``o_wr_bank_free`` in cycle *g+1* is the complement of the banks granted in
+*g*, so a bank shown free in cycle *s* has no read in RAM cycle *s+2*. The
+RAM outputs of each bank are registered in *g+4*, and the lane is selected
+from those registers for the return in *g+5*.
+
+Read-grant bound
+~~~~~~~~~~~~~~~~
+
+A read request held from cycle *t* is granted no later than cycle
+*t + NUM_PORTS - 1*, that is within 16 cycles in the default build, whatever
+the banks of the other requests. While the port waits, the first grant goes
+to a port between the pointer and the waiting port, and the pointer moves
+past that port, so the distance to the waiting port shrinks every cycle until
+it is granted. The bound holds when every port requests one bank. It is
+checked by the assertion ``read_grant_bound`` in tn_buf, which counts the
+cycles each request has waited.
+
+Link-only reads have no bound of their own. A release lane whose link bank
+is read by a data read in every cycle waits until that stream of reads ends.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - latency in cycles
+   * - write grant (*s*) to write lane at tn_buf
+     - 1
+   * - write grant (*s*) to data RAM write
+     - 2
+   * - write grant (*s*) to link value visible to reads
+     - 3
+   * - read grant to RAM cycle
+     - 3
+   * - read grant to ``o_rd_ret`` and ``o_rd_data``
+     - 5
+   * - link-only read grant to ``o_lnk_ret``
+     - 5
+   * - read grant to ``o_wr_bank_free``
+     - 1
+
+RAM wrappers
+------------
+
+Both wrappers hold a behavioral array for simulation. With ``TN_ASAP7``
+defined they place ASAP7 macros instead, unless the array holds 4,096 bits
+or less, in which case it stays in flops. ``tn_ram_sp`` tiles
+``fakeram7_256x256`` in width and depth and registers the row select beside
+the macro output. ``tn_ram_1r1w`` tiles ``fakeregfile_128x64``. Entries
+narrower than the macro word are packed two, four or eight to a word, and
+the write mask of the macro selects the entry, so a 15-bit link bank of
+4,096 words uses eight macros. Read data are valid in the cycle after the
+read and hold no meaning in other cycles.
+
+Simulation models of both macros are in ``syn/macros``. Their pin names
+follow the LEF and Liberty views of the ASAP7 platform. The fakeregfile
+model has separate read and write clocks and a bit-wise active-high write
+mask, and both macros return read data one cycle after the read.

@@ -1,0 +1,333 @@
+"""Unit test of tn_ing with models of the arbiter, the free lists and admission."""
+
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+import tn_runner
+
+NUM_BANKS = 8
+CELL_W = 15
+PORT_W = 4
+CLASS_W = 3
+GROUP_W = 12
+CELL_BYTES = 128
+CELL_BITS = 1024
+MAX_PKT_BYTES = 9216
+META_W = 1 + GROUP_W + CLASS_W + 2 + 1 + CLASS_W
+WR_W = 1 + PORT_W + CELL_W + 1 + CELL_W
+CHARGE_W = 1 + PORT_W + CLASS_W
+PKT_W = 1 + PORT_W + META_W + CELL_W + CELL_W + 14 + 7 + 4
+DROP_NONE, DROP_ERROR, DROP_OVERSIZE, DROP_INGRESS = 0, 1, 2, 3
+
+
+def value(handle):
+    raw = handle.value
+    if hasattr(raw, "to_unsigned"):
+        return raw.to_unsigned()
+    return int(raw)
+
+
+def field(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def unpack(word, widths):
+    """Split a packed struct, first field in the most significant bits."""
+    out = []
+    lsb = sum(widths)
+    for width in widths:
+        lsb -= width
+        out.append(field(word, lsb, width))
+    return out
+
+
+def meta_pg(meta):
+    return meta & ((1 << CLASS_W) - 1)
+
+
+def expected_bytes(length):
+    """Bytes counted until the limit is passed, beats being eight bytes before the last."""
+    return length if length <= MAX_PKT_BYTES else min(length, MAX_PKT_BYTES + 8)
+
+
+class Bench:
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.num_ports = len(dut.o_rx_tready)
+        self.num_classes = len(dut.i_doom) // self.num_ports
+        self.doomed_pg = self.num_classes - 1
+        self.flaky_pg = self.num_classes - 2
+        self.flaky_doom = [False] * self.num_ports
+        self.sent = [[] for _ in range(self.num_ports)]
+        self.queue = [[] for _ in range(self.num_ports)]
+        self.beats = [[] for _ in range(self.num_ports)]
+        self.metas = [[] for _ in range(self.num_ports)]
+        self.descs = [[] for _ in range(self.num_ports)]
+        self.cells = {}
+        self.link = {}
+        self.charges = {}
+        self.free = [list(range(b, 1 << CELL_W, NUM_BANKS)) for b in range(NUM_BANKS)]
+        for bank in self.free:
+            rng.shuffle(bank)
+        self.used = set()
+        self.arb_ptr = [0, 0]
+        self.reasons = {}
+        self.cycle = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_init_done.value = 0
+        for name in ("i_rx_tvalid", "i_rx_tdata", "i_rx_tkeep", "i_rx_tlast", "i_rx_tuser",
+                     "i_meta_valid", "i_meta", "i_gnt", "i_alloc_ok", "i_alloc_cell",
+                     "i_pkt_ready", "i_doom"):
+            getattr(dut, name).value = 0
+        await ClockCycles(dut.i_clk, 4)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        for _ in range(3):
+            await FallingEdge(dut.i_clk)
+            assert value(dut.o_rx_tready) == 0 and value(dut.o_meta_ready) == 0
+        dut.i_init_done.value = 1
+
+    def add_packet(self, port, length, error=False, pg=None):
+        rng = self.rng
+        payload = bytes(rng.getrandbits(8) for _ in range(length))
+        if pg is None:
+            pg = rng.randrange(self.num_classes)
+        meta = (rng.getrandbits(META_W - CLASS_W) << CLASS_W) | pg
+        self.queue[port].append((payload, error, meta))
+        self.metas[port].append(meta)
+        beats = []
+        for offset in range(0, length, 8):
+            chunk = payload[offset:offset + 8]
+            last = offset + 8 >= length
+            keep = (1 << len(chunk)) - 1
+            beats.append((int.from_bytes(chunk, "little"), keep, last, error and last))
+        self.beats[port].extend(beats)
+
+    def expected(self, port, payload, error, meta):
+        length = len(payload)
+        if meta_pg(meta) == self.doomed_pg:
+            return (DROP_INGRESS, 0)
+        if length > MAX_PKT_BYTES:
+            return (DROP_OVERSIZE, MAX_PKT_BYTES // CELL_BYTES)
+        cells = (length + CELL_BYTES - 1) // CELL_BYTES
+        return (DROP_ERROR if error else DROP_NONE, cells)
+
+    def drive_streams(self):
+        dut = self.dut
+        ready = value(dut.o_rx_tready)
+        meta_ready = value(dut.o_meta_ready)
+        tvalid = tdata = tkeep = tlast = tuser = mvalid = meta = 0
+        for port in reversed(range(self.num_ports)):
+            tdata <<= 64
+            tkeep <<= 8
+            meta <<= META_W
+            present = bool(self.beats[port]) and self.rng.random() < 0.9
+            if present:
+                data, keep, last, error = self.beats[port][0]
+                tvalid |= 1 << port
+                tdata |= data
+                tkeep |= keep
+                tlast |= int(last) << port
+                tuser |= int(error) << port
+                if ready >> port & 1:
+                    self.beats[port].pop(0)
+            if self.metas[port]:
+                mvalid |= 1 << port
+                meta |= self.metas[port][0]
+                if meta_ready >> port & 1:
+                    self.metas[port].pop(0)
+        dut.i_rx_tvalid.value = tvalid
+        dut.i_rx_tdata.value = tdata
+        dut.i_rx_tkeep.value = tkeep
+        dut.i_rx_tlast.value = tlast
+        dut.i_rx_tuser.value = tuser
+        dut.i_meta_valid.value = mvalid
+        dut.i_meta.value = meta
+
+    def alloc_offer(self):
+        """Two cells in distinct banks, the second only with the first."""
+        banks = [b for b in range(NUM_BANKS) if self.free[b]]
+        self.rng.shuffle(banks)
+        offer = []
+        for bank in banks[:2]:
+            if self.rng.random() < 0.85:
+                offer.append(self.free[bank][-1])
+        return offer
+
+    def arbitrate(self, req):
+        gnt = [0, 0]
+        taken = 0
+        for col in range(2):
+            for step in range(self.num_ports):
+                port = (self.arb_ptr[col] + step) % self.num_ports
+                if req[col] >> port & 1 and not taken >> port & 1:
+                    gnt[col] = 1 << port
+                    taken |= 1 << port
+                    self.arb_ptr[col] = (port + 1) % self.num_ports
+                    break
+        return gnt
+
+    def collect(self):
+        """Lanes registered in the previous cycle."""
+        dut = self.dut
+        wr = value(dut.o_wr)
+        wr_data = value(dut.o_wr_data)
+        charge = value(dut.o_charge)
+        pkt = value(dut.o_pkt)
+        for lane in range(2):
+            valid, port, addr, link_valid, link_prev = unpack(
+                field(wr, lane * WR_W, WR_W), [1, PORT_W, CELL_W, 1, CELL_W])
+            if valid:
+                assert addr not in self.cells, f"cell {addr:#x} written twice"
+                self.cells[addr] = field(wr_data, lane * CELL_BITS, CELL_BITS).to_bytes(
+                    CELL_BYTES, "little")
+                if link_valid:
+                    assert link_prev not in self.link, f"cell {link_prev:#x} linked twice"
+                    self.link[link_prev] = addr
+            cvalid, cport, cpg = unpack(field(charge, lane * CHARGE_W, CHARGE_W),
+                                        [1, PORT_W, CLASS_W])
+            assert cvalid == valid
+            if cvalid:
+                assert cport == port
+                self.charges[(cport, cpg)] = self.charges.get((cport, cpg), 0) + 1
+            fields = unpack(field(pkt, lane * PKT_W, PKT_W),
+                            [1, PORT_W, META_W, CELL_W, CELL_W, 14, 7, 4])
+            if fields[0]:
+                self.check_packet(*fields[1:])
+
+    def check_packet(self, port, meta, head, tail, length, cells, reason):
+        assert self.queue[port], f"descriptor from port {port} without a packet"
+        payload, error, exp_meta = self.queue[port].pop(0)
+        assert meta == exp_meta, f"port {port}: metadata out of order"
+        exp_reason, exp_cells = self.expected(port, payload, error, meta)
+        if meta_pg(meta) == self.flaky_pg and reason == DROP_INGRESS:
+            exp_reason, exp_cells = DROP_INGRESS, min(cells, exp_cells)
+        assert (reason, cells) == (exp_reason, exp_cells), \
+            f"port {port} length {len(payload)}: reason {reason} cells {cells}"
+        assert length == expected_bytes(len(payload)), f"port {port}: bytes {length}"
+        key = (reason, cells > 0)
+        self.reasons[key] = self.reasons.get(key, 0) + 1
+        if cells == 0:
+            assert head == 0 and tail == 0
+            return
+        chain = [head]
+        for _ in range(cells - 1):
+            chain.append(self.link[chain[-1]])
+        assert chain[-1] == tail, f"port {port}: tail {tail:#x} is not the end of the chain"
+        stored = b"".join(self.cells[c] for c in chain)
+        check = min(len(payload), cells * CELL_BYTES)
+        assert stored[:check] == payload[:check], f"port {port}: payload differs"
+        self.sent[port].append(len(payload))
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        self.collect()
+        self.drive_streams()
+        offer = self.alloc_offer()
+        ok = (1 << len(offer)) - 1
+        cells = sum(c << (CELL_W * i) for i, c in enumerate(offer))
+        dut.i_alloc_ok.value = ok
+        dut.i_alloc_cell.value = cells
+        dut.i_pkt_ready.value = int(self.rng.random() < 0.8)
+        if self.rng.random() < 0.05:
+            port = self.rng.randrange(self.num_ports)
+            self.flaky_doom[port] = not self.flaky_doom[port]
+        doom = 0
+        for port in range(self.num_ports):
+            bits = (1 << self.doomed_pg) | (int(self.flaky_doom[port]) << self.flaky_pg)
+            doom |= bits << (port * self.num_classes)
+        dut.i_doom.value = doom
+        dut.i_gnt.value = 0
+        await Timer(1, unit="ps")
+        req_word = value(dut.o_arb_req)
+        req = [field(req_word, 0, self.num_ports),
+               field(req_word, self.num_ports, self.num_ports)]
+        gnt = self.arbitrate(req)
+        dut.i_gnt.value = gnt[0] | (gnt[1] << self.num_ports)
+        await Timer(1, unit="ps")
+        take = value(dut.o_alloc_take)
+        for col in range(2):
+            if take >> col & 1:
+                assert ok >> col & 1, "cell taken from a column without a cell"
+                bank = offer[col] % NUM_BANKS
+                self.free[bank].pop()
+
+    def busy(self):
+        return any(self.beats) or any(self.queue)
+
+
+async def run_traffic(dut, sizes, seed):
+    rng = random.Random(seed)
+    bench = Bench(dut, rng)
+    await bench.reset()
+    for port in range(bench.num_ports):
+        for _ in range(sizes):
+            length = rng.choice([64, 65, 127, 128, 129, 1500, 3000, rng.randrange(1, 400)])
+            bench.add_packet(port, length, error=rng.random() < 0.05)
+    for limit in range(200000):
+        if not bench.busy():
+            break
+        await bench.step()
+    for _ in range(4):
+        await bench.step()
+    assert not bench.busy(), "packets left in the cellizers"
+    return bench
+
+
+@cocotb.test()
+async def mixed_sizes(dut):
+    """Every port sends mixed sizes with errors, doomed groups and gated grants."""
+    bench = await run_traffic(dut, 24, 1)
+    dut._log.info("descriptors by (reason, cells written): %s", sorted(bench.reasons.items()))
+    for port in range(bench.num_ports):
+        assert bench.sent[port], f"port {port} sent nothing"
+    assert sum(bench.charges.values()) == len(bench.cells)
+    assert bench.reasons.get((DROP_INGRESS, True)), "no packet was doomed in mid-arrival"
+    assert bench.reasons.get((DROP_ERROR, True)), "no errored packet"
+
+
+@cocotb.test()
+async def limits(dut):
+    """Packets at and past 9,216 bytes, with an error on the legal one."""
+    rng = random.Random(2)
+    bench = Bench(dut, rng)
+    await bench.reset()
+    pg = 0
+    bench.add_packet(0, MAX_PKT_BYTES, pg=pg)
+    bench.add_packet(0, MAX_PKT_BYTES + 1, pg=pg)
+    bench.add_packet(0, 9300, pg=pg)
+    bench.add_packet(0, 64, pg=pg)
+    bench.add_packet(1, MAX_PKT_BYTES, error=True, pg=pg)
+    bench.add_packet(1, 129, pg=bench.doomed_pg)
+    bench.add_packet(1, 9400, pg=bench.doomed_pg)
+    bench.add_packet(1, 1, pg=pg)
+    for _ in range(20000):
+        if not bench.busy():
+            break
+        await bench.step()
+    assert not bench.busy(), "packets left in the cellizers"
+    assert bench.sent[0] == [MAX_PKT_BYTES, MAX_PKT_BYTES + 1, 9300, 64]
+
+
+PARAMS = {
+    "full": {"NUM_PORTS": 16, "NUM_CLASSES": 8},
+    "small": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
+}
+
+
+@pytest.mark.parametrize("name", sorted(PARAMS))
+def test_ing(name):
+    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_ing_port.sv", "tn_ing.sv")]
+    tn_runner.run("tn_ing", sources, "test_ing", f"ingbuf/ing_{name}",
+                  parameters=PARAMS[name], test_dirs=[tn_runner.ROOT / "dv" / "unit"])
