@@ -2,9 +2,6 @@ package tn_pkg;
 
   // fixed sizes
   localparam int unsigned MAX_PORTS = 16;
-  localparam int unsigned MAX_CLASSES = 8;
-  localparam int unsigned MAX_CELLS = 32768;
-  localparam int unsigned MAX_GROUPS = 4096;
   localparam int unsigned NUM_BANKS = 8;
   localparam int unsigned DATA_W = 64;
   localparam int unsigned KEEP_W = DATA_W / 8;
@@ -13,14 +10,12 @@ package tn_pkg;
   localparam int unsigned BEATS_PER_CELL = CELL_BYTES / KEEP_W;
   localparam int unsigned MAX_PKT_BYTES = 9216;
   localparam int unsigned MAX_PKT_CELLS = MAX_PKT_BYTES / CELL_BYTES;
-  localparam int unsigned PEND_DEPTH = 1024;
 
   // field widths, sized for the largest build; unused upper bits are zero
   localparam int unsigned PORT_W = 4;
   localparam int unsigned CLASS_W = 3;
   localparam int unsigned BANK_W = 3;
   localparam int unsigned CELL_W = 15;
-  localparam int unsigned ROW_W = CELL_W - BANK_W;
   localparam int unsigned GROUP_W = 12;
   localparam int unsigned QUEUE_W = PORT_W + CLASS_W;
   localparam int unsigned BYTES_W = 14;

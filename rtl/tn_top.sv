@@ -328,4 +328,13 @@ module tn_top
     .i_free_count   (free_count)
   );
 
+  // write grants agree with their summaries
+  for (genvar g = 0; g < 2; g++) begin : g_gnt_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arb_gnt_valid[g] == (arb_gnt[g] != '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arb_gnt_valid[g] |-> arb_gnt[g] == (NUM_PORTS'(1) << arb_gnt_idx[g]));
+  end
+
+
 endmodule

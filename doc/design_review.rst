@@ -1,0 +1,178 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through it (operations meeting on the same
+state, full queues, errors and resets in mid-operation), recomputed its
+budgets, and reported only faults they could show with a failing case. A
+second review of the plan followed the same rules. Every fault below was
+fixed in the plan or in the specification before the RTL that it concerns
+was written.
+
+The last column names the test or run that covers the case. A case marked
+*planned* has no test yet, because the unit it concerns is not built; the
+known-issues list in the README carries it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - A multicast packet waits in a long pending queue while a later
+       unicast packet of the same ingress port and class goes straight to
+       its queue and leaves first.
+     - high
+     - A per (ingress port, class) count of pending entries diverts later
+       unicast packets into the pending queue while it is not zero.
+     - planned (multicast): multicast then unicast from one port and class
+       with a backlogged pending queue
+   * - 2
+     - A storm of one-cell broadcast packets uses 16 descriptors per cell,
+       so the descriptor pool empties long before the cells and lossless
+       copies of other tenants are dropped.
+     - high
+     - Descriptors are an admitted resource: a committed count charged at
+       admission, a per-queue minimum and dynamic threshold for lossy
+       copies, a per (port, group) count with XOFF, and a lossless reserve.
+     - ``dv/unit/test_adm.py`` (``test_descriptors``,
+       ``test_desc_pool_lossless``); planned (multicast): broadcast storm
+       beside lossless unicast
+   * - 3
+     - A cell freed inline by egress does not say which ingress (port,
+       group) it was charged to, so that counter never returns to zero and
+       XOFF sticks.
+     - high
+     - Descriptors, release requests and every free carry the ingress port
+       and priority group.
+     - drain check at the end of every top-level test
+       (``dv/top/test_top.py``, ``dv/top/test_admission.py``)
+   * - 4
+     - Back-to-back 64-byte packets need more than one packet selected
+       ahead, and at pause either these start or they block other classes.
+     - high
+     - Selected packets are never held back, pause stops new selections at
+       once, and the specification bounds the packets started after pause
+       at two.
+     - ``dv/unit/test_sch.py`` (pause at every offset);
+       ``dv/top/test_admission.py`` (``test_pause_offsets``)
+   * - 5
+     - Copies of one packet decrement its reference count on consecutive
+       cycles and overlap a read-modify-write. Consecutive admissions to one
+       queue compare stale counts.
+     - high
+     - Reference counts forward across the read-modify-write window
+       (multicast). Admission forwards every charge still in its pipeline
+       and uses a conservatively reduced free count.
+     - ``dv/unit/test_adm.py`` (``test_back_to_back``,
+       ``test_last_cell_pair``); planned (multicast): reference-count unit
+       test and proof
+   * - 6
+     - Lossy groups fill the shared pool, and a lossless group still below
+       its static XOFF threshold finds no cell, so its packet is lost with
+       its headroom unused.
+     - high
+     - The lossless XOFF threshold is the smaller of its static value and
+       alpha times the free shared pool, XOFF also rises when the pool is
+       used up, and headroom is reserved from lossy traffic.
+     - ``dv/top/test_admission.py`` (``test_lossy_pool_then_lossless``)
+   * - 7
+     - A port is flushed while a copy for it waits in the pending queue;
+       the flush reports done, then the copy is enqueued and never leaves.
+     - medium
+     - Superseded by case 5 of the second review: every admitted copy is
+       enqueued and discarded by the flushed port.
+     - planned (multicast): flush with a copy pending
+   * - 8
+     - RAM port budgets: two free-list pushes per cycle into one bank, four
+       descriptor enqueues each writing two entries, no descriptor free
+       list, three reference-count writes per cycle.
+     - high
+     - Two entries per word with a write mask in the free lists, a
+       pre-allocated tail slot per queue with per-bank write queues, a
+       descriptor free list, and reference counts indexed by the last cell.
+     - ``dv/unit/test_fl.py`` (``frees_to_one_bank``); ``dv/unit/test_qm.py``
+       (``all_lanes_one_queue``, ``bank_conflicts``); formal ``tn_fl``;
+       planned (multicast): reference counts
+   * - 9
+     - A port's next cell waits behind 15 copies in one bank, and with one
+       read in flight the egress packet has a gap (a MAC underrun).
+     - medium
+     - Two reads in flight per port, two cells held before a packet starts,
+       a stated read-grant bound, and bus-rate bursts absorbed by ``tready``.
+     - ``dv/unit/test_buf.py`` (``one_bank_grant_bound``); egress gap check
+       in every top-level test
+   * - 10
+     - Headroom sized in bytes misses cell packing (a 129-byte frame fills
+       two cells) and the cells the block holds before charging them.
+     - high
+     - The specification gives the headroom formula in cells with the
+       worst-case packing and the block's own uncharged cells.
+     - ``dv/top/test_admission.py`` (``test_lossless_incast_129``)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - A lossless group in XOFF fills its headroom, another group frees a
+       few cells, XOFF is released although the headroom is still full, and
+       the next XOFF finds no headroom.
+     - high
+     - XOFF is held until the group's headroom count is zero.
+     - ``dv/unit/test_adm.py`` (``test_xoff_held_by_headroom``);
+       ``dv/top/test_admission.py`` (``test_repeated_xoff_paused``)
+   * - 2
+     - The headroom formula misses the maximum frame in front of the
+       outgoing PFC frame and the PFC frame itself, so correctly sized
+       headroom overflows.
+     - high
+     - The formula counts two maximum frames, the PFC frame and the cable
+       in both directions.
+     - ``dv/top/test_admission.py`` (``test_lossless_incast_129``, MAC
+       model sends PFC behind a maximum frame)
+   * - 3
+     - Lossy multicast fills the pending queue, and a lossless packet on
+       another port waits in its cellizer without raising XOFF until its
+       MAC overflows.
+     - high
+     - Specified for the replicator: entries reserved for lossless groups
+       and a per-group entry count that raises XOFF.
+     - planned (multicast)
+   * - 4
+     - A bank conflict stalls one enqueue lane and a later packet of the
+       same flow overtakes the stalled one.
+     - high
+     - tn_qm stalls all four lanes together, and the pending count is
+       decremented only after the copy is appended.
+     - ``dv/unit/test_qm.py`` (``bank_conflicts``, order checked per queue)
+   * - 5
+     - A copy dropped by the replicator during a flush never releases its
+       reference, so the packet's cells leak.
+     - high
+     - Specified for the replicator: it never drops a copy, and the flushed
+       port's discard path walks, counts and releases every copy.
+     - planned (multicast)
+   * - 6
+     - One release engine following links frees at most one cell every two
+       cycles, below the drop rate of a 16-port lossy overload.
+     - high
+     - The release engine walks several chains at once, interleaved across
+       link banks.
+     - ``dv/unit/test_egr.py`` (``release_rate``); planned: 16-port lossy
+       overload at the top level
