@@ -21,8 +21,8 @@ OPERATORS = [
     ("lt_to_le", "control", r"(?<![<=]) < (?!=)", " <= "),
     ("drop_not", "control", r"!(?!=)", ""),
     ("true_to_false", "control", r"1'b1", "1'b0"),
-    ("plus_one_to_two", "data", r"\+ 1\b", "+ 2"),
-    ("minus_one_to_two", "data", r"- 1\b", "- 2"),
+    ("plus_one_to_two", "data", r"\+ 1\b(?!')", "+ 2"),
+    ("minus_one_to_two", "data", r"- 1\b(?!')", "- 2"),
     ("plus_to_minus", "data", r" \+ ", " - "),
     ("bitand_to_bitor", "data", r" & ", " | "),
     ("bitor_to_bitand", "data", r" \| ", " & "),
@@ -31,14 +31,21 @@ OPERATORS = [
 ]
 
 SKIP = re.compile(r"^\s*(//|module|endmodule|import|input|output|localparam|parameter|"
-                  r"typedef|assert|assume|cover|property|endproperty|logic|genvar|`)")
+                  r"typedef|logic|genvar|for \(|`)")
+CHECK = re.compile(r"^\s*(assert|assume|cover|property)\b")
 
 
 def candidates(path, kind):
-    """(line number, text, operator) for every line an operator of this kind applies to."""
+    """(line number, operator) for every line of logic an operator of this kind applies to."""
     out = []
+    in_check = False
     for number, text in enumerate(path.read_text().splitlines(), start=1):
-        if SKIP.match(text) or "@(posedge" in text and "assert" in text:
+        if CHECK.match(text):
+            in_check = True
+        if in_check:
+            in_check = not text.rstrip().endswith(";")
+            continue
+        if SKIP.match(text):
             continue
         for name, op_kind, pattern, _ in OPERATORS:
             if op_kind == kind and re.search(pattern, text.split("//")[0]):
