@@ -121,6 +121,9 @@ past that port, so the distance to the waiting port shrinks every cycle until
 it is granted. The bound holds when every port requests one bank. It is
 checked by the assertion ``read_grant_bound`` in tn_buf, which counts the
 cycles each request has waited.
+SymbiYosys proves it without a depth limit, using abc pdr, at 4 and 16 ports
+with 16 cells and idle write lanes in ``tn_buf_grant_n4.sby`` and
+``tn_buf_grant_n16.sby``.
 
 Link-only reads have no bound of their own. A release lane whose link bank
 is read by a data read in every cycle waits until that stream of reads ends.
