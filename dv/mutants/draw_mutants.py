@@ -9,7 +9,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "ci"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "ci", "note"]
 
 # fixed operator list: (name, kind, pattern, replacement)
 OPERATORS = [
@@ -81,7 +81,7 @@ def main():
     rows = []
     if TABLE.exists():
         with TABLE.open() as fh:
-            rows = list(csv.DictReader(fh, delimiter="\t"))
+            rows = [dict(r, note=r.get("note") or "") for r in csv.DictReader(fh, delimiter="\t")]
     next_id = 1 + max((int(r["id"]) for r in rows), default=0)
 
     files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
@@ -105,7 +105,8 @@ def main():
             new_rows.append({"id": next_id, "unit": args.unit,
                              "file": str(path.relative_to(ROOT)), "line": number,
                              "kind": kind, "operator": name, "old": old.strip(),
-                             "new": new.strip(), "test": args.test, "ci": "yes"})
+                             "new": new.strip(), "test": args.test, "ci": "yes",
+                             "note": ""})
             next_id += 1
 
     with TABLE.open("w", newline="") as fh:

@@ -39,6 +39,18 @@ def run_one(row):
                           cwd=work, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build"
+    if row["ci"] == "eqy":
+        # the mutant is claimed equivalent: the named eqy script must prove it on the faulted copy
+        eqy_dir = work / "eqy"
+        env = dict(os.environ, TN_RTL_DIR=str(rtl))
+        try:
+            proof = subprocess.run(["eqy", "-f", "-d", str(eqy_dir), str(ROOT / row["test"])],
+                                   cwd=ROOT, env=env, capture_output=True, text=True,
+                                   timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            return row, "eqy timed out"
+        (work / "eqy.log").write_text(proof.stdout + proof.stderr)
+        return row, "equivalent" if proof.returncode == 0 else "not proved equivalent"
     env = dict(os.environ, TN_RTL_DIR=str(rtl), TN_BUILD_DIR=str(work / "build"))
     try:
         test = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:xdist",
@@ -56,7 +68,14 @@ def run_one(row):
 
 def main():
     with TABLE.open() as fh:
-        rows = [r for r in csv.DictReader(fh, delimiter="\t") if r["ci"] == "yes"]
+        rows = list(csv.DictReader(fh, delimiter="\t"))
+    waived = [r for r in rows if r["ci"] == "waived"]
+    if len(waived) > 2:
+        print(f"{len(waived)} mutants waived, at most two may be")
+        return 1
+    for row in waived:
+        print(f"{row['id']:>3} {row['unit']:<8} waived: {row['note']}")
+    rows = [r for r in rows if r["ci"] in ("yes", "eqy")]
     if not rows:
         print("no mutants enabled")
         return 1
@@ -66,9 +85,9 @@ def main():
     bad = 0
     for row, outcome in results:
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {outcome}")
-        if outcome != "killed":
+        if outcome not in ("killed", "equivalent"):
             bad += 1
-    print(f"{len(results) - bad} of {len(results)} mutants killed")
+    print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent")
     return 1 if bad else 0
 
 
