@@ -1,0 +1,929 @@
+Tenino-TM interface specification
+=================================
+
+Tenino-TM (``tn_top``) is a store-and-forward, shared-buffer traffic manager
+for a switch with up to 16 ports of 25GbE. Packets arrive on the ingress
+AXI4-Stream ports together with one metadata word each, are stored in
+128-byte cells of a shared buffer, and are admitted or dropped as a whole
+once their last cell is stored. Admitted packets wait in a queue per egress
+port and traffic class and leave on the egress AXI4-Stream ports. The buffer
+is organized as eight banks and accepts two cell writes and two cell reads
+per cycle.
+
+The block has one clock, ``i_clk``, at 425 MHz, and one synchronous
+active-low reset, ``i_rst_n``. Every port, the APB4 register interface
+included, is synchronous to ``i_clk``. A port is sampled at the rising edge
+of ``i_clk``.
+
+Parameters
+----------
+
+================ ========= ====================================== =====================
+parameter        default   legal values                           meaning
+================ ========= ====================================== =====================
+``NUM_PORTS``    16        4 to 16                                ingress and egress
+                                                                  ports
+``NUM_CELLS``    32,768    4,096 to 32,768, power of two          buffer cells of 128
+                                                                  bytes
+``NUM_CLASSES``  8         4 or 8                                 traffic classes and
+                                                                  priority groups
+``NUM_GROUPS``   4,096     256 to 4,096, power of two             multicast groups
+================ ========= ====================================== =====================
+
+Two values are derived from them and used throughout this manual:
+
+::
+
+   NUM_QUEUES = NUM_PORTS * NUM_CLASSES
+   DESC_CAP   = NUM_CELLS - NUM_QUEUES
+
+``DESC_CAP`` is the number of descriptors that admission can commit. Each
+queue keeps one descriptor slot allocated in advance, which is why it is
+below ``NUM_CELLS``.
+
+The following constants are fixed in every build:
+
+================== ======= ================================================
+constant           value   meaning
+================== ======= ================================================
+cell size          128     bytes per cell
+data width         64      bits per beat, 8 bytes of ``tkeep``
+maximum packet     9,216   bytes, so at most 72 cells
+``FREE_MARGIN``    16      cells or descriptors held back from the alpha
+                           terms
+alpha code range   0..15   see `Alpha`_
+================== ======= ================================================
+
+Ports
+-----
+
+Per-port signals are packed arrays indexed by port, for example
+``o_rx_tready[NUM_PORTS-1:0]`` or ``i_rx_tdata[NUM_PORTS-1:0][63:0]``. Per-port,
+per-class signals are indexed ``[NUM_PORTS-1:0][NUM_CLASSES-1:0]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 22 54
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 425 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_rx_tvalid``
+     - in
+     - ``[NUM_PORTS-1:0]``
+     - ingress beat valid
+   * - ``o_rx_tready``
+     - out
+     - ``[NUM_PORTS-1:0]``
+     - ingress beat accepted
+   * - ``i_rx_tdata``
+     - in
+     - ``[NUM_PORTS-1:0][63:0]``
+     - ingress data, byte 0 in bits 7:0
+   * - ``i_rx_tkeep``
+     - in
+     - ``[NUM_PORTS-1:0][7:0]``
+     - ingress byte enables
+   * - ``i_rx_tlast``
+     - in
+     - ``[NUM_PORTS-1:0]``
+     - last beat of the packet
+   * - ``i_rx_tuser``
+     - in
+     - ``[NUM_PORTS-1:0]``
+     - packet error, sampled only with ``i_rx_tlast``
+   * - ``i_meta_valid``
+     - in
+     - ``[NUM_PORTS-1:0]``
+     - metadata word valid
+   * - ``o_meta_ready``
+     - out
+     - ``[NUM_PORTS-1:0]``
+     - metadata word accepted
+   * - ``i_meta``
+     - in
+     - ``tn_meta_t [NUM_PORTS-1:0]``
+     - metadata word, 22 bits per port (see `Metadata word`_)
+   * - ``i_pause``
+     - in
+     - ``[NUM_PORTS-1:0][NUM_CLASSES-1:0]``
+     - received pause, a level per egress port and class
+   * - ``o_xoff``
+     - out
+     - ``[NUM_PORTS-1:0][NUM_CLASSES-1:0]``
+     - XOFF request, a level per ingress port and priority group
+   * - ``o_tx_tvalid``
+     - out
+     - ``[NUM_PORTS-1:0]``
+     - egress beat valid
+   * - ``i_tx_tready``
+     - in
+     - ``[NUM_PORTS-1:0]``
+     - egress beat accepted
+   * - ``o_tx_tdata``
+     - out
+     - ``[NUM_PORTS-1:0][63:0]``
+     - egress data, byte 0 in bits 7:0
+   * - ``o_tx_tkeep``
+     - out
+     - ``[NUM_PORTS-1:0][7:0]``
+     - egress byte enables
+   * - ``o_tx_tlast``
+     - out
+     - ``[NUM_PORTS-1:0]``
+     - last beat of the packet
+   * - ``o_tx_tuser``
+     - out
+     - ``[NUM_PORTS-1:0]``
+     - ECN mark, constant over the packet
+   * - ``i_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``i_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``i_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``i_paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, a level
+
+Metadata word
+-------------
+
+``tn_meta_t`` is a packed word of 22 bits. The fields are listed from the
+most significant bit down.
+
+========== ======= ====== ==================================================
+field      bits    width  meaning
+========== ======= ====== ==================================================
+``mcast``  21      1      multicast packet
+``dest``   20:9    12     egress port for unicast, group for multicast
+``tc``     8:6     3      traffic class, which selects the egress queue
+``color``  5:4     2      drop precedence: 0 green, 1 yellow, 2 red, 3 is
+                          treated as red
+``ecn``    3       1      the packet is ECN-capable
+``pg``     2:0     3      ingress priority group
+========== ======= ====== ==================================================
+
+With ``NUM_CLASSES = 4`` the upper bit of ``tc`` and of ``pg`` is ignored, so
+``tc = 5`` acts as class 1. The forwarding pipeline must keep both fields
+below 4 in such a build. The field ``dest`` is never truncated. A unicast
+``dest`` of ``NUM_PORTS`` or more is dropped (``DROP_BAD_DEST``).
+
+The queue of a unicast packet is
+
+::
+
+   q = dest * NUM_CLASSES + tc
+
+which is also the index used by the per-queue registers.
+
+Ingress
+-------
+
+Each ingress port is an AXI4-Stream receiver with a 64-bit data bus. The
+block only takes data with ``i_rx_tvalid`` and ``o_rx_tready`` both high at
+a clock edge. A packet is the sequence of beats up to and including the beat
+with ``i_rx_tlast``.
+
+Beat format
+~~~~~~~~~~~
+
+Every beat except the last carries 8 bytes and has ``tkeep`` all ones. The
+last beat carries 1 to 8 bytes, and its ``tkeep`` is a contiguous run of ones
+from byte 0 (``0x01``, ``0x03``, up to ``0xFF``). The packet length is
+
+::
+
+   bytes = 8 * (beats - 1) + popcount(tkeep of the last beat)
+
+Legal packets are 1 to 9,216 bytes long. Any other ``tkeep`` pattern is a
+protocol violation. The bytes delivered for such a packet are undefined, but
+the buffer state stays consistent and every counter still returns to zero
+after drain.
+
+``i_rx_tuser`` is the error flag and is sampled only on the beat with
+``i_rx_tlast``. Its value on other beats is ignored.
+
+Metadata channel
+~~~~~~~~~~~~~~~~
+
+The metadata channel of a port carries exactly one word per packet, in packet
+order, taken when ``i_meta_valid`` and ``o_meta_ready`` are both high. Each
+port holds one word ahead. ``o_meta_ready`` is high while that holding place
+is empty, and the word leaves it when the first beat of its packet is
+accepted. A word can therefore arrive before its packet, any number of cycles
+ahead, and the first beat of a packet is not accepted (``o_rx_tready`` is
+low) until its word is held. The words of one port are never reordered, and
+the words of different ports are independent.
+
+Flow control
+~~~~~~~~~~~~
+
+``o_rx_tready`` may drop at any time, inside a packet included. At 25GbE line
+rate (20 bytes of preamble and inter-packet gap per packet on the wire) with
+uniform traffic on every port, it is low for no longer than the write grant
+latency, so a MAC with a small receive FIFO never overflows. Bursts at the
+full bus rate are absorbed by holding ``o_rx_tready`` low for longer.
+
+Before the initialization sweep after reset has ended, every
+``o_rx_tready`` and ``o_meta_ready`` is low.
+
+Errored and oversized packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet with ``i_rx_tuser`` high on its last beat is dropped at admission as
+``DROP_ERROR``. Its cells are written first and are released after the
+decision.
+
+A packet longer than 9,216 bytes has its first 72 cells written. Its
+remaining beats are accepted up to ``i_rx_tlast`` and discarded, and it is
+dropped at admission as ``DROP_OVERSIZE``.
+
+When more than one reason applies, the packet is counted once, under the
+reason that became known first. A packet that was doomed (see `Doom`_) is
+counted as ``DROP_INGRESS`` or ``DROP_HEADROOM`` even when it is also
+oversized or errored, because doom can only happen before the 9,217th byte.
+An oversized packet with ``i_rx_tuser`` set is counted as ``DROP_OVERSIZE``.
+
+Egress
+------
+
+Each egress port is an AXI4-Stream transmitter with a 64-bit data bus. A beat
+is transferred when ``o_tx_tvalid`` and ``i_tx_tready`` are both high at a
+clock edge.
+
+Every beat except the last has ``o_tx_tkeep`` all ones. The last beat has
+``o_tx_tlast`` high and a contiguous run of ones from byte 0 in
+``o_tx_tkeep``. The bytes and the ``tkeep`` of every packet sent equal those
+that were received, beat for beat. ``o_tx_tuser`` is the ECN mark of the
+packet and is constant from its first beat to its last.
+
+A packet starts only when its first two cells, or its only cell, are held in
+the egress port. From the first beat to the beat with ``o_tx_tlast``,
+``o_tx_tvalid`` stays high and the beat is held stable until it is taken.
+``i_tx_tready`` may be low at any time and for any number of cycles. Between
+packets ``o_tx_tvalid`` may be low.
+
+While packets are queued for a port that is not paused and ``i_tx_tready``
+is high, the port sends at no less than 25GbE line rate, counting 20 bytes of
+preamble and gap per packet.
+
+Cells and buffer
+----------------
+
+A packet of ``B`` bytes is stored in ``ceil(B / 128)`` cells, which are
+written in order as they fill. The buffer holds ``NUM_CELLS`` cells. A cell
+is freed after it has been read for the last time. For a packet that is sent
+this happens while the packet leaves, cell by cell, and for a dropped or
+discarded packet when its cells are released. A freed cell is returned to the
+ingress (port, priority group) that was charged for it in the same cycle.
+
+Admission
+---------
+
+Every packet is decided once, at one point, called the decision below. The
+decision is made when the packet's last cell has been written, or, for a
+packet that ends without writing a cell, at its end. A packet is either
+admitted to its queue or dropped and counted once under its reason. Lossy
+traffic is never dropped after the decision and never truncated.
+
+Admission keeps its counts in cells and descriptors. One descriptor is used
+by every admitted packet from its decision until it is dequeued.
+
+Configuration
+~~~~~~~~~~~~~
+
+Admission is configured per priority group (shared by every ingress port),
+per class (shared by every egress port), and globally. The register map is
+in `Registers`_.
+
+.. list-table:: Priority group profile ``pg_cfg[g]``
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - field
+     - width
+     - meaning
+   * - ``lossless``
+     - 1
+     - the group is lossless and uses XOFF and headroom
+   * - ``min``
+     - 16
+     - cells in the group's own minimum, per ingress port
+   * - ``headroom``
+     - 16
+     - headroom cells, per ingress port, lossless only
+   * - ``xoff``
+     - 16
+     - static XOFF threshold on the shared part, in cells
+   * - ``xon``
+     - 16
+     - XON threshold on the shared part, in cells
+   * - ``alpha``
+     - 4
+     - alpha code of the group's share of the free shared pool
+   * - ``desc_xoff``
+     - 16
+     - XOFF threshold on the group's descriptors
+   * - ``desc_xon``
+     - 16
+     - XON threshold on the group's descriptors
+
+.. list-table:: Queue class profile ``q_cfg[c]``
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - field
+     - width
+     - meaning
+   * - ``lossless``
+     - 1
+     - the class is lossless and skips the queue checks
+   * - ``min``
+     - 16
+     - queue minimum, in cells
+   * - ``alpha[color]``
+     - 3 x 4
+     - alpha code per color (green, yellow, red)
+   * - ``desc_min``
+     - 16
+     - queue minimum, in descriptors
+   * - ``desc_alpha``
+     - 4
+     - alpha code of the queue's share of the free descriptors
+   * - ``mark``
+     - 16
+     - ECN mark threshold, in cells
+
+.. list-table:: Global settings ``glb``
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - field
+     - width
+     - meaning
+   * - ``shared_size``
+     - 16
+     - size of the shared pool, in cells
+   * - ``desc_reserve``
+     - 16
+     - descriptors that lossy packets can never take
+
+Software keeps the sum of every minimum, every headroom, the shared pool and
+one maximum packet (72 cells) per port within ``NUM_CELLS``. The headroom
+cells are then reserved, because lossy traffic can never take them. If
+software oversubscribes the buffer, ingress waits for free cells and holds
+``o_rx_tready`` low, and nothing is corrupted.
+
+Accounting counts
+~~~~~~~~~~~~~~~~~
+
+Every count below is zero after reset and returns to zero after drain. The
+three parts of an ingress group are read as their sum, so a sum of zero shows
+that every part is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 40 26
+
+   * - count
+     - index
+     - meaning
+     - register
+   * - ``Imin[p][g]``
+     - ingress port, group
+     - cells in the group's minimum part
+     - ``ING_CELLS[8 * p + g]``
+   * - ``Ishr[p][g]``
+     - ingress port, group
+     - cells in the group's shared part
+     - ``ING_CELLS[8 * p + g]``
+   * - ``Ihdr[p][g]``
+     - ingress port, group
+     - cells in the group's headroom part
+     - ``ING_CELLS[8 * p + g]``
+   * - ``S``
+     - global
+     - sum of every ``Ishr``, the shared pool in use
+     - ``SHARED_USED``
+   * - ``H``
+     - global
+     - sum of every ``Ihdr``, the headroom in use
+     - ``HEADROOM_USED``
+   * - ``Dpg[p][g]``
+     - ingress port, group
+     - descriptors committed for packets of the group
+     - ``ING_DESC[8 * p + g]``
+   * - ``Dused``
+     - global
+     - descriptors committed in total
+     - ``DESC_USED``
+   * - ``Qc[q]``
+     - egress port, class
+     - cells of the queued packets
+     - ``Q_CELLS[8 * p + c]``
+   * - ``Qd[q]``
+     - egress port, class
+     - descriptors of the queued packets
+     - ``Q_DESC[8 * p + c]``
+   * - free cells
+     - global
+     - cells not in use
+     - ``FREE_COUNT``
+
+Alpha
+~~~~~
+
+An alpha code scales a free count ``F`` by a power of two, rounding down:
+
+::
+
+   alpha(code, F) = F << (code - 7)     for code >= 7
+   alpha(code, F) = F >> (7 - code)     for code <  7
+
+Code 0 is 1/128, code 7 is 1 and code 10 is 8. Codes 11 to 15 act as 10.
+
+The alpha terms use conservatively reduced free counts:
+
+::
+
+   FS  = max(0, shared_size - S)
+   FSc = max(0, FS - FREE_MARGIN)
+   FD  = max(0, DESC_CAP - Dused)
+   FDc = max(0, FD - FREE_MARGIN)
+
+Every alpha term (doom, XOFF and the queue checks) uses ``FSc`` or ``FDc``.
+The hardware may compute them from registered counts that are at most 8
+cycles old. With steady counters the result is exactly the formula.
+
+Charging and returning cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each cell is charged to the (ingress port ``p``, priority group ``g``) of its
+packet as it is written. The first case that applies is taken:
+
+1. ``Imin < pg_cfg[g].min``: ``Imin += 1``.
+2. Otherwise, if the group is lossless and ``XOFF[p][g]`` (the state that
+   drives ``o_xoff``) is set:
+   ``Ihdr += 1`` and ``H += 1``.
+3. Otherwise ``Ishr += 1`` and ``S += 1``.
+
+No part is capped, so a count can pass its size by the cells in flight.
+
+Each freed cell is returned to the (port, group) it was charged to, again by
+the first case that applies:
+
+1. ``Ihdr > 0``: ``Ihdr -= 1`` and ``H -= 1``.
+2. Otherwise, if ``Ishr > 0``: ``Ishr -= 1`` and ``S -= 1``.
+3. Otherwise ``Imin -= 1``.
+
+Doom
+~~~~
+
+A packet is doomed while it is still arriving when its (port, group) meets
+the doom condition:
+
+::
+
+   lossy group:     Imin >= pg_cfg[g].min  and  Ishr >= alpha(pg_cfg[g].alpha, FSc)
+   lossless group:  XOFF[p][g]  and  Ihdr >= pg_cfg[g].headroom
+
+The condition is checked for each cell of the packet before the cell is
+written, at or after the acceptance of the cell's last beat. The check sees
+every charge and free made at least 8 cycles before it. A cell is charged no
+later than 4 cycles after its last beat is accepted, so the check always sees
+the cells completed at least 12 cycles earlier, and a change inside that
+window may or may not be seen. Once a packet is doomed, it writes no further
+cell, and its remaining beats are accepted and discarded at the port's rate
+up to ``i_rx_tlast``. A doomed packet is dropped at its decision as
+``DROP_INGRESS`` in a lossy group or ``DROP_HEADROOM`` in a lossless group,
+and the cells it wrote before it was doomed are released.
+
+Note that a lossy group with ``FSc = 0`` is doomed as soon as its minimum is
+full, so a used-up shared pool stops lossy traffic at its minimum.
+
+XOFF
+~~~~
+
+``o_xoff[p][g]`` is kept per ingress port and priority group, for lossless
+groups only. For a lossy group it is always low. The set condition is
+
+::
+
+   set = (Imin >= pg_cfg[g].min  and  Ishr >= min(pg_cfg[g].xoff, alpha(pg_cfg[g].alpha, FSc)))
+         or  Dpg >= pg_cfg[g].desc_xoff
+
+``XOFF[p][g]`` rises when ``set`` is true. Once set, it is held until all of
+the following are true at once:
+
+::
+
+   Ishr < pg_cfg[g].xon
+   Ihdr == 0
+   Dpg  < pg_cfg[g].desc_xon
+   set is false
+
+XOFF is held until the headroom is empty so that a second XOFF episode never
+finds the headroom already full. With ``FSc = 0`` the alpha term is zero, so
+a lossless group whose minimum is full enters XOFF when the shared pool is
+used up.
+
+``o_xoff`` changes at most 8 cycles after the counter update that crosses the
+threshold. The counter update happens no later than 4 cycles after the last
+beat of the cell is accepted, so seen from the ports ``o_xoff`` rises at most
+12 cycles after the beat that completes the crossing cell is accepted.
+
+Decision
+~~~~~~~~
+
+Two packets can be decided per cycle, in lane 0 and lane 1. Lane 0 is decided
+before lane 1, and lane 1 sees the charges of lane 0. Every packet still in
+the admission pipeline is forwarded, so consecutive packets to one counter
+always see each other. Which of two ports gets lane 0 in a cycle is decided
+by the write arbiter and is not specified.
+
+For a packet from ingress port ``p`` with group ``g = pg``, class
+``c = tc``, queue ``q = dest * NUM_CLASSES + c`` and ``cells`` written cells,
+the first rule that matches decides:
+
+1. A reason known before the decision (error, oversize or doom): drop with
+   that reason. ``DROP_INGRESS`` becomes ``DROP_HEADROOM`` when
+   ``pg_cfg[g].lossless`` is set.
+2. ``mcast`` is set: drop, ``DROP_MCAST``.
+3. ``dest >= NUM_PORTS``: drop, ``DROP_BAD_DEST``.
+4. Egress port ``dest`` is under flush: drop, ``DROP_FLUSH``.
+5. Lossless class (``q_cfg[c].lossless``): if ``Dused >= DESC_CAP``, drop,
+   ``DROP_DESC_POOL``. Otherwise admit.
+6. Lossy class, checked in this order:
+
+   a. ``Qc[q] >= q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)``: drop,
+      ``DROP_QUEUE_CELLS``. Color 3 uses the red alpha.
+   b. ``Qd[q] >= q_cfg[c].desc_min + alpha(q_cfg[c].desc_alpha, FDc)``:
+      drop, ``DROP_QUEUE_DESC``.
+   c. ``Dused >= DESC_CAP - glb.desc_reserve``: drop, ``DROP_DESC_POOL``.
+      The right side is signed, so a reserve above ``DESC_CAP`` drops every
+      lossy packet.
+   d. Otherwise admit.
+
+``Qc`` and ``Qd`` are the values before the packet. Every sum is computed
+wide enough not to overflow.
+
+On admission the mark and the counts are updated:
+
+::
+
+   mark       = ecn and Qc[q] >= q_cfg[c].mark
+   Qc[q]     += cells
+   Qd[q]     += 1
+   Dpg[p][g] += 1
+   Dused     += 1
+
+The packet is appended to queue ``q`` and is sent with ``o_tx_tuser`` equal to
+``mark``. A marked packet is counted in ``Q_MARK_COUNT`` of its queue.
+
+A dropped packet is counted once under its reason (``DROP_COUNT``), and in
+the drop counter of queue ``q`` (``Q_DROP_COUNT``) when it is unicast with
+``dest < NUM_PORTS``. Its written cells, if any, are released and return to
+(``p``, ``g``) as they are freed. Released
+cells are freed at up to two per cycle, shared with the frees of egress, so a
+sustained stream of drops at admission does not leave cells charged.
+
+When a packet is dequeued for transmission or for discard, its counts are
+returned:
+
+::
+
+   Qc[q]     -= cells
+   Qd[q]     -= 1
+   Dpg[p][g] -= 1
+   Dused     -= 1
+
+Drop reasons
+~~~~~~~~~~~~
+
+==== ======================= ===============================================
+code reason                  cause
+==== ======================= ===============================================
+0    ``DROP_NONE``           not dropped
+1    ``DROP_ERROR``          ``i_rx_tuser`` set on the last beat
+2    ``DROP_OVERSIZE``       longer than 9,216 bytes
+3    ``DROP_INGRESS``        doomed in a lossy priority group
+4    ``DROP_HEADROOM``       doomed in a lossless priority group (headroom
+                             used up)
+5    ``DROP_QUEUE_CELLS``    queue over its cell threshold
+6    ``DROP_QUEUE_DESC``     queue over its descriptor threshold
+7    ``DROP_DESC_POOL``      descriptor pool exhausted
+8    ``DROP_FLUSH``          egress port under flush, at admission or from
+                             its queues
+9    ``DROP_MCAST``          multicast packet, not supported in this build
+10   ``DROP_PENDING_FULL``   reserved for multicast
+11   ``DROP_BAD_DEST``       unicast destination at or above ``NUM_PORTS``
+==== ======================= ===============================================
+
+A ``DROP_HEADROOM`` drop also sets the ``HEADROOM_DROP`` interrupt status,
+because it means the headroom was sized too small.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+Configuration writes go to shadow registers and take effect at a commit,
+which applies every shadow register in one cycle. The commit falls between
+two decisions, so every packet is decided against one consistent set.
+
+Headroom sizing
+---------------
+
+Software sizes the headroom of a lossless group with the formula below. A
+lossless group with at least this headroom, and with the buffer not
+oversubscribed, drops nothing.
+
+::
+
+   W        = 2 * cable_bytes + response_bytes + 2 * 9236 + 84
+   headroom = ceil(2 * W / 149) + 8
+
+``W`` is the number of wire bytes that can still arrive after ``o_xoff``
+rises. ``cable_bytes`` is the cable's one-way propagation delay at 25 Gb/s,
+counted in both directions. ``response_bytes`` is the link partner's
+reaction time at 25 Gb/s. Two maximum frames of 9,236 wire bytes (9,216
+bytes plus 20 bytes of preamble and gap) are included, because the local MAC
+may have just started one when the PFC frame is due, and the partner may have
+just started another when the PFC frame arrives. The last 84 bytes are the
+PFC frame itself.
+
+The factor 2/149 is the worst-case number of cells per wire byte, since a
+129-byte frame fills two cells and takes 149 bytes on the wire. The constant
+8 covers the block's own cells that are received but not yet charged (held
+cells of the ingress port, the write pipeline, and the beats accepted during
+the XOFF latency).
+
+As an example, take 100 m of cable at 5 ns/m and a response of 3,840 bytes.
+The one-way delay of 500 ns is 1,563 bytes at 25 Gb/s, rounded up.
+
+::
+
+   W        = 2 * 1563 + 3840 + 2 * 9236 + 84 = 25522
+   headroom = ceil(51044 / 149) + 8 = 343 + 8 = 351 cells
+
+Ordering
+--------
+
+Packets from one ingress port and class to one egress port leave in the
+order in which they arrived. Nothing is promised between classes, or between
+packets of different ingress ports.
+
+Scheduling
+----------
+
+Each egress port has its own scheduler over the ``NUM_CLASSES`` queues of the
+port. Every queue has two settings in the scheduler registers:
+
+=========== ====== =========================================================
+setting     width  meaning
+=========== ====== =========================================================
+``group``   3      scheduling group, a larger number is served first
+``quantum`` 16     DWRR quantum, in bytes
+=========== ====== =========================================================
+
+A queue is eligible when it holds a packet and its class is not paused. The
+scheduler serves the highest group that has an eligible queue, with strict
+priority between groups. Within a group, the queues are served by deficit
+round robin in bytes. A queue that gets its turn adds its quantum
+to its deficit and keeps the turn while its deficit is positive and it is
+eligible. The bytes of a packet are charged to the deficit after the packet
+is selected, so a deficit can become negative, and the debt is carried into
+the queue's next turn. A queue that becomes empty loses its remaining
+deficit. The exact order between the queues of one group is not specified
+beyond the shares below.
+
+Backlogged queues of one group receive byte shares in proportion to their
+quanta. Over every window of 256 KB sent on a port, the share of each
+backlogged queue of the group differs from ``quantum / sum of quanta`` by at
+most 0.02, measured with packets of 64 to 1,518 bytes. Software must program
+a quantum of at least 1. With a quantum of zero the order of service within
+the group is undefined, although no packet is lost.
+
+Shapers (minimum and maximum rates per queue, and a port shaper) are not part
+of this build.
+
+Pause
+-----
+
+``i_pause[p][c]`` is a level per egress port and class, sampled at every clock
+edge. While it is high, no new packet of class ``c`` is selected on port
+``p``. After ``i_pause[p][c]`` is sampled high at a clock edge, at most two
+packets of class ``c`` begin on port ``p`` after that edge, where a packet
+begins when its first beat is presented. Packets already selected are never
+held back, so a paused class never blocks another class. A packet that is
+being sent when pause rises completes.
+
+Pause has no effect on a port under flush.
+
+Egress port flush
+-----------------
+
+Software starts a flush of port ``p`` by setting bit ``p`` of the ``FLUSH``
+register. While the bit is set:
+
+* the packets queued for port ``p`` are discarded, each counted once as
+  ``DROP_FLUSH`` in the drop counter by reason and in the drop counter of
+  its queue, and their cells are freed,
+* new packets for port ``p`` are dropped at admission as ``DROP_FLUSH``,
+* egress port ``p`` emits nothing for a discarded packet.
+
+A packet whose first beat has been presented is completed before the flush
+takes the port. A packet that was selected but has not begun is either sent
+whole or discarded and counted, never both, and which one happens is not
+specified. Because a started packet completes, a port whose ``i_tx_tready``
+is held low keeps the flush from finishing.
+
+The flush is done when every queue of port ``p`` and its egress pipeline are
+empty and no admitted packet for the port is still in flight between the
+decision and its queue. Bit ``p`` of ``FLUSH_DONE`` is then set, together with
+the ``FLUSH_DONE`` interrupt status. Clearing the flush bit returns the port
+to normal operation, and packets admitted from then on are sent as usual.
+
+Reset and initialization
+------------------------
+
+``i_rst_n`` is synchronous and active low, and it resets the whole block,
+which has one clock domain. While it is low, every output is at its reset
+value:
+
+================= =====================================================
+output            value during reset
+================= =====================================================
+``o_rx_tready``   low
+``o_meta_ready``  low
+``o_tx_tvalid``   low
+``o_xoff``        low
+``o_irq``         low
+``o_pready``      low, so no APB transfer completes
+``o_pslverr``     low
+================= =====================================================
+
+After reset the free cell and descriptor lists are rebuilt by an
+initialization sweep. It takes about ``NUM_CELLS / 16`` cycles and never more
+than ``NUM_CELLS / 8 + 64`` cycles. No ingress port accepts a beat or a
+metadata word until the sweep has ended, and the ``INIT_DONE`` bit of the
+``STATUS`` register shows its end. APB accesses are accepted from the first
+cycle after reset, during the sweep included.
+
+A reset in mid-traffic discards every packet in the block. An egress packet
+that is being sent is cut off, because ``o_tx_tvalid`` goes low during reset.
+Every counter and register returns to its reset value. The ingress MAC and
+the forwarding pipeline must restart at a packet boundary, since the first
+beat that a port accepts after reset starts a packet, and the first metadata
+word it accepts belongs to that packet. From then on the block behaves as
+after power-up.
+
+Requests that meet on one resource
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - Two packets to one queue decided in one cycle, with room for only
+       one (the last free cell under the queue's threshold, or the last
+       descriptor)
+     - Lane order decides, and exactly one is admitted. The lane 0 packet is
+       checked first and admitted, and the lane 1 packet sees its charge and
+       is dropped. Which port gets lane 0 is decided by the write arbiter and
+       is not specified.
+   * - Consecutive admissions to one queue or one ingress group
+     - Each decision sees the charges of every earlier decision.
+   * - Two frees to one bank in one cycle
+     - Both are taken.
+   * - Register write during traffic
+     - The write changes the shadow copy only. It takes effect at the
+       commit, between two decisions.
+   * - Flush during traffic
+     - As in `Egress port flush`_. Every packet of the port is either sent whole,
+       discarded and counted, or dropped at admission and counted.
+   * - Metadata word before its packet
+     - The word is held, and the next word waits until the packet's first
+       beat is accepted.
+   * - Pause rising while a packet of the class is being sent
+     - The packet completes.
+   * - Error flag on a packet whose cells were written
+     - The packet is dropped as ``DROP_ERROR`` and its cells are released.
+   * - Cell free and charge to one ingress group in one cycle
+     - Both are applied.
+
+Guarantees
+----------
+
+The block guarantees the following at its ports:
+
+* Every admitted packet leaves exactly once or is counted in exactly one
+  drop counter.
+* No cell is freed while a packet still uses it, so the bytes sent always
+  equal the bytes received.
+* After drain every ``Imin``, ``Ishr`` and ``Ihdr``, ``S``, ``H``, every
+  ``Dpg``, ``Dused``, every ``Qc`` and ``Qd`` is zero, and the free cell count
+  equals ``NUM_CELLS``. The registers that show them are listed under
+  `Accounting counts`_.
+* Packets from one ingress port and class to one egress port leave in arrival
+  order.
+* A lossless group whose headroom meets the formula of `Headroom sizing`_
+  drops nothing.
+* Lossy traffic is dropped or marked only at the decision, never mid-packet.
+* At every decision of a lossy packet to queue ``q``, the queue after the
+  decision holds at most
+  ``q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)`` cells plus the cells of
+  one packet.
+
+Performance
+-----------
+
+================================================= ==========================
+case                                              result required
+================================================= ==========================
+uniform unicast on every port at line rate, any   at least 99.5% of offered
+size from 64 to 9,216 bytes, over 20,000 cycles   bytes delivered
+four ports onto one (hot spot)                    every other port delivers
+                                                  at least 99% of offered
+                                                  load, lossless classes
+                                                  lose nothing
+backlogged DWRR queues                            byte share within 0.02 of
+                                                  the weight over every
+                                                  256 KB window
+XOFF after a counter crosses its threshold        at most 8 cycles
+================================================= ==========================
+
+Line rate is 25 Gb/s with 20 bytes of preamble and gap per packet. Delivered
+bytes are compared with an ideal output-queued switch fed the same arrivals,
+and every offered byte that is admitted must leave after drain.
+
+Multicast
+---------
+
+The metadata word carries multicast (``mcast`` and a group in ``dest``), but
+this build has no replicator. Every multicast packet is dropped at admission
+as ``DROP_MCAST`` and counted.
+
+Multicast (planned)
+~~~~~~~~~~~~~~~~~~~
+
+The rules below apply once the replicator is built. They are given here so
+that the interface does not change.
+
+Pending-queue entries are reserved for lossless priority groups. Each
+lossless group keeps a count of its entries in the pending queue, and XOFF
+for the group also rises when that count crosses its threshold. Lossy
+multicast therefore can never fill the pending queue and stall a lossless
+port, and ``DROP_PENDING_FULL`` applies only to lossy packets.
+
+The replicator never drops a copy. Every admitted copy is enqueued, a copy for
+a port under flush included, and the flushed port's discard path walks the
+copy, counts it as ``DROP_FLUSH`` and releases its reference and its cells.
+The flush-done condition already waits for such copies.
+
+.. include:: registers.rst

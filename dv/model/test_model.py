@@ -1,0 +1,476 @@
+import random
+from dataclasses import replace
+
+import pytest
+
+from tn_model import (
+    Color,
+    Drop,
+    GlbCfg,
+    Meta,
+    ModelError,
+    PauseChecker,
+    PgCfg,
+    QCfg,
+    SchCfg,
+    TnModel,
+    alpha,
+    cells_of,
+    headroom_cells,
+)
+
+
+def small_model(**kwargs):
+    return TnModel(num_ports=4, num_cells=4096, num_classes=4, **kwargs)
+
+
+def test_alpha_codes():
+    assert alpha(0, 1280) == 10
+    assert alpha(6, 1001) == 500
+    assert alpha(7, 1001) == 1001
+    assert alpha(10, 100) == 800
+    assert alpha(15, 100) == 800
+    assert alpha(0, 127) == 0
+
+
+def test_cells_of():
+    assert cells_of(1) == 1
+    assert cells_of(128) == 1
+    assert cells_of(129) == 2
+    assert cells_of(9216) == 72
+    assert cells_of(20000) == 72
+
+
+def test_headroom_example():
+    assert headroom_cells(100, 3840) == 351
+    assert headroom_cells(0, 0) == -(-2 * (2 * 9236 + 84) // 149) + 8
+
+
+def test_meta_layout():
+    meta = Meta(mcast=True, dest=0xABC, tc=5, color=3, ecn=True, pg=6)
+    word = meta.pack()
+    assert word >> 21 == 1
+    assert word >> 9 & 0xFFF == 0xABC
+    assert word >> 6 & 7 == 5
+    assert word >> 4 & 3 == 3
+    assert word >> 3 & 1 == 1
+    assert word & 7 == 6
+    assert word < 1 << 22
+    assert Meta.unpack(word) == meta
+
+
+def test_upper_class_bit_ignored_with_four_classes():
+    model = small_model()
+    verdict = model.admit(0, Meta(dest=1, tc=6, pg=5), 64)
+    assert verdict.admit
+    assert verdict.queue == 1 * 4 + 2
+    assert model.ing_cells(0, 1) == 1
+
+
+def test_charge_order_and_return_order():
+    model = small_model()
+    pg = [PgCfg(lossless=True, min=2, headroom=50, xoff=3, xon=1)] * 4
+    model.commit(pg_cfg=pg)
+    for _ in range(2):
+        model.charge(0, 0)
+    assert model.ing_parts(0, 0) == (2, 0, 0)
+    for _ in range(3):
+        model.charge(0, 0)
+    assert model.ing_parts(0, 0) == (2, 3, 0)
+    assert model.xoff(0, 0)
+    model.charge(0, 0)
+    assert model.ing_parts(0, 0) == (2, 3, 1)
+    assert model.headroom_used() == 1
+    assert model.shared_used() == 3
+
+    model.free(0, 0, 2)
+    assert model.ing_parts(0, 0) == (2, 2, 0)
+    model.free(0, 0, 4)
+    assert model.ing_parts(0, 0) == (0, 0, 0)
+    with pytest.raises(ModelError):
+        model.free(0, 0)
+
+
+def test_lossy_doom_drops_as_ingress_and_releases():
+    model = small_model()
+    model.commit(glb=GlbCfg(shared_size=16 + 64), pg_cfg=[PgCfg(min=4, alpha=7)] * 4,
+                 q_cfg=[QCfg(min=4096)] * 4)
+    # free shared is 64 after the margin, so the group stops at 4 + 64 cells
+    admitted = 0
+    while True:
+        verdict = model.admit(0, Meta(dest=1), 1024)
+        if not verdict.admit:
+            break
+        admitted += 1
+    assert verdict.reason == Drop.INGRESS
+    assert model.drop_count(Drop.INGRESS) == 1
+    assert model.q_drop_count(1 * 4) == 1
+    imin, ishr, _ = model.ing_parts(0, 0)
+    assert imin == 4
+    # the packet that met doom left nothing charged
+    assert imin + ishr == admitted * 8
+
+
+def test_lossy_doom_threshold_is_exact():
+    model = small_model()
+    model.commit(glb=GlbCfg(shared_size=16 + 40), pg_cfg=[PgCfg(min=0, alpha=7)] * 4,
+                 q_cfg=[QCfg(min=4096)] * 4)
+    for _ in range(4):
+        assert model.admit(0, Meta(dest=1), 128 * 5).admit
+    # 20 shared, free 36 minus 16 is 20, so the next cell is doomed
+    assert model.doomed(0, 0)
+    verdict = model.admit(0, Meta(dest=2), 64)
+    assert verdict.reason == Drop.INGRESS
+    assert verdict.cells == 0
+
+
+def test_decision_order():
+    model = small_model()
+    assert model.admit(0, Meta(dest=9, mcast=True), 64, Drop.ERROR).reason == Drop.ERROR
+    assert model.admit(0, Meta(dest=9, mcast=True), 20000).reason == Drop.OVERSIZE
+    assert model.admit(0, Meta(dest=1), 20000, Drop.ERROR).reason == Drop.OVERSIZE
+    assert model.admit(0, Meta(dest=1, mcast=True), 64).reason == Drop.MCAST
+    assert model.admit(0, Meta(dest=4), 64).reason == Drop.BAD_DEST
+    model.set_flush(2, True)
+    assert model.admit(0, Meta(dest=2), 64).reason == Drop.FLUSH
+    model.set_flush(2, False)
+    assert model.admit(0, Meta(dest=2), 64).admit
+    assert model.drop_count(Drop.BAD_DEST) == 1
+    assert model.q_drop_count(2 * 4) == 1
+    assert model.free_count() == 4096 - 1
+
+
+def test_doom_is_counted_before_error_and_oversize():
+    model = small_model()
+    model.commit(glb=GlbCfg(shared_size=16), pg_cfg=[PgCfg(min=2, alpha=7)] * 4)
+    assert model.admit(0, Meta(dest=1), 256).admit
+    assert model.admit(0, Meta(dest=1), 64, Drop.ERROR).reason == Drop.INGRESS
+    assert model.admit(0, Meta(dest=1), 20000).reason == Drop.INGRESS
+    assert model.drop_count(Drop.INGRESS) == 2
+
+
+def test_error_and_oversize_release_their_cells():
+    model = small_model()
+    verdict = model.admit(1, Meta(dest=0), 20000)
+    assert verdict.reason == Drop.OVERSIZE
+    assert verdict.cells == 72
+    verdict = model.admit(1, Meta(dest=0), 300, Drop.ERROR)
+    assert verdict.cells == 3
+    assert model.idle()
+
+
+def test_queue_cell_threshold_per_color():
+    shared = 16 + 128
+    # nothing is in the shared pool, so the limits are 10 + 128, 64 and 32
+    limits = {Color.GREEN: 138, Color.YELLOW: 74, Color.RED: 42, 3: 42}
+    for color, limit in limits.items():
+        model = small_model()
+        model.commit(glb=GlbCfg(shared_size=shared),
+                     q_cfg=[QCfg(min=10, alpha=(7, 6, 5))] * 4,
+                     pg_cfg=[PgCfg(min=4096)] * 4)
+        cells = 0
+        while True:
+            verdict = model.admit(0, Meta(dest=3, color=color), 128)
+            if not verdict.admit:
+                break
+            cells += 1
+        assert cells == limit
+        assert verdict.reason == Drop.QUEUE_CELLS
+
+
+def test_queue_overshoot_is_one_packet():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=10, alpha=(0, 0, 0))] * 4, pg_cfg=[PgCfg(min=4096)] * 4)
+    assert model.admit(0, Meta(dest=1), 128 * 9).admit
+    assert model.admit(0, Meta(dest=1), 9216).admit
+    assert model.q_cells(4) == 81
+    assert model.admit(0, Meta(dest=1), 64).reason == Drop.QUEUE_CELLS
+    assert model.q_cells(4) <= model.queue_limit(4, Color.GREEN)
+
+
+def test_queue_descriptor_threshold():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=4096, desc_min=3, desc_alpha=0)] * 4,
+                 pg_cfg=[PgCfg(min=4096)] * 4)
+    free = model.desc_cap - 16
+    extra = alpha(0, free)
+    for _ in range(3 + extra):
+        assert model.admit(0, Meta(dest=2), 64).admit
+    assert model.admit(0, Meta(dest=2), 64).reason == Drop.QUEUE_DESC
+
+
+def test_descriptor_pool_and_reserve():
+    model = TnModel(num_ports=4, num_cells=4096, num_classes=4)
+    model.commit(q_cfg=[QCfg(min=1 << 20, desc_min=1 << 20),
+                        QCfg(lossless=True)] * 2,
+                 pg_cfg=[PgCfg(min=1 << 20)] * 4,
+                 glb=GlbCfg(shared_size=0, desc_reserve=10))
+    lossy = 0
+    while model.admit(0, Meta(dest=lossy % 4, tc=0), 1).admit:
+        lossy += 1
+    assert lossy == model.desc_cap - 10
+    assert model.drop_count(Drop.DESC_POOL) == 1
+    lossless = 0
+    while model.admit(1, Meta(dest=0, tc=1), 1).admit:
+        lossless += 1
+    assert lossless == 10
+    assert model.desc_used() == model.desc_cap
+
+
+def test_reserve_above_capacity_drops_every_lossy_packet():
+    model = small_model()
+    model.commit(glb=GlbCfg(shared_size=1000, desc_reserve=0xFFFF))
+    assert model.admit(0, Meta(dest=0), 64).reason == Drop.DESC_POOL
+
+
+def test_ecn_mark_uses_count_before_the_packet():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=4096, mark=3)] * 4)
+    marks = [model.admit(0, Meta(dest=1, ecn=True), 128).mark for _ in range(5)]
+    assert marks == [False, False, False, True, True]
+    assert not model.admit(0, Meta(dest=1, ecn=False), 128).mark
+    assert model.q_mark_count(4) == 2
+
+
+def test_two_packets_for_the_last_cell():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=3, alpha=(0, 0, 0))] * 4, pg_cfg=[PgCfg(min=4096)] * 4,
+                 glb=GlbCfg(shared_size=100))
+    assert model.admit(0, Meta(dest=1), 256).admit
+    first = model.admit(2, Meta(dest=1), 128)
+    second = model.admit(3, Meta(dest=1), 128)
+    assert first.admit and not second.admit
+    assert second.reason == Drop.QUEUE_CELLS
+
+
+def lossless_setup(model, headroom):
+    lossless = PgCfg(lossless=True, min=8, headroom=headroom, xoff=32, xon=4, alpha=0)
+    lossy = PgCfg(min=8, alpha=15)
+    model.commit(pg_cfg=[lossless, lossy, lossy, lossy],
+                 q_cfg=[QCfg(lossless=True)] + [QCfg(min=4096)] * 3,
+                 glb=GlbCfg(shared_size=200))
+
+
+def fill_shared(model):
+    sent = 0
+    while model.admit(1, Meta(dest=2, tc=1, pg=1), 128).admit:
+        sent += 1
+    return sent
+
+
+def test_xoff_hysteresis_holds_until_headroom_empty():
+    model = small_model()
+    lossless = Meta(dest=1, tc=0, pg=0)
+    lossless_setup(model, headroom=40)
+    for _ in range(8):
+        assert model.admit(0, lossless, 128).admit
+    assert not model.xoff(0, 0)
+
+    # a lossy neighbor uses up the pool, the lossless group's class stays paused
+    neighbor = fill_shared(model)
+    assert model.xoff(0, 0)
+    for _ in range(10):
+        assert model.admit(0, lossless, 128).admit
+    assert model.ing_parts(0, 0) == (8, 0, 10)
+
+    # the pool frees up, but the headroom is still charged
+    for _ in range(neighbor):
+        model.send(2 * 4 + 1)
+    assert not model._xoff_set(0, 0)
+    assert model.xoff(0, 0)
+    for sent in range(10):
+        assert model.xoff(0, 0)
+        model.send(1 * 4 + 0)
+    assert model.ing_parts(0, 0) == (8, 0, 0)
+    assert not model.xoff(0, 0)
+
+    # a second episode finds the whole headroom
+    fill_shared(model)
+    assert model.xoff(0, 0)
+    for _ in range(40):
+        assert model.admit(0, lossless, 128).admit
+    verdict = model.admit(0, lossless, 128)
+    assert verdict.reason == Drop.HEADROOM
+    assert model.drop_count(Drop.HEADROOM) == 1
+
+
+def test_xoff_held_while_headroom_charged():
+    model = small_model()
+    lossless_setup(model, headroom=40)
+    fill_shared(model)
+    for _ in range(9):
+        model.admit(0, Meta(dest=1, tc=0, pg=0), 128)
+    assert model.ing_parts(0, 0) == (8, 0, 1)
+    model.send(2 * 4 + 1)
+    while model.queues[2 * 4 + 1]:
+        model.send(2 * 4 + 1)
+    assert model.xoff(0, 0)
+
+
+def test_xoff_rise_names_the_crossing_cell():
+    model = small_model()
+    lossless_setup(model, headroom=40)
+    verdict = model.admit(0, Meta(dest=1, tc=0, pg=0), 128 * 50)
+    # eight cells of minimum, then the shared part reaches 1/128 of the free pool
+    limit = min(32, (200 - 16) >> 7)
+    assert verdict.xoff_rises == [(8 + limit - 1, 0, 0)]
+
+
+def test_xoff_from_used_up_pool_and_descriptors():
+    model = small_model()
+    pg = [PgCfg(lossless=True, min=2, xoff=1000, xon=1000, headroom=100,
+                desc_xoff=5, desc_xon=2)] * 4
+    model.commit(pg_cfg=pg, q_cfg=[QCfg(lossless=True)] * 4, glb=GlbCfg(shared_size=16))
+    model.admit(0, Meta(dest=1, pg=1, tc=1), 256)
+    assert model.xoff(0, 1)
+    model = small_model()
+    model.commit(pg_cfg=pg, q_cfg=[QCfg(lossless=True)] * 4, glb=GlbCfg(shared_size=2000))
+    for _ in range(5):
+        model.admit(0, Meta(dest=1, pg=1, tc=1), 1)
+    assert model.xoff(0, 1)
+    for _ in range(3):
+        model.send(5)
+    assert model.xoff(0, 1)
+    model.send(5)
+    assert not model.xoff(0, 1)
+
+
+def test_lossy_group_never_raises_xoff():
+    model = small_model()
+    model.commit(glb=GlbCfg(shared_size=0))
+    for _ in range(40):
+        model.admit(0, Meta(dest=1), 64)
+    assert not any(model.xoff(0, g) for g in range(4))
+
+
+def test_drain_returns_everything():
+    rng = random.Random(3)
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=64, alpha=(7, 6, 5))] * 4, glb=GlbCfg(shared_size=2000))
+    for _ in range(500):
+        meta = Meta(dest=rng.randrange(5), tc=rng.randrange(4), pg=rng.randrange(4),
+                    color=rng.randrange(4), ecn=rng.random() < 0.5)
+        model.admit(rng.randrange(4), meta, rng.randrange(1, 9300),
+                    Drop.ERROR if rng.random() < 0.05 else Drop.NONE)
+    for port in range(4):
+        while (queue := model.select(port)) is not None:
+            model.send(queue)
+    assert model.idle()
+
+
+def test_order_check_per_ingress_port():
+    model = small_model()
+    model.admit(0, Meta(dest=1), 64, tag="a")
+    model.admit(1, Meta(dest=1), 64, tag="b")
+    model.admit(0, Meta(dest=1), 64, tag="c")
+    model.dequeue(4, "b")
+    with pytest.raises(ModelError):
+        model.dequeue(4, "c")
+
+
+def test_strict_priority_between_groups():
+    model = small_model()
+    sch = [[SchCfg(quantum=1000, group=c % 2) for c in range(4)] for _ in range(4)]
+    model.commit(sch_cfg=sch, q_cfg=[QCfg(min=4096)] * 4)
+    for cls in range(4):
+        for _ in range(3):
+            model.admit(0, Meta(dest=2, tc=cls), 100)
+    served = []
+    while (queue := model.select(2)) is not None:
+        served.append(queue % 4)
+        model.send(queue)
+    assert set(served[:6]) == {1, 3}
+    assert set(served[6:]) == {0, 2}
+
+
+def test_pause_removes_a_class():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=4096)] * 4)
+    model.admit(0, Meta(dest=3, tc=2), 100)
+    assert model.select(3, paused={2}) is None
+    model.set_flush(3, True)
+    assert model.select(3, paused={2}) == 3 * 4 + 2
+
+
+@pytest.mark.parametrize("quanta", [(1500, 1500, 3000, 500), (256, 512, 1024, 9216)])
+def test_dwrr_shares(quanta):
+    rng = random.Random(sum(quanta))
+    model = small_model()
+    sch = [[SchCfg(quantum=q, group=0) for q in quanta] for _ in range(4)]
+    model.commit(sch_cfg=sch, q_cfg=[QCfg(min=1 << 20)] * 4, pg_cfg=[PgCfg(min=1 << 20)] * 4,
+                 glb=GlbCfg(shared_size=0))
+    sent = [0] * 4
+    window = 256 * 1024
+    total = 0
+    marks = []
+    for _ in range(3000):
+        for cls in range(4):
+            while len(model.queues[cls]) < 4:
+                model.admit(0, Meta(dest=0, tc=cls), rng.randrange(64, 1519))
+        queue = model.select(0)
+        desc = model.send(queue)
+        sent[queue] += desc.nbytes
+        total += desc.nbytes
+        if total >= window:
+            marks.append([s / total for s in sent])
+            sent = [0] * 4
+            total = 0
+    weight = [q / sum(quanta) for q in quanta]
+    for shares in marks:
+        for share, expect in zip(shares, weight):
+            assert abs(share - expect) <= 0.02
+
+
+def test_pause_checker():
+    checker = PauseChecker()
+    checker.sample(10, 0, 1, True)
+    checker.start(10, 0, 1)
+    checker.start(11, 0, 1)
+    checker.start(15, 0, 1)
+    assert not checker.violations
+    checker.start(20, 0, 1)
+    assert checker.violations == [(20, 0, 1, 3)]
+    checker.sample(30, 0, 1, False)
+    checker.start(31, 0, 1)
+    checker.sample(40, 0, 1, True)
+    checker.start(41, 0, 1)
+    assert checker.worst == 3
+    assert len(checker.violations) == 1
+
+
+def test_random_bounds():
+    rng = random.Random(11)
+    model = TnModel(num_ports=16, num_cells=32768, num_classes=8)
+    q = [QCfg(min=32, alpha=(rng.randrange(3, 9),) * 3) for _ in range(8)]
+    model.commit(q_cfg=q, glb=GlbCfg(shared_size=20000))
+    for _ in range(3000):
+        meta = Meta(dest=rng.randrange(16), tc=rng.randrange(8), pg=rng.randrange(8),
+                    color=rng.randrange(3))
+        free = model.free_shared()
+        verdict = model.admit(rng.randrange(16), meta, rng.choice([64, 129, 1518, 9216]))
+        if verdict.admit:
+            assert model.q_cells(verdict.queue) <= model.queue_limit(verdict.queue, meta.color,
+                                                                     free)
+        if rng.random() < 0.3:
+            port = rng.randrange(16)
+            queue = model.select(port, paused={rng.randrange(8)})
+            if queue is not None:
+                model.send(queue)
+    assert model.free_count() + sum(model.ing_cells(p, g) for p in range(16)
+                                    for g in range(8)) == 32768
+
+
+def test_deferred_release():
+    model = small_model(defer_release=True)
+    model.admit(0, Meta(dest=0), 500, Drop.ERROR)
+    assert model.ing_cells(0, 0) == 4
+    assert model.release() == 1
+    assert model.idle()
+
+
+def test_commit_copies_configuration():
+    model = small_model()
+    pg = [PgCfg(min=3)] * 4
+    model.commit(pg_cfg=pg)
+    pg[0] = replace(pg[0], min=99)
+    assert model.pg_cfg[0].min == 3

@@ -1,0 +1,588 @@
+"""Transaction-level reference model of Tenino-TM admission, queues and scheduling."""
+
+from collections import deque
+from dataclasses import dataclass, field, replace
+from enum import IntEnum
+
+CELL_BYTES = 128
+MAX_PKT_BYTES = 9216
+MAX_PKT_CELLS = MAX_PKT_BYTES // CELL_BYTES
+FREE_MARGIN = 16
+ALPHA_ONE = 7
+ALPHA_MAX = 10
+PAUSE_BOUND = 2
+XOFF_LATENCY = 8
+CHARGE_LATENCY = 4
+BEAT_BYTES = 8
+WIRE_OVERHEAD = 20
+PFC_FRAME_BYTES = 84
+
+
+class Drop(IntEnum):
+    NONE = 0
+    ERROR = 1
+    OVERSIZE = 2
+    INGRESS = 3
+    HEADROOM = 4
+    QUEUE_CELLS = 5
+    QUEUE_DESC = 6
+    DESC_POOL = 7
+    FLUSH = 8
+    MCAST = 9
+    PENDING_FULL = 10
+    BAD_DEST = 11
+
+
+class Color(IntEnum):
+    GREEN = 0
+    YELLOW = 1
+    RED = 2
+
+
+class ModelError(AssertionError):
+    """The design broke a rule that the model checks."""
+
+
+def alpha(code, free):
+    """Scale a free count by 2^(code - 7), rounding down."""
+    code = min(code, ALPHA_MAX)
+    if code >= ALPHA_ONE:
+        return free << (code - ALPHA_ONE)
+    return free >> (ALPHA_ONE - code)
+
+
+def cells_of(nbytes):
+    """Cells written for a packet; an oversize packet stops at the maximum."""
+    stored = min(nbytes, MAX_PKT_BYTES)
+    return -(-stored // CELL_BYTES)
+
+
+def headroom_cells(cable_m, response_bytes, ns_per_m=5.0, rate_gbps=25.0):
+    """Headroom a lossless group needs so that it never drops."""
+    cable_bytes = -(-int(round(cable_m * ns_per_m * rate_gbps * 1000)) // 8000)
+    wire = (2 * cable_bytes + response_bytes
+            + 2 * (MAX_PKT_BYTES + WIRE_OVERHEAD) + PFC_FRAME_BYTES)
+    return -(-2 * wire // 149) + 8
+
+
+@dataclass
+class Meta:
+    dest: int = 0
+    tc: int = 0
+    color: int = Color.GREEN
+    ecn: bool = False
+    pg: int = 0
+    mcast: bool = False
+
+    def pack(self):
+        return ((int(self.mcast) << 21) | ((self.dest & 0xFFF) << 9)
+                | ((self.tc & 7) << 6) | ((self.color & 3) << 4)
+                | (int(self.ecn) << 3) | (self.pg & 7))
+
+    @classmethod
+    def unpack(cls, word):
+        return cls(mcast=bool(word >> 21 & 1), dest=word >> 9 & 0xFFF,
+                   tc=word >> 6 & 7, color=word >> 4 & 3,
+                   ecn=bool(word >> 3 & 1), pg=word & 7)
+
+
+@dataclass
+class PgCfg:
+    lossless: bool = False
+    min: int = 16
+    headroom: int = 0
+    xoff: int = 0xFFFF
+    xon: int = 0xFFFF
+    alpha: int = 7
+    desc_xoff: int = 0xFFFF
+    desc_xon: int = 0xFFFF
+
+
+@dataclass
+class QCfg:
+    lossless: bool = False
+    min: int = 16
+    alpha: tuple = (7, 6, 5)
+    desc_min: int = 16
+    desc_alpha: int = 7
+    mark: int = 0xFFFF
+
+
+@dataclass
+class GlbCfg:
+    shared_size: int = 0
+    desc_reserve: int = 0
+
+
+@dataclass
+class SchCfg:
+    quantum: int = 1536
+    group: int = 0
+
+
+@dataclass
+class Desc:
+    port: int
+    pg: int
+    queue: int
+    nbytes: int
+    cells: int
+    mark: bool
+    tag: object = None
+
+
+@dataclass
+class Verdict:
+    admit: bool
+    reason: Drop
+    mark: bool
+    queue: int = None
+    cells: int = 0
+    ambiguous: bool = False
+    xoff_rises: list = field(default_factory=list)
+
+    def __iter__(self):
+        return iter((self.admit, self.reason, self.mark))
+
+
+@dataclass
+class Group:
+    imin: int = 0
+    ishr: int = 0
+    ihdr: int = 0
+    desc: int = 0
+    xoff: bool = False
+
+    @property
+    def cells(self):
+        return self.imin + self.ishr + self.ihdr
+
+
+@dataclass
+class Scheduler:
+    """Strict priority between groups, deficit round robin by bytes within one."""
+    num_classes: int
+    deficit: list = field(default_factory=list)
+    turn: dict = field(default_factory=dict)
+
+    def __post_init__(self):
+        self.deficit = [0] * self.num_classes
+
+    def select(self, cfg, eligible):
+        if not eligible:
+            return None
+        top = max(cfg[c].group for c in eligible)
+        members = [c for c in eligible if cfg[c].group == top]
+        current = self.turn.get(top)
+        if current in members and self.deficit[current] > 0:
+            return current
+
+        # next queue in class order after the current turn
+        start = -1 if current is None else current
+        order = sorted(members, key=lambda c: (c - start - 1) % self.num_classes)
+        while True:
+            for cls in order:
+                self.deficit[cls] += cfg[cls].quantum
+                if self.deficit[cls] > 0:
+                    self.turn[top] = cls
+                    return cls
+            if all(cfg[c].quantum == 0 for c in order):
+                self.turn[top] = order[0]
+                return order[0]
+
+    def charge(self, cls, nbytes, now_empty):
+        self.deficit[cls] -= nbytes
+        if now_empty:
+            self.deficit[cls] = 0
+
+
+class TnModel:
+    """Admission, queues and scheduling of tn_top, fed one event at a time.
+
+    Packets are decided in call order, which stands for lane order. Released
+    cells return at once unless release is deferred.
+    """
+
+    def __init__(self, num_ports=16, num_cells=32768, num_classes=8,
+                 defer_release=False):
+        assert 4 <= num_ports <= 16
+        assert num_classes in (4, 8)
+        self.num_ports = num_ports
+        self.num_cells = num_cells
+        self.num_classes = num_classes
+        self.num_queues = num_ports * num_classes
+        self.desc_cap = num_cells - self.num_queues
+        self.defer_release = defer_release
+
+        self.pg_cfg = [PgCfg() for _ in range(num_classes)]
+        self.q_cfg = [QCfg() for _ in range(num_classes)]
+        self.glb = GlbCfg(shared_size=num_cells - 16 * self.num_queues - MAX_PKT_CELLS * num_ports)
+        self.sch_cfg = [[SchCfg() for _ in range(num_classes)] for _ in range(num_ports)]
+
+        self.groups = [[Group() for _ in range(num_classes)] for _ in range(num_ports)]
+        self.shared_used_count = 0
+        self.headroom_used_count = 0
+        self.desc_used_count = 0
+        self.queues = [deque() for _ in range(self.num_queues)]
+        self.queue_cells = [0] * self.num_queues
+        self.flushing = [False] * num_ports
+        self.schedulers = [Scheduler(num_classes) for _ in range(num_ports)]
+        self.pending_release = deque()
+
+        self.drops = [0] * 16
+        self.queue_drops = [0] * self.num_queues
+        self.queue_marks = [0] * self.num_queues
+        self.watermark = [0] * self.num_queues
+        self.xoff_rises = [[0] * num_classes for _ in range(num_ports)]
+        self.xoff_trace = []
+
+    # configuration
+
+    def commit(self, pg_cfg=None, q_cfg=None, glb=None, sch_cfg=None):
+        """Apply a new active configuration, as a register commit does."""
+        if pg_cfg is not None:
+            self.pg_cfg = [replace(c) for c in pg_cfg[:self.num_classes]]
+        if q_cfg is not None:
+            self.q_cfg = [replace(c) for c in q_cfg[:self.num_classes]]
+        if glb is not None:
+            self.glb = replace(glb)
+        if sch_cfg is not None:
+            self.sch_cfg = [[replace(c) for c in row[:self.num_classes]]
+                            for row in sch_cfg[:self.num_ports]]
+        self._update_xoff()
+
+    def normalize(self, meta):
+        mask = self.num_classes - 1
+        return replace(meta, tc=meta.tc & mask, pg=meta.pg & mask)
+
+    def queue_of(self, meta):
+        meta = self.normalize(meta)
+        if meta.mcast or meta.dest >= self.num_ports:
+            return None
+        return meta.dest * self.num_classes + meta.tc
+
+    # free counts
+
+    def free_shared(self):
+        free = max(0, self.glb.shared_size - self.shared_used_count)
+        return max(0, free - FREE_MARGIN)
+
+    def free_desc(self):
+        free = max(0, self.desc_cap - self.desc_used_count)
+        return max(0, free - FREE_MARGIN)
+
+    # ingress accounting
+
+    def _xoff_set(self, port, pg):
+        cfg = self.pg_cfg[pg]
+        grp = self.groups[port][pg]
+        limit = min(cfg.xoff, alpha(cfg.alpha, self.free_shared()))
+        return ((grp.imin >= cfg.min and grp.ishr >= limit)
+                or grp.desc >= cfg.desc_xoff)
+
+    def _update_xoff(self):
+        for port in range(self.num_ports):
+            for pg in range(self.num_classes):
+                cfg = self.pg_cfg[pg]
+                grp = self.groups[port][pg]
+                if not cfg.lossless:
+                    grp.xoff = False
+                    continue
+                active = self._xoff_set(port, pg)
+                if not grp.xoff and active:
+                    grp.xoff = True
+                    self.xoff_rises[port][pg] += 1
+                    self.xoff_trace.append((port, pg, True))
+                elif (grp.xoff and not active and grp.ishr < cfg.xon
+                      and grp.ihdr == 0 and grp.desc < cfg.desc_xon):
+                    grp.xoff = False
+                    self.xoff_trace.append((port, pg, False))
+
+    def charge(self, port, pg):
+        """One cell written for (port, group)."""
+        cfg = self.pg_cfg[pg]
+        grp = self.groups[port][pg]
+        if grp.imin < cfg.min:
+            grp.imin += 1
+        elif cfg.lossless and grp.xoff:
+            grp.ihdr += 1
+            self.headroom_used_count += 1
+        else:
+            grp.ishr += 1
+            self.shared_used_count += 1
+        self._update_xoff()
+
+    def free(self, port, pg, cells=1):
+        """Cells freed and returned to (port, group)."""
+        grp = self.groups[port][pg]
+        for _ in range(cells):
+            if grp.ihdr > 0:
+                grp.ihdr -= 1
+                self.headroom_used_count -= 1
+            elif grp.ishr > 0:
+                grp.ishr -= 1
+                self.shared_used_count -= 1
+            elif grp.imin > 0:
+                grp.imin -= 1
+            else:
+                raise ModelError(f"free to empty group ({port}, {pg})")
+        self._update_xoff()
+
+    def doomed(self, port, pg):
+        cfg = self.pg_cfg[pg]
+        grp = self.groups[port][pg]
+        if cfg.lossless:
+            return grp.xoff and grp.ihdr >= cfg.headroom
+        return grp.imin >= cfg.min and grp.ishr >= alpha(cfg.alpha, self.free_shared())
+
+    def release(self, count=None):
+        """Free deferred releases, oldest first; all of them by default."""
+        done = 0
+        while self.pending_release and (count is None or done < count):
+            port, pg, cells = self.pending_release.popleft()
+            self.free(port, pg, cells)
+            done += 1
+        return done
+
+    # admission
+
+    def admit(self, port, meta, nbytes, reason=Drop.NONE, tag=None):
+        """Receive a whole packet, cell by cell with doom, then decide it.
+
+        `reason` is what the packet carries from the link: Drop.ERROR for a
+        tuser error, Drop.NONE otherwise. The verdict unpacks as
+        (admit, reason, mark); `ambiguous` is set where the hardware's
+        lag of up to 12 cycles on its own cells can change the outcome.
+        """
+        meta = self.normalize(meta)
+        pg = meta.pg
+        total = cells_of(nbytes)
+        last_bytes = min(nbytes, MAX_PKT_BYTES) - (total - 1) * CELL_BYTES
+        written = 0
+        doom = False
+        ambiguous = False
+        rises = []
+        for index in range(total):
+            before = self.groups[port][pg].xoff
+            if self.doomed(port, pg):
+                doom = True
+                break
+            mark = len(self.xoff_trace)
+            self.charge(port, pg)
+            written += 1
+            rises += [(index, p, g) for p, g, up in self.xoff_trace[mark:] if up]
+            # a state change on the next-to-last cell can reach a short last cell late
+            changed = self.groups[port][pg].xoff != before or self.doomed(port, pg)
+            short_last = -(-last_bytes // BEAT_BYTES) <= XOFF_LATENCY + CHARGE_LATENCY
+            if changed and index == total - 2 and short_last:
+                ambiguous = True
+
+        # the reason that became known first wins
+        known = Drop(reason)
+        if doom:
+            known = Drop.INGRESS
+        elif nbytes > MAX_PKT_BYTES:
+            known = Drop.OVERSIZE
+        verdict = self.decide(port, meta, nbytes, written, known, tag)
+        verdict.ambiguous = ambiguous
+        verdict.xoff_rises = rises
+        return verdict
+
+    def decide(self, port, meta, nbytes, cells, reason=Drop.NONE, tag=None):
+        """Decision rules on a packet whose cells are already charged."""
+        meta = self.normalize(meta)
+        pg = meta.pg
+        cls = meta.tc
+        queue = self.queue_of(meta)
+        pcfg = self.pg_cfg[pg]
+        qcfg = self.q_cfg[cls]
+
+        drop = Drop.NONE
+        if reason != Drop.NONE:
+            drop = Drop(reason)
+            if drop == Drop.INGRESS and pcfg.lossless:
+                drop = Drop.HEADROOM
+        elif meta.mcast:
+            drop = Drop.MCAST
+        elif meta.dest >= self.num_ports:
+            drop = Drop.BAD_DEST
+        elif self.flushing[meta.dest]:
+            drop = Drop.FLUSH
+        elif qcfg.lossless:
+            if self.desc_used_count >= self.desc_cap:
+                drop = Drop.DESC_POOL
+        else:
+            cell_limit = qcfg.min + alpha(qcfg.alpha[min(meta.color, Color.RED)],
+                                          self.free_shared())
+            desc_limit = qcfg.desc_min + alpha(qcfg.desc_alpha, self.free_desc())
+            if self.queue_cells[queue] >= cell_limit:
+                drop = Drop.QUEUE_CELLS
+            elif len(self.queues[queue]) >= desc_limit:
+                drop = Drop.QUEUE_DESC
+            elif self.desc_used_count >= self.desc_cap - self.glb.desc_reserve:
+                drop = Drop.DESC_POOL
+
+        if drop != Drop.NONE:
+            self.drops[drop] += 1
+            if queue is not None:
+                self.queue_drops[queue] += 1
+            if cells:
+                if self.defer_release:
+                    self.pending_release.append((port, pg, cells))
+                else:
+                    self.free(port, pg, cells)
+            return Verdict(False, drop, False, queue, cells)
+
+        mark = bool(meta.ecn) and self.queue_cells[queue] >= qcfg.mark
+        self.queue_cells[queue] += cells
+        self.queues[queue].append(Desc(port, pg, queue, nbytes, cells, mark, tag))
+        self.groups[port][pg].desc += 1
+        self.desc_used_count += 1
+        self.queue_marks[queue] += int(mark)
+        self.watermark[queue] = max(self.watermark[queue], self.queue_cells[queue])
+        self._update_xoff()
+        return Verdict(True, Drop.NONE, mark, queue, cells)
+
+    def queue_limit(self, queue, color, free_shared=None):
+        """Largest cell count the queue may reach: its threshold plus one packet."""
+        qcfg = self.q_cfg[queue % self.num_classes]
+        free = self.free_shared() if free_shared is None else free_shared
+        return qcfg.min + alpha(qcfg.alpha[min(color, Color.RED)], free) - 1 + MAX_PKT_CELLS
+
+    # queues and egress
+
+    def set_flush(self, port, active):
+        self.flushing[port] = active
+
+    def dequeue(self, queue, tag=None):
+        """Take a packet off a queue; with a tag, check per-flow order too."""
+        entries = self.queues[queue]
+        if not entries:
+            raise ModelError(f"dequeue from empty queue {queue}")
+        index = 0
+        if tag is not None:
+            index = next((i for i, d in enumerate(entries) if d.tag == tag), None)
+            if index is None:
+                raise ModelError(f"packet {tag!r} is not in queue {queue}")
+            for earlier in list(entries)[:index]:
+                if earlier.port == entries[index].port:
+                    raise ModelError(f"packet {tag!r} overtook {earlier.tag!r} "
+                                     f"from port {earlier.port} in queue {queue}")
+        desc = entries[index]
+        del entries[index]
+        self.queue_cells[queue] -= desc.cells
+        self.groups[desc.port][desc.pg].desc -= 1
+        self.desc_used_count -= 1
+        port = queue // self.num_classes
+        self.schedulers[port].charge(queue % self.num_classes, desc.nbytes, not entries)
+        self._update_xoff()
+        return desc
+
+    def send(self, queue, tag=None):
+        """Dequeue a packet and free its cells once it has left."""
+        desc = self.dequeue(queue, tag)
+        if desc.cells:
+            self.free(desc.port, desc.pg, desc.cells)
+        return desc
+
+    def select(self, port, paused=()):
+        """Queue that the port's scheduler serves next, or None."""
+        eligible = [c for c in range(self.num_classes)
+                    if self.queues[port * self.num_classes + c]
+                    and (self.flushing[port] or c not in paused)]
+        cls = self.schedulers[port].select(self.sch_cfg[port], eligible)
+        return None if cls is None else port * self.num_classes + cls
+
+    def discard(self, port):
+        """Flush every queue of a port, counting each packet as DROP_FLUSH."""
+        gone = []
+        for cls in range(self.num_classes):
+            queue = port * self.num_classes + cls
+            while self.queues[queue]:
+                desc = self.send(queue)
+                self.drops[Drop.FLUSH] += 1
+                self.queue_drops[queue] += 1
+                gone.append(desc)
+        return gone
+
+    # counter getters, indexed as the registers are
+
+    def ing_cells(self, port, pg):
+        return self.groups[port][pg].cells
+
+    def ing_parts(self, port, pg):
+        grp = self.groups[port][pg]
+        return grp.imin, grp.ishr, grp.ihdr
+
+    def ing_desc(self, port, pg):
+        return self.groups[port][pg].desc
+
+    def xoff(self, port, pg):
+        return self.groups[port][pg].xoff
+
+    def q_cells(self, queue):
+        return self.queue_cells[queue]
+
+    def q_desc(self, queue):
+        return len(self.queues[queue])
+
+    def shared_used(self):
+        return self.shared_used_count
+
+    def headroom_used(self):
+        return self.headroom_used_count
+
+    def desc_used(self):
+        return self.desc_used_count
+
+    def free_count(self):
+        used = sum(g.cells for row in self.groups for g in row)
+        return self.num_cells - used
+
+    def drop_count(self, reason):
+        return self.drops[reason]
+
+    def q_drop_count(self, queue):
+        return self.queue_drops[queue]
+
+    def q_mark_count(self, queue):
+        return self.queue_marks[queue]
+
+    def idle(self):
+        """True when every accounting count is back at its idle value."""
+        return (self.free_count() == self.num_cells
+                and self.shared_used_count == 0
+                and self.headroom_used_count == 0
+                and self.desc_used_count == 0
+                and not any(self.queue_cells)
+                and not any(self.queues)
+                and all(g.desc == 0 for row in self.groups for g in row))
+
+
+class PauseChecker:
+    """Counts packets of a class that begin after its pause was sampled high."""
+
+    def __init__(self, bound=PAUSE_BOUND):
+        self.bound = bound
+        self.level = {}
+        self.since = {}
+        self.started = {}
+        self.worst = 0
+        self.violations = []
+
+    def sample(self, edge, port, cls, level):
+        key = (port, cls)
+        if level and not self.level.get(key):
+            self.since[key] = edge
+            self.started[key] = 0
+        self.level[key] = bool(level)
+
+    def start(self, edge, port, cls):
+        """A packet's first beat was seen at this edge."""
+        key = (port, cls)
+        if not self.level.get(key) or edge <= self.since[key]:
+            return
+        self.started[key] += 1
+        self.worst = max(self.worst, self.started[key])
+        if self.started[key] > self.bound:
+            self.violations.append((edge, port, cls, self.started[key]))
