@@ -23,10 +23,7 @@ module tn_qm_free
   localparam int unsigned CACHE_PTR_W = 2;
   localparam int unsigned CACHE_CNT_W = 3;
 
-  logic                                             init_busy_r;
-  logic                                             init_busy_nxt;
-  logic [  LINE_W-1:0]                              init_row_r;
-  logic [  LINE_W-1:0]                              init_row_nxt;
+  logic                                             init_done_r;
   logic [STRIPE_W-1:0]                              take_ptr_r;
   logic [STRIPE_W-1:0]                              take_ptr_nxt;
   logic [STRIPE_W-1:0]                              free_ptr_r;
@@ -46,6 +43,12 @@ module tn_qm_free
   logic [ STRIPES-1:0][       LINE_W:0]             stored_nxt;
   logic [ STRIPES-1:0]                              fetch_r;
   logic [ STRIPES-1:0]                              fetch_nxt;
+  logic [ STRIPES-1:0]                              fresh_r;
+  logic [ STRIPES-1:0]                              fresh_nxt;
+  logic [ STRIPES-1:0]                              fetch_fresh_r;
+  logic [ STRIPES-1:0]                              fetch_fresh_nxt;
+  logic [ STRIPES-1:0][     LINE_W-1:0]             fetch_row_r;
+  logic [ STRIPES-1:0][     LINE_W-1:0]             fetch_row_nxt;
   logic [ STRIPES-1:0][    CACHE_N-1:0][SLOT_W-1:0] cache_r;
   logic [ STRIPES-1:0][    CACHE_N-1:0][SLOT_W-1:0] cache_nxt;
   logic [ STRIPES-1:0][CACHE_PTR_W-1:0]             cache_wr_r;
@@ -58,7 +61,9 @@ module tn_qm_free
   logic [ STRIPES-1:0]                              ram_we;
   logic [ STRIPES-1:0][     SLOT_W-1:0]             ram_wdata;
   logic [ STRIPES-1:0]                              ram_re;
+  logic [ STRIPES-1:0]                              ram_rd;
   logic [ STRIPES-1:0][     SLOT_W-1:0]             ram_rdata;
+  logic [ STRIPES-1:0][     SLOT_W-1:0]             fetch_slot;
   logic [ STRIPES-1:0]                              take;
 
   // stripe rotation
@@ -96,28 +101,26 @@ module tn_qm_free
     free_ptr_nxt = stripe;
   end
 
-  // initialization sweep writes every slot above the queues' tail slots
-  always_comb begin
-    init_busy_nxt = init_busy_r;
-    init_row_nxt  = init_row_r;
-    if (init_busy_r) begin
-      init_row_nxt = init_row_r + LINE_W'(1);
-      if (init_row_r == LINE_W'(LINES - 1)) init_busy_nxt = 1'b0;
-    end
-  end
-
+  // every stripe starts full with the slots above the queues' tail slots in order, and the
+  // first pass of its read pointer forms {row, stripe} instead of reading the ram. a sweep
+  // writing them would overrun the initialization time
   always_comb begin
     for (int s = 0; s < STRIPES; s++) begin
-      ram_we[s] = init_busy_r | put_r[s];
-      ram_wdata[s] = init_busy_r ? {init_row_r, STRIPE_W'(s)} : put_slot_r[s];
+      ram_we[s] = put_r[s];
+      ram_wdata[s] = put_slot_r[s];
       ram_re[s] = (stored_r[s] != '0) && (32'(cache_cnt_r[s]) + 32'(fetch_r[s]) < CACHE_N);
+      ram_rd[s] = ram_re[s] && !fresh_r[s];
       wr_ptr_nxt[s] = wr_ptr_r[s] + LINE_W'(ram_we[s]);
       rd_ptr_nxt[s] = rd_ptr_r[s] + LINE_W'(ram_re[s]);
       stored_nxt[s] = stored_r[s] + (LINE_W + 1)'(ram_we[s]) - (LINE_W + 1)'(ram_re[s]);
       fetch_nxt[s] = ram_re[s];
+      fresh_nxt[s] = fresh_r[s] && !(ram_re[s] && (rd_ptr_r[s] == LINE_W'(LINES - 1)));
+      fetch_fresh_nxt[s] = fresh_r[s];
+      fetch_row_nxt[s] = rd_ptr_r[s];
 
+      fetch_slot[s] = fetch_fresh_r[s] ? {fetch_row_r[s], STRIPE_W'(s)} : ram_rdata[s];
       cache_nxt[s] = cache_r[s];
-      if (fetch_r[s]) cache_nxt[s][cache_wr_r[s]] = ram_rdata[s];
+      if (fetch_r[s]) cache_nxt[s][cache_wr_r[s]] = fetch_slot[s];
       cache_wr_nxt[s]  = cache_wr_r[s] + CACHE_PTR_W'(fetch_r[s]);
       cache_rd_nxt[s]  = cache_rd_r[s] + CACHE_PTR_W'(take[s]);
       cache_cnt_nxt[s] = cache_cnt_r[s] + CACHE_CNT_W'(fetch_r[s]) - CACHE_CNT_W'(take[s]);
@@ -131,7 +134,7 @@ module tn_qm_free
         .MASK_W(1)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_re   (ram_re[s]),
+        .i_re   (ram_rd[s]),
         .i_raddr(rd_ptr_r[s]),
         .o_rdata(ram_rdata[s]),
         .i_we   (ram_we[s]),
@@ -142,44 +145,44 @@ module tn_qm_free
   end
 
   always_ff @(posedge i_clk) begin
-    cache_r    <= cache_nxt;
-    put_slot_r <= put_slot_nxt;
+    cache_r     <= cache_nxt;
+    put_slot_r  <= put_slot_nxt;
+    fetch_row_r <= fetch_row_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_busy_r <= 1'b1;
-      init_row_r  <= LINE_W'(FIRST_ROW);
-      take_ptr_r  <= '0;
-      free_ptr_r  <= '0;
-      put_r       <= '0;
-      wr_ptr_r    <= '0;
-      rd_ptr_r    <= '0;
-      stored_r    <= '0;
-      fetch_r     <= '0;
-      cache_wr_r  <= '0;
-      cache_rd_r  <= '0;
-      cache_cnt_r <= '0;
+      init_done_r   <= 1'b0;
+      take_ptr_r    <= '0;
+      free_ptr_r    <= '0;
+      put_r         <= '0;
+      wr_ptr_r      <= '0;
+      rd_ptr_r      <= {STRIPES{LINE_W'(FIRST_ROW)}};
+      stored_r      <= {STRIPES{(LINE_W + 1)'(LINES - FIRST_ROW)}};
+      fetch_r       <= '0;
+      fresh_r       <= '1;
+      fetch_fresh_r <= '0;
+      cache_wr_r    <= '0;
+      cache_rd_r    <= '0;
+      cache_cnt_r   <= '0;
     end else begin
-      init_busy_r <= init_busy_nxt;
-      init_row_r  <= init_row_nxt;
-      take_ptr_r  <= take_ptr_nxt;
-      free_ptr_r  <= free_ptr_nxt;
-      put_r       <= put_nxt;
-      wr_ptr_r    <= wr_ptr_nxt;
-      rd_ptr_r    <= rd_ptr_nxt;
-      stored_r    <= stored_nxt;
-      fetch_r     <= fetch_nxt;
-      cache_wr_r  <= cache_wr_nxt;
-      cache_rd_r  <= cache_rd_nxt;
-      cache_cnt_r <= cache_cnt_nxt;
+      init_done_r   <= 1'b1;
+      take_ptr_r    <= take_ptr_nxt;
+      free_ptr_r    <= free_ptr_nxt;
+      put_r         <= put_nxt;
+      wr_ptr_r      <= wr_ptr_nxt;
+      rd_ptr_r      <= rd_ptr_nxt;
+      stored_r      <= stored_nxt;
+      fetch_r       <= fetch_nxt;
+      fresh_r       <= fresh_nxt;
+      fetch_fresh_r <= fetch_fresh_nxt;
+      cache_wr_r    <= cache_wr_nxt;
+      cache_rd_r    <= cache_rd_nxt;
+      cache_cnt_r   <= cache_cnt_nxt;
     end
   end
 
-  assign o_init_done = !init_busy_r;
-
-  a_no_free_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_busy_r || (put_r == '0));
+  assign o_init_done = init_done_r;
 
   for (genvar s = 0; s < STRIPES; s++) begin : g_check
     a_take_cached :
@@ -188,5 +191,9 @@ module tn_qm_free
     a_stripe_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(stored_r[s]) + 32'(cache_cnt_r[s]) + 32'(fetch_r[s]) <= LINES);
+
+    a_fresh_row_unwritten :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(fresh_r[s] && ram_we[s]) || (wr_ptr_r[s] < rd_ptr_r[s]));
   end
 endmodule

@@ -96,9 +96,14 @@ The free list is one FIFO striped over four ``tn_ram_1r1w`` memories of
 stripe after the last one used, and frees are written to the stripes in the
 same rotation, so the stripes never differ by more than one entry. Each
 stripe keeps up to four entries prefetched in flops. This gives four
-allocations and two frees per cycle. The initialization sweep writes every
-entry above the queues' own tail entries, four per cycle, and ``o_init_done``
-rises about ``(NUM_CELLS - NUM_QUEUES) / 4`` cycles after reset.
+allocations and two frees per cycle. There is no initialization sweep,
+because writing four entries per cycle would take longer than the
+initialization time allows. After reset every stripe counts as full with the
+entries above the queues' own tail entries in ascending order. During the
+first pass of a stripe's read pointer, the entry at row ``r`` of stripe ``s``
+is formed as ``4r + s`` instead of being read from the memory, and a free
+writes a row only after that pass has read it. ``o_init_done`` rises in the
+first cycle after reset.
 
 ``o_port_empty[p]`` is computed from the next-state lengths and from a count
 per port of enqueues held in the input queue and the take stage.
