@@ -732,13 +732,16 @@ setting     width  meaning
 A queue is eligible when it holds a packet and its class is not paused. The
 scheduler serves the highest group that has an eligible queue, with strict
 priority between groups. Within a group, the queues are served by deficit
-round robin in bytes. A queue that gets its turn adds its quantum
-to its deficit and keeps the turn while its deficit is positive and it is
-eligible. The bytes of a packet are charged to the deficit after the packet
-is selected, so a deficit can become negative, and the debt is carried into
-the queue's next turn. A queue that becomes empty loses its remaining
-deficit. The exact order between the queues of one group is not specified
-beyond the shares below.
+round robin in bytes, one packet per turn: the turn passes to the next
+eligible queue of the group with a positive deficit after every selection,
+so the packets of a round are interleaved rather than sent a quantum at a
+time. When no eligible queue of the group has a positive deficit, the round
+ends and every queue of the group that holds packets and whose deficit is at
+most its quantum adds its quantum. The bytes of a packet are charged to the
+deficit after the packet is selected, so a deficit can become negative, and
+the debt is carried into the next round. A queue that becomes empty loses a
+positive deficit. The exact order between the queues of one group is not
+specified beyond the shares below.
 
 Backlogged queues of one group receive byte shares in proportion to their
 quanta. Over every window of 256 KB sent on a port, the share of each

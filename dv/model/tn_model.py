@@ -173,22 +173,23 @@ class Scheduler:
             return None
         top = max(cfg[c].group for c in eligible)
         members = [c for c in eligible if cfg[c].group == top]
-        current = self.turn.get(top)
-        if current in members and self.deficit[current] > 0:
-            return current
+        if all(cfg[c].quantum == 0 for c in members):
+            self.turn[top] = members[0]
+            return members[0]
 
-        # next queue in class order after the current turn
+        # one packet per turn: the next queue after the last selection with a positive deficit
+        current = self.turn.get(top)
         start = -1 if current is None else current
         order = sorted(members, key=lambda c: (c - start - 1) % self.num_classes)
         while True:
             for cls in order:
-                self.deficit[cls] += cfg[cls].quantum
                 if self.deficit[cls] > 0:
                     self.turn[top] = cls
                     return cls
-            if all(cfg[c].quantum == 0 for c in order):
-                self.turn[top] = order[0]
-                return order[0]
+            # end of round: a queue gets its quantum while its deficit is at most one quantum
+            for cls in order:
+                if self.deficit[cls] <= cfg[cls].quantum:
+                    self.deficit[cls] += cfg[cls].quantum
 
     def charge(self, cls, nbytes, now_empty):
         self.deficit[cls] -= nbytes

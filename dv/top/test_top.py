@@ -1,0 +1,287 @@
+"""Top-level unicast tests of tn_top through the tn_tb wrapper."""
+
+import fcntl
+import json
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import traffic  # noqa: E402
+from regs import DROP_REASONS, default_shared_size  # noqa: E402
+from tn_env import FULL, SMALL, Env  # noqa: E402
+from traffic import SizeDist  # noqa: E402
+
+SMOKE_SIZES = (1, 2, 3, 4, 5, 6, 7, 8, 64, 65, 127, 128, 129, 1518, 9216)
+UNIFORM_SIZES = (64, 65, 128, 129, 256, 1518, 9216, "mix")
+WARMUP = 2000
+WINDOW = 20000
+TARGET = 0.995
+ID_VALUE = 0x544E0100
+READ_WAIT_STATES = 2
+
+
+async def apb_first_cycle_read(env, address):
+    """Drive an APB read by hand from the current cycle; return (data, error, wait states)."""
+    dut = env.dut
+    dut.apb_paddr.value = address
+    dut.apb_pwrite.value = 0
+    dut.apb_pstrb.value = 0
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    waits = 0
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.apb_pready.value):
+            break
+        waits += 1
+        if waits > 64:
+            raise AssertionError(f"APB read of {address:#06x} not answered in 64 cycles")
+    data = int(dut.apb_prdata.value)
+    error = int(dut.apb_pslverr.value)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    return data, error, waits
+
+
+def record_result(name, figures):
+    """Merge figures into results.json beside the build folders of these tests."""
+    # the runner starts the simulator in this test's own build folder, and
+    # several simulators may write at once, so hold a lock
+    path = Path.cwd().parent / "results.json"
+    with open(path.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        results = json.loads(path.read_text()) if path.exists() else {}
+        results[name] = figures
+        path.write_text(json.dumps(results, indent=2, sort_keys=True) + "\n")
+
+
+@cocotb.test()
+async def smoke(dut):
+    """Every size and last-beat tkeep pattern, bad packets in traffic, a bus-rate burst."""
+    env = Env(dut, seed=11)
+    env.watchdog(60000)
+    await env.start()
+    last = env.num_ports - 1
+
+    # one packet of each size, one port to another
+    start = env.cycle + 10
+    for size in SMOKE_SIZES:
+        pkt = env.make_packet(0, 1, size, start=start)
+        env.send(pkt)
+        start += int(traffic.wire_cycles(size)) + 4
+    await env.drain()
+
+    # oversize and errored packets among good ones on other ports
+    start = env.cycle + 10
+    pattern = [(64, False, False), (9217, False, False), (129, False, False),
+               (300, True, False), (1518, False, False), (9300, False, False),
+               (65, True, False), (64, False, True), (64, False, False), (9216, True, False),
+               (128, False, False), (9217, True, False), (256, False, False)]
+    for port in range(1, env.num_ports):
+        begin = start
+        for size, error, bad_dest in pattern:
+            dest = last if port != last else 0
+            if bad_dest:
+                dest = env.num_ports
+            env.send(env.make_packet(port, dest, size, tc=port % env.num_classes,
+                                     error=error, start=begin))
+            begin += int(traffic.wire_cycles(size)) + 2
+
+        # multicast has no replicator in this build and is dropped whole
+        group = env.rng.randrange(env.params["NUM_GROUPS"])
+        copies = traffic.bernoulli_copy_set(env.rng, env.num_ports, 0.5)
+        env.send(env.make_multicast(port, group, copies, 200, start=begin))
+        begin += int(traffic.wire_cycles(200)) + 2
+        copies = traffic.constant_fanout_copy_set(env.rng, env.num_ports, 2)
+        env.send(env.make_multicast(port, group, copies, 64, start=begin))
+    await env.drain()
+
+    # a burst at the full bus rate on every port is absorbed through tready
+    env.line_rate = False
+    start = env.cycle + 10
+    env.send_uniform(start, start + 1500, 1.0, SizeDist(mix=((64, 1), (129, 1))),
+                     classes=tuple(range(env.num_classes)))
+    await env.finish(allow_congestion=True)
+
+
+@cocotb.test()
+@cocotb.parametrize(size=UNIFORM_SIZES)
+async def uniform(dut, size):
+    """Bernoulli arrivals at load 1 on every port, uniform destinations, one size or a mix."""
+    env = Env(dut, seed=100 + (size if isinstance(size, int) else 0))
+    env.watchdog(WARMUP + WINDOW + 60000)
+    await env.start()
+    sizes = SizeDist(mix=traffic.RANDOM_MIX) if size == "mix" else SizeDist(fixed=size)
+    start = env.cycle + 10
+    stop = start + WARMUP + WINDOW
+    count = env.send_uniform(start, stop, 1.0, sizes, classes=tuple(range(env.num_classes)))
+    env.open_window(start + WARMUP, WINDOW)
+    env.log.info("uniform %s: %d packets over %d ports", size, count, env.num_ports)
+    await ClockCycles(dut.clk, stop - env.cycle + 1)
+    await env.drain()
+    await env.check_drops()
+    await env.check_idle_counters()
+
+    figures = env.throughput()
+    figures["ports"] = env.num_ports
+    figures["packets"] = count
+    dut._log.info(f"throughput size={size} ports={env.num_ports}: delivered/ideal "
+                  f"{figures['ratio']:.4f} (delivered {figures['delivered_bytes']} B, ideal "
+                  f"{figures['ideal_bytes']} B, offered {figures['offered_bytes']} B, "
+                  f"{figures['offered_gbps_per_port']:.2f} Gb/s per port, "
+                  f"window {WINDOW} cycles)")
+    record_result(f"uniform_{size}_{env.num_ports}ports", figures)
+    env.assert_clean()
+    assert figures["ratio"] >= TARGET, (
+        f"delivered/ideal {figures['ratio']:.4f} is below {TARGET}")
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset under traffic, accesses right after reset and after initialization, then traffic."""
+    env = Env(dut, seed=23)
+    env.watchdog(80000)
+    await env.start()
+    classes = tuple(range(env.num_classes))
+    sizes = SizeDist(mix=traffic.RANDOM_MIX)
+
+    # a register that must return to its reset value
+    default_shared = default_shared_size(env.num_ports, env.num_cells, env.num_classes)
+    await env.regs.write("SHARED_SIZE", default_shared - 8)
+
+    start = env.cycle + 10
+    env.send_uniform(start, start + 6000, 0.8, sizes, classes=classes)
+    await ClockCycles(dut.clk, 3000 + env.rng.randrange(500))
+    assert env.scoreboard.delivered or env.last_rx_cycle, "no traffic moved before the reset"
+
+    # reset, then an APB read and an ingress packet in the first cycle after it ends
+    early = env.make_packet(0, 1, 64, start=0)
+    await env.reset(cycles=6, wait_init=False, on_release=lambda: env.launch(early))
+    data, error, waits = await apb_first_cycle_read(env, 0x0000)
+    if error or data != ID_VALUE or waits != READ_WAIT_STATES:
+        env.scoreboard.error(f"ID read in the first cycle after reset gave {data:#010x}, "
+                             f"pslverr {error}, {waits} wait states")
+
+    env.log.info(f"reset released in cycle {env.cycle - 1}")
+
+    # o_irq marks the end of initialization once INIT_DONE is unmasked
+    await env.regs.write("IRQ_MASK", 1)
+    init_cycle = None
+    for _ in range(40000):
+        await RisingEdge(dut.clk)
+        if int(dut.irq.value):
+            init_cycle = env.cycle
+            break
+    assert init_cycle is not None, "o_irq never rose for INIT_DONE after reset"
+    sweep = init_cycle - 1 - env.release_cycle
+    if sweep > env.num_cells // 8 + 64:
+        env.scoreboard.error(f"initialization took {sweep} cycles, more than "
+                             f"NUM_CELLS / 8 + 64 = {env.num_cells // 8 + 64}")
+    # IRQ_STATUS follows STATUS.INIT_DONE, so allow two cycles between them and o_irq
+    for what, first in (("beat", env.first_rx_accept), ("metadata word", env.first_meta_accept)):
+        if first is not None and first < init_cycle - 2:
+            env.scoreboard.error(f"ingress took a {what} in cycle {first}, before "
+                                 f"initialization ended (o_irq in cycle {init_cycle})")
+
+    env.log.info(f"o_irq rose in cycle {init_cycle}")
+
+    # and again in the first cycle after initialization ends
+    late = env.make_packet(1, 0, 128, start=0)
+    env.launch(late)
+    data, error, _ = await apb_first_cycle_read(env, 0x0000)
+    if error or data != ID_VALUE:
+        env.scoreboard.error(f"ID read right after initialization gave {data:#010x}, "
+                             f"pslverr {error}")
+    if not await env.regs.read("STATUS") & 1:
+        env.scoreboard.error("STATUS.INIT_DONE is clear although INIT_DONE raised o_irq")
+    await env.regs.write("IRQ_STATUS", 1)
+    await env.regs.write("IRQ_MASK", 0)
+    shared = await env.regs.read("SHARED_SIZE")
+    if shared != default_shared:
+        env.scoreboard.error(f"SHARED_SIZE reads {shared} after reset, expected {default_shared}")
+
+    # traffic again, with every check
+    start = env.cycle + 10
+    env.send_uniform(start, start + 5000, 0.8, sizes, classes=classes)
+    await env.finish()
+    for pkt in (early, late):
+        if not pkt.delivered:
+            env.scoreboard.error(f"packet {pkt.key} sent at reset release never left")
+    env.assert_clean()
+
+
+@cocotb.test()
+async def random_backpressure(dut):
+    """Random sizes, classes and destinations, errored and oversize packets, egress backpressure."""
+    env = Env(dut, seed=37)
+    env.watchdog(120000)
+    await env.start()
+    env.backpressure = 0.3
+    mix = SizeDist(mix=((1, 1), (7, 1), (64, 10), (65, 4), (129, 6), (200, 4), (576, 4),
+                        (1518, 4), (9216, 1), (9217, 1), (9300, 1)))
+    start = env.cycle + 10
+    env.send_uniform(start, start + 20000, 0.7, mix, classes=tuple(range(env.num_classes)),
+                     error_rate=0.05)
+    await env.finish(allow_congestion=True)
+    dropped = sum(1 for pkt in env.scoreboard.sent.values()
+                  if pkt.expect_drop == DROP_REASONS["DROP_OVERSIZE"])
+    assert dropped, "the mix sent no oversize packet"
+
+
+# pytest entry points; every top-level test of one parameter set shares one build
+
+BUILDS = {"small": SMALL, "full": FULL}
+TESTCASES = {"uniform": [f"uniform/size={size}" for size in UNIFORM_SIZES]}
+
+
+def run_top(testcase, build, label=None):
+    sys.path.insert(0, str(HERE.parent))
+    import tn_runner
+
+    params = BUILDS[build]
+    for name, value in params.items():
+        os.environ[f"TN_{name}"] = str(value)
+    tn_runner.run(
+        toplevel="tn_tb",
+        sources=tn_runner.file_list() + [HERE / "tn_tb.sv"],
+        test_module="test_top",
+        build_name=f"top_{build}",
+        parameters=params,
+        testcase=TESTCASES.get(testcase, testcase),
+        test_dirs=[HERE],
+        test_name=f"top_{label or testcase}",
+    )
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_smoke(build):
+    run_top("smoke", build)
+
+
+def test_uniform_small():
+    run_top("uniform", "small")
+
+
+# one simulator per size at full size, so that xdist runs them side by side
+@pytest.mark.parametrize("size", UNIFORM_SIZES)
+def test_uniform_full(size):
+    run_top(f"uniform/size={size}", "full", label=f"uniform_{size}")
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_reset_in_traffic(build):
+    run_top("reset_in_traffic", build)
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_random_backpressure(build):
+    run_top("random_backpressure", build)

@@ -1,0 +1,741 @@
+"""cocotb environment around tn_tb: MAC and forwarding-pipeline models,
+monitors, scoreboard and register helper."""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+import traffic
+from regs import DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, Registers
+from traffic import BUS_BYTES, LINE_BYTES_PER_CYCLE, WIRE_OVERHEAD, Packet
+
+CLOCK_PS = 2352
+
+# The MAC models apply a new pause value one or two cycles late, so credit
+# is kept up to four beats; a cap of one beat would lose credit in those
+# cycles and run the port below line rate.
+CREDIT_CAP = 4.0 * BUS_BYTES
+
+SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4, "NUM_GROUPS": 256}
+FULL = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8, "NUM_GROUPS": 4096}
+
+# drops that a test knows from the packet alone
+KNOWN_REASONS = (DROP_REASONS["DROP_ERROR"], DROP_REASONS["DROP_OVERSIZE"],
+                 DROP_REASONS["DROP_BAD_DEST"], DROP_REASONS["DROP_MCAST"])
+
+# lossy drops at admission that a random test may see under congestion
+CONGESTION_REASONS = (DROP_REASONS["DROP_INGRESS"], DROP_REASONS["DROP_QUEUE_CELLS"],
+                      DROP_REASONS["DROP_QUEUE_DESC"], DROP_REASONS["DROP_DESC_POOL"],
+                      DROP_REASONS["DROP_PENDING_FULL"])
+
+
+def build_parameters():
+    """Parameters of the build under test, as set by the pytest function."""
+    params = {}
+    for name, default in FULL.items():
+        params[name] = int(os.environ.get(f"TN_{name}", default))
+    return params
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+class Observer:
+    """Hooks for a reference model; the environment calls them in order."""
+
+    def on_ingress(self, packet, cycle):
+        """A packet's last beat was accepted at its ingress port."""
+
+    def on_egress(self, port, packet, mark, cycle):
+        """A copy of packet left egress port with its ECN mark bit."""
+
+    def on_reset(self):
+        """Reset was asserted; every packet in flight is forgotten."""
+
+
+class Scoreboard:
+    """Matches every egress packet to exactly one sent packet, in flow order."""
+
+    def __init__(self, log):
+        self.log = log
+        self.errors = []
+        self.clear()
+
+    def clear(self):
+        self.sent = {}
+        self.order = 0
+        self.pending = {}
+        self.delivered = 0
+        self.skipped = []
+
+    def error(self, text):
+        if len(self.errors) < 50:
+            self.log.error(text)
+        self.errors.append(text)
+
+    def add(self, pkt):
+        pkt.order = self.order
+        self.order += 1
+        self.sent[pkt.key] = pkt
+        for dest in pkt.destinations:
+            self.pending.setdefault((pkt.port, pkt.tc, dest), deque()).append(pkt)
+
+    def _find(self, port, data):
+        ident = traffic.parse_tag(data)
+        if ident is not None:
+            pkt = self.sent.get(tuple(ident))
+            if pkt is None:
+                self.error(f"egress {port}: packet {ident} was never sent")
+            return pkt
+        # frames under 7 bytes carry only part of the tag, so take the oldest
+        # equal one, preferring a packet that is not expected to be dropped
+        best = None
+        for (_, _, dest), queue in self.pending.items():
+            if dest != port:
+                continue
+            for pkt in queue:
+                if pkt.data != data:
+                    continue
+                rank = (bool(pkt.expect_drop), pkt.order)
+                if best is None or rank < (bool(best.expect_drop), best.order):
+                    best = pkt
+        if best is None:
+            self.error(f"egress {port}: unknown {len(data)}-byte frame {data[:16].hex()}")
+        return best
+
+    def deliver(self, port, data, mark, cycle):
+        pkt = self._find(port, data)
+        if pkt is None:
+            return None
+        if port not in pkt.destinations:
+            self.error(f"egress {port}: packet {pkt.key} was sent to {pkt.destinations}")
+            return None
+        queue = self.pending.get((pkt.port, pkt.tc, port), deque())
+        if pkt not in queue:
+            self.error(f"egress {port}: packet {pkt.key} delivered twice or after a later "
+                       f"packet of its flow")
+            return None
+        while queue[0] is not pkt:
+            self.skipped.append((queue.popleft(), port))
+        queue.popleft()
+        if data != pkt.data:
+            first = next(i for i in range(min(len(data), pkt.size) + 1)
+                         if i >= len(data) or i >= pkt.size or data[i] != pkt.data[i])
+            self.error(f"egress {port}: packet {pkt.key} has {len(data)} bytes, sent "
+                       f"{pkt.size}, first difference at byte {first}")
+        pkt.delivered.append((port, cycle, mark))
+        self.delivered += 1
+        return pkt
+
+    def missing(self):
+        """Copies not delivered, as (packet, egress port)."""
+        lost = list(self.skipped)
+        for (_, _, dest), queue in self.pending.items():
+            lost.extend((pkt, dest) for pkt in queue)
+        return lost
+
+    def outstanding(self):
+        """Copies still expected at an egress port."""
+        return sum(1 for queue in self.pending.values() for pkt in queue
+                   if not pkt.expect_drop)
+
+
+class Env:
+    """The MACs, the forwarding pipeline, pause, APB and the checks."""
+
+    def __init__(self, dut, seed=1, line_rate=True, observer=None):
+        self.dut = dut
+        self.log = dut._log
+        self.params = build_parameters()
+        self.num_ports = len(dut.rx_tvalid_all)
+        self.num_classes = len(dut.xoff_all) // self.num_ports
+        assert self.num_ports == self.params["NUM_PORTS"], "build and test disagree on NUM_PORTS"
+        assert self.num_classes == self.params["NUM_CLASSES"]
+        self.num_cells = self.params["NUM_CELLS"]
+        self.rng = random.Random(seed)
+        self.line_rate = line_rate
+        self.observer = observer or Observer()
+        self.scoreboard = Scoreboard(self.log)
+        self.cycle = 0
+        self.in_reset = True
+        self.reset_cycles = 0
+        self.backpressure = 0.0
+        self.flows = {}
+        self.seq = {}
+
+        self.ports = [dut.g_port[p] for p in range(self.num_ports)]
+        self._idle_inputs()
+        self.clock = Clock(dut.clk, CLOCK_PS, unit="ps")
+        self.clock.start()
+
+        self.sources = []
+        self.sinks = []
+        for handle in self.ports:
+            source = AxiStreamSource(AxiStreamBus.from_prefix(handle, "rx"), dut.clk,
+                                     dut.rst_n, reset_active_level=False)
+            sink = AxiStreamSink(AxiStreamBus.from_prefix(handle, "tx"), dut.clk,
+                                 dut.rst_n, reset_active_level=False)
+            source.log.setLevel("WARNING")
+            sink.log.setLevel("WARNING")
+            self.sources.append(source)
+            self.sinks.append(sink)
+        self.regs = Registers(dut, dut.clk, seed=seed)
+        self.regs.apb.log.setLevel("WARNING")
+
+        self.pause_state = [0] * self.num_ports
+        self.meta_wake = Event()
+        self.xoff_edges = []
+        self._reset_state()
+
+        for port in range(self.num_ports):
+            cocotb.start_soon(self._feed(port))
+            cocotb.start_soon(self._consume(port))
+        cocotb.start_soon(self._meta_driver())
+        cocotb.start_soon(self._cycle_loop())
+
+    # inputs and state
+
+    def _idle_inputs(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        dut.apb_paddr.value = 0
+        dut.apb_pwdata.value = 0
+        dut.apb_pstrb.value = 0
+        dut.apb_pprot.value = 0
+        for handle in self.ports:
+            handle.rx_tvalid.value = 0
+            handle.rx_tdata.value = 0
+            handle.rx_tkeep.value = 0
+            handle.rx_tlast.value = 0
+            handle.rx_tuser.value = 0
+            handle.meta_valid.value = 0
+            handle.meta_mcast.value = 0
+            handle.meta_dest.value = 0
+            handle.meta_tc.value = 0
+            handle.meta_color.value = 0
+            handle.meta_ecn.value = 0
+            handle.meta_pg.value = 0
+            handle.pause.value = 0
+            handle.tx_tready.value = 0
+
+    def _reset_state(self):
+        self.schedule = [deque() for _ in range(self.num_ports)]
+        self.meta_queue = [deque() for _ in range(self.num_ports)]
+        self.meta_valid = [0] * self.num_ports
+        self.inflight = [deque() for _ in range(self.num_ports)]
+        self.rx_credit = [float(BUS_BYTES)] * self.num_ports
+        self.tx_credit = [float(BUS_BYTES)] * self.num_ports
+        self.tx_in_packet = [False] * self.num_ports
+        self.rx_window_bytes = [0] * self.num_ports
+        self.tx_window_bytes = [0] * self.num_ports
+        self.window = None
+        self.last_tx_cycle = 0
+        self.last_rx_cycle = 0
+        self.prev_xoff = 0
+        self.tx_held = {}
+        self.first_rx_accept = None
+        self.first_meta_accept = None
+        self.release_cycle = None
+
+    # reset and start
+
+    async def reset(self, cycles=8, wait_init=True, on_release=None):
+        """Assert reset for some cycles; every packet in flight is forgotten.
+
+        on_release runs as reset is released, so that what it starts is
+        presented in the first cycle after reset.
+        """
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        for source in self.sources:
+            source.clear()
+        for sink in self.sinks:
+            sink.clear()
+        self._reset_state()
+        self.scoreboard.clear()
+        self.observer.on_reset()
+        for handle in self.ports:
+            handle.meta_valid.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        self.release_cycle = self.cycle
+        if on_release is not None:
+            on_release()
+        await RisingEdge(self.dut.clk)
+        if wait_init:
+            await self.regs.wait_init()
+            self.log.info(f"STATUS.INIT_DONE read as set {self.cycle - self.release_cycle} "
+                          f"cycles after reset")
+
+    async def start(self):
+        await self.reset(cycles=10)
+        await self.check_params()
+
+    async def check_params(self):
+        p = self.params
+        expected = (p["NUM_PORTS"] | (p["NUM_CLASSES"] << 8)
+                    | ((p["NUM_CELLS"].bit_length() - 1) << 16)
+                    | ((p["NUM_GROUPS"].bit_length() - 1) << 24))
+        value = await self.regs.read("PARAMS")
+        if value != expected:
+            self.scoreboard.error(f"PARAMS reads {value:#010x}, expected {expected:#010x}")
+
+    def watchdog(self, cycles):
+        """Fail the test if it is still running after the given cycles."""
+        async def expire():
+            await ClockCycles(self.dut.clk, cycles)
+            self.log.error(self.status())
+            raise AssertionError(f"watchdog: test ran past its budget of {cycles} cycles")
+        return cocotb.start_soon(expire())
+
+    def status(self):
+        return (f"cycle {self.cycle}: {sum(len(q) for q in self.schedule)} packets not started, "
+                f"{sum(len(q) for q in self.inflight)} not accepted at ingress "
+                f"(per port {[len(q) for q in self.inflight]}), "
+                f"{self.scoreboard.outstanding()} copies outstanding, "
+                f"last ingress beat in cycle {self.last_rx_cycle}, "
+                f"last egress beat in cycle {self.last_tx_cycle}, "
+                f"metadata words waiting {[len(q) for q in self.meta_queue]}, "
+                f"rx valid/ready {self.dut.rx_tvalid_all.value}/{self.dut.rx_tready_all.value}, "
+                f"meta valid/ready {self.dut.meta_valid_all.value}/"
+                f"{self.dut.meta_ready_all.value}")
+
+    # pause and xoff
+
+    def set_pause(self, port, cls, value):
+        mask = 1 << cls
+        self.pause_state[port] = (self.pause_state[port] | mask) if value else (
+            self.pause_state[port] & ~mask)
+        self.ports[port].pause.value = self.pause_state[port]
+
+    def xoff_history(self, port=None, cls=None):
+        return [edge for edge in self.xoff_edges
+                if (port is None or edge[1] == port) and (cls is None or edge[2] == cls)]
+
+    # traffic
+
+    def flow_id(self, port, tc, dest):
+        key = (port, tc, dest)
+        if key not in self.flows:
+            self.flows[key] = len(self.flows)
+        return self.flows[key]
+
+    def make_packet(self, port, dest, size, tc=0, pg=None, color=traffic.COLOR_GREEN,
+                    ecn=False, error=False, start=0):
+        flow = self.flow_id(port, tc, dest)
+        seq = self.seq.get(flow, 0)
+        self.seq[flow] = seq + 1
+        data = traffic.frame_bytes(size, port, flow, seq, dest)
+        pkt = Packet(port=port, flow=flow, seq=seq, dest=dest, tc=tc, data=data,
+                     pg=tc if pg is None else pg, color=color, ecn=ecn, error=error,
+                     start_cycle=start)
+        # an oversized packet is known to be bad before its error flag arrives
+        if size > traffic.MAX_PKT_BYTES:
+            pkt.expect_drop = DROP_REASONS["DROP_OVERSIZE"]
+        elif error:
+            pkt.expect_drop = DROP_REASONS["DROP_ERROR"]
+        elif dest >= self.num_ports:
+            pkt.expect_drop = DROP_REASONS["DROP_BAD_DEST"]
+        return pkt
+
+    def make_multicast(self, port, group, copies, size, tc=0, pg=None, start=0):
+        """A multicast packet to group, expected at the ports in copies.
+
+        This build has no replicator, so every multicast packet is dropped at
+        admission as DROP_MCAST.
+        """
+        pkt = self.make_packet(port, 0, size, tc=tc, pg=pg, start=start)
+        pkt.mcast = True
+        pkt.group = group
+        pkt.copies = tuple(copies)
+        if not pkt.expect_drop:
+            pkt.expect_drop = DROP_REASONS["DROP_MCAST"]
+        return pkt
+
+    def send(self, pkt):
+        """Queue a packet on its ingress port; it starts no earlier than its start cycle."""
+        self.schedule[pkt.port].append(pkt)
+
+    def send_uniform(self, start, stop, load, sizes, classes=(0,), exclude_self=False,
+                     hot=None, hot_fraction=0.0, error_rate=0.0):
+        """Bernoulli arrivals on every port with uniform or hot-spot destinations."""
+        count = 0
+        for port in range(self.num_ports):
+            for begin, size in traffic.bernoulli_schedule(self.rng, start, stop, load, sizes,
+                                                          self.line_rate):
+                if hot is not None:
+                    dest = traffic.hot_spot_dest(self.rng, self.num_ports, hot, hot_fraction)
+                else:
+                    dest = traffic.uniform_dest(self.rng, self.num_ports, port, exclude_self)
+                tc = self.rng.choice(classes)
+                error = self.rng.random() < error_rate
+                self.send(self.make_packet(port, dest, size, tc=tc, error=error, start=begin))
+                count += 1
+        return count
+
+    async def _feed(self, port):
+        source = self.sources[port]
+        while True:
+            await RisingEdge(self.dut.clk)
+            queue = self.schedule[port]
+            if self.in_reset or not queue or source.count() or queue[0].start_cycle > self.cycle:
+                continue
+            self.launch(queue.popleft())
+
+    def launch(self, pkt):
+        """Hand a packet and its metadata word to the port models at once."""
+        self.scoreboard.add(pkt)
+        self.inflight[pkt.port].append(pkt)
+        self.meta_queue[pkt.port].append(pkt)
+        self.meta_wake.set()
+        tuser = [0] * (pkt.size - 1) + [1 if pkt.error else 0]
+        self.sources[pkt.port].send_nowait(AxiStreamFrame(pkt.data, tuser=tuser))
+
+    def feeding(self):
+        return any(self.schedule) or any(not s.idle() for s in self.sources) or any(
+            self.inflight)
+
+    async def _meta_driver(self):
+        """Forwarding-pipeline model: one metadata word per packet, in packet order."""
+        dut = self.dut
+        while True:
+            if not any(self.meta_valid) and not any(self.meta_queue):
+                self.meta_wake.clear()
+                await self.meta_wake.wait()
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                continue
+            ready = int(dut.meta_ready_all.value)
+            for port in range(self.num_ports):
+                handle = self.ports[port]
+                if self.meta_valid[port] and (ready >> port) & 1:
+                    self.meta_queue[port].popleft()
+                    self.meta_valid[port] = 0
+                if not self.meta_valid[port]:
+                    if self.meta_queue[port]:
+                        pkt = self.meta_queue[port][0]
+                        handle.meta_mcast.value = int(pkt.mcast)
+                        handle.meta_dest.value = pkt.group if pkt.mcast else pkt.dest
+                        handle.meta_tc.value = pkt.tc
+                        handle.meta_color.value = pkt.color
+                        handle.meta_ecn.value = int(pkt.ecn)
+                        handle.meta_pg.value = pkt.pg
+                        handle.meta_valid.value = 1
+                        self.meta_valid[port] = 1
+                    else:
+                        handle.meta_valid.value = 0
+
+    async def _consume(self, port):
+        sink = self.sinks[port]
+        while True:
+            frame = await sink.recv(compact=False)
+            cycle = self.cycle
+            keep = frame.tkeep
+            beats = (len(keep) + BUS_BYTES - 1) // BUS_BYTES
+            for beat in range(beats):
+                lanes = keep[beat * BUS_BYTES:(beat + 1) * BUS_BYTES]
+                if beat < beats - 1 and not all(lanes):
+                    self.scoreboard.error(f"egress {port}: tkeep {lanes} before the last beat")
+                    break
+                if beat == beats - 1:
+                    count = sum(lanes)
+                    if count == 0 or lanes != [1] * count + [0] * (len(lanes) - count):
+                        self.scoreboard.error(f"egress {port}: last-beat tkeep {lanes} is not "
+                                              f"contiguous from byte 0")
+            if len(set(frame.tuser)) > 1:
+                self.scoreboard.error(f"egress {port}: tuser changes inside a packet")
+            data = bytes(b for b, k in zip(frame.tdata, keep) if k)
+            mark = frame.tuser[0] if frame.tuser else 0
+            pkt = self.scoreboard.deliver(port, data, mark, cycle)
+            if pkt is not None:
+                self.observer.on_egress(port, pkt, mark, cycle)
+
+    async def _cycle_loop(self):
+        """Once per clock: line-rate pacing, beat checks, byte counts and XOFF edges.
+
+        A port may take a beat while its wire credit is not negative. The
+        credit grows by the line rate every cycle, up to CREDIT_CAP, and each
+        beat costs its bytes, plus 20 on the last beat.
+        """
+        dut = self.dut
+        ports = range(self.num_ports)
+        keep_mask = (1 << BUS_BYTES) - 1
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            in_window = self.window is not None and self.window[0] <= cycle < self.window[1]
+
+            rx_valid = int(dut.rx_tvalid_all.value)
+            rx_ready = int(dut.rx_tready_all.value)
+            meta_ready = int(dut.meta_ready_all.value)
+            if self.in_reset or dut.rst_n.value == 0:
+                # outputs take their reset values at the first edge with reset low
+                self.reset_cycles += 1
+                if self.reset_cycles > 1:
+                    self._check_reset_outputs(cycle, rx_ready, meta_ready)
+                continue
+            self.reset_cycles = 0
+
+            meta_fire = int(dut.meta_valid_all.value) & meta_ready
+            if meta_fire and self.first_meta_accept is None:
+                self.first_meta_accept = cycle
+
+            # ingress
+            rx_fire = rx_valid & rx_ready
+            if rx_fire:
+                self.last_rx_cycle = cycle
+                if self.first_rx_accept is None:
+                    self.first_rx_accept = cycle
+                rx_last = int(dut.rx_tlast_all.value) & rx_fire
+                rx_keep = int(dut.rx_tkeep_all.value) if rx_last else 0
+                for port in ports:
+                    if not (rx_fire >> port) & 1:
+                        continue
+                    if (rx_last >> port) & 1:
+                        size = popcount((rx_keep >> (BUS_BYTES * port)) & keep_mask)
+                        self.rx_credit[port] -= size + WIRE_OVERHEAD
+                        if self.inflight[port]:
+                            pkt = self.inflight[port].popleft()
+                            pkt.accept_cycle = cycle
+                            self.observer.on_ingress(pkt, cycle)
+                    else:
+                        size = BUS_BYTES
+                        self.rx_credit[port] -= size
+                    if in_window:
+                        self.rx_window_bytes[port] += size
+            for port in ports:
+                if self.line_rate:
+                    credit = min(self.rx_credit[port] + LINE_BYTES_PER_CYCLE, CREDIT_CAP)
+                    self.rx_credit[port] = credit
+                    self.sources[port].pause = credit < 0
+                else:
+                    self.sources[port].pause = False
+
+            # egress
+            tx_valid = int(dut.tx_tvalid_all.value)
+            tx_ready = int(dut.tx_tready_all.value)
+            tx_fire = tx_valid & tx_ready
+            tx_last = int(dut.tx_tlast_all.value) & tx_valid if tx_valid else 0
+            tx_keep = int(dut.tx_tkeep_all.value) if tx_last & tx_fire else 0
+            if tx_valid:
+                self.last_tx_cycle = cycle
+            stalled = tx_valid & ~tx_ready
+            if stalled or self.tx_held:
+                self._check_held_beats(cycle, tx_valid, stalled)
+            for port in ports:
+                valid = (tx_valid >> port) & 1
+                if self.tx_in_packet[port] and not valid:
+                    self.scoreboard.error(f"cycle {cycle}: egress {port} dropped tvalid "
+                                          f"inside a packet")
+                    self.tx_in_packet[port] = False
+                if valid:
+                    self.tx_in_packet[port] = True
+                if (tx_fire >> port) & 1:
+                    if (tx_last >> port) & 1:
+                        size = popcount((tx_keep >> (BUS_BYTES * port)) & keep_mask)
+                        self.tx_credit[port] -= size + WIRE_OVERHEAD
+                        self.tx_in_packet[port] = False
+                    else:
+                        size = BUS_BYTES
+                        self.tx_credit[port] -= size
+                    if in_window:
+                        self.tx_window_bytes[port] += size
+                if self.line_rate:
+                    credit = min(self.tx_credit[port] + LINE_BYTES_PER_CYCLE, CREDIT_CAP)
+                    self.tx_credit[port] = credit
+                    hold = credit < 0
+                else:
+                    hold = False
+                if self.backpressure and self.rng.random() < self.backpressure:
+                    hold = True
+                self.sinks[port].pause = hold
+
+            # xoff edges
+            xoff = int(dut.xoff_all.value)
+            changed = xoff ^ self.prev_xoff
+            if changed:
+                for bit in range(self.num_ports * self.num_classes):
+                    if (changed >> bit) & 1:
+                        self.xoff_edges.append((cycle, bit // self.num_classes,
+                                                bit % self.num_classes, (xoff >> bit) & 1))
+                self.prev_xoff = xoff
+
+    def _check_reset_outputs(self, cycle, rx_ready, meta_ready):
+        dut = self.dut
+        levels = {
+            "o_rx_tready": rx_ready,
+            "o_meta_ready": meta_ready,
+            "o_tx_tvalid": int(dut.tx_tvalid_all.value),
+            "o_xoff": int(dut.xoff_all.value),
+            "o_irq": int(dut.irq.value),
+            "o_pready": int(dut.apb_pready.value),
+            "o_pslverr": int(dut.apb_pslverr.value),
+        }
+        for name, value in levels.items():
+            if value:
+                self.scoreboard.error(f"cycle {cycle}: {name} is {value:#x} during reset")
+
+    def _check_held_beats(self, cycle, tx_valid, stalled):
+        """A beat offered and not taken must be offered again unchanged."""
+        dut = self.dut
+        data = int(dut.tx_tdata_all.value)
+        keep = int(dut.tx_tkeep_all.value)
+        last = int(dut.tx_tlast_all.value)
+        user = int(dut.tx_tuser_all.value)
+        data_mask = (1 << 64) - 1
+        for port, held in list(self.tx_held.items()):
+            beat = ((data >> (64 * port)) & data_mask, (keep >> (BUS_BYTES * port)) & 0xFF,
+                    (last >> port) & 1, (user >> port) & 1)
+            if not (tx_valid >> port) & 1 or beat != held:
+                self.scoreboard.error(f"cycle {cycle}: egress {port} changed a beat that was "
+                                      f"not yet taken")
+        self.tx_held = {}
+        for port in range(self.num_ports):
+            if (stalled >> port) & 1:
+                self.tx_held[port] = ((data >> (64 * port)) & data_mask,
+                                      (keep >> (BUS_BYTES * port)) & 0xFF,
+                                      (last >> port) & 1, (user >> port) & 1)
+
+    # end of test
+
+    async def drain(self, quiet=1000, budget=200000):
+        """Wait until every packet has entered and every egress has gone quiet."""
+        clk = self.dut.clk
+        waited = 0
+        while self.feeding():
+            await ClockCycles(clk, 16)
+            waited += 16
+            if waited > budget:
+                raise AssertionError(f"ingress still busy after {budget} cycles: "
+                                     f"{sum(len(q) for q in self.schedule)} packets not started, "
+                                     f"{sum(len(q) for q in self.inflight)} not accepted")
+        # quiet is measured from this call on too, so a block that was idle
+        # before it (a paused port, say) gets the full time to restart
+        called = self.cycle
+        while True:
+            await ClockCycles(clk, 16)
+            waited += 16
+            if self.scoreboard.outstanding() == 0 and self.cycle - self.last_tx_cycle > 64:
+                break
+            if self.cycle - max(self.last_tx_cycle, self.last_rx_cycle, called) > quiet:
+                break
+            if waited > budget:
+                raise AssertionError(f"egress still busy after {budget} cycles")
+        # let the counters see the last frees
+        await ClockCycles(clk, 64)
+
+    async def check_idle_counters(self):
+        """After drain every cell is free and every accounting counter is zero."""
+        regs = self.regs
+        # the release engine may still be walking dropped chains
+        settle = self.cycle + 4000
+        free = await regs.read("FREE_COUNT")
+        while free != self.num_cells and self.cycle < settle:
+            await ClockCycles(self.dut.clk, 32)
+            free = await regs.read("FREE_COUNT")
+        if free != self.num_cells:
+            self.scoreboard.error(f"FREE_COUNT is {free} after drain, expected {self.num_cells}")
+        for name in ("SHARED_USED", "HEADROOM_USED", "DESC_USED"):
+            value = await regs.read(name)
+            if value:
+                self.scoreboard.error(f"{name} is {value} after drain")
+        for port in range(self.num_ports):
+            for entry in range(self.num_classes):
+                for name in ("ING_CELLS", "ING_DESC", "Q_CELLS", "Q_DESC"):
+                    value = await regs.read(name, port=port, entry=entry)
+                    if value:
+                        self.scoreboard.error(f"{name}[{port}][{entry}] is {value} after drain")
+
+    async def check_drops(self, allow_congestion=False):
+        """Every copy not delivered is counted in exactly one drop counter.
+
+        A packet dropped whole before queueing counts once, whatever its copy
+        count. A copy lost without a known reason counts once per copy.
+        """
+        counts = await self.regs.drop_counts()
+        expected = [0] * NUM_DROP_REASONS
+        unexplained = []
+        dropped = set()
+        for pkt, port in self.scoreboard.missing():
+            if pkt.expect_drop:
+                if pkt.key not in dropped:
+                    dropped.add(pkt.key)
+                    expected[pkt.expect_drop] += 1
+            else:
+                unexplained.append((pkt, port))
+        for pkt in self.scoreboard.sent.values():
+            if pkt.expect_drop and pkt.delivered:
+                self.scoreboard.error(f"packet {pkt.key} should have been dropped as "
+                                      f"{DROP_NAMES[pkt.expect_drop]} but left on "
+                                      f"{[d[0] for d in pkt.delivered]}")
+        for code in KNOWN_REASONS:
+            if counts[code] != expected[code]:
+                self.scoreboard.error(f"DROP_COUNT[{DROP_NAMES[code]}] is {counts[code]}, "
+                                      f"expected {expected[code]}")
+        if unexplained and not allow_congestion:
+            for pkt, port in unexplained[:10]:
+                self.scoreboard.error(f"packet {pkt.key} ({pkt.size} bytes, class {pkt.tc}, "
+                                      f"taken at ingress in cycle {pkt.accept_cycle}) "
+                                      f"never left egress {port}")
+        if allow_congestion:
+            congestion = sum(counts[code] for code in CONGESTION_REASONS)
+            if congestion != len(unexplained):
+                self.scoreboard.error(f"{len(unexplained)} copies lost in congestion, "
+                                      f"drop counters show {congestion}")
+        lost = sum(expected) + len(unexplained)
+        if sum(counts) != lost:
+            self.scoreboard.error(f"drop counters total {sum(counts)} "
+                                  f"({self._show(counts)}), expected {lost}")
+        return counts
+
+    @staticmethod
+    def _show(counts):
+        return ", ".join(f"{DROP_NAMES.get(c, c)}={n}" for c, n in enumerate(counts) if n)
+
+    async def finish(self, allow_congestion=False):
+        """Drain, then the drop and counter checks, then fail on any error."""
+        await self.drain()
+        counts = await self.check_drops(allow_congestion)
+        await self.check_idle_counters()
+        self.log.info(f"sent {len(self.scoreboard.sent)} packets, delivered "
+                      f"{self.scoreboard.delivered} copies, drops {self._show(counts) or 'none'}")
+        self.assert_clean()
+
+    def assert_clean(self):
+        errors = self.scoreboard.errors
+        assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+    # throughput
+
+    def open_window(self, start, length):
+        self.window = (start, start + length)
+
+    def throughput(self):
+        """Offered, delivered and ideal output-queued bytes in the window."""
+        start, stop = self.window
+        carried = [pkt for pkt in self.scoreboard.sent.values()
+                   if pkt.accept_cycle is not None and not pkt.expect_drop]
+        ideal = traffic.ideal_output_queued(carried, start, stop)
+        offered = sum(self.rx_window_bytes)
+        delivered = sum(self.tx_window_bytes)
+        return {
+            "window_cycles": stop - start,
+            "offered_bytes": offered,
+            "delivered_bytes": delivered,
+            "ideal_bytes": round(ideal),
+            "ratio": delivered / ideal if ideal else 0.0,
+            "offered_gbps_per_port": offered * 8 / ((stop - start) * CLOCK_PS * 1e-3)
+            / self.num_ports,
+        }
+
