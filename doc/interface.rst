@@ -243,7 +243,8 @@ from byte 0 (``0x01``, ``0x03``, up to ``0xFF``). The packet length is
 Legal packets are 1 to 9,216 bytes long. Any other ``tkeep`` pattern is a
 protocol violation. The bytes delivered for such a packet are undefined, but
 the buffer state stays consistent and every counter still returns to zero
-after drain.
+after drain. A last beat with ``tkeep`` of zero adds no byte, and a packet
+that ends with no byte at all is dropped as ``DROP_ERROR``.
 
 ``i_rx_tuser`` is the error flag and is sampled only on the beat with
 ``i_rx_tlast``. Its value on other beats is ignored.
