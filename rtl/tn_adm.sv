@@ -34,6 +34,7 @@ module tn_adm
     output logic         [    COUNT_W-1:0]                               o_headroom_used,
     output logic         [    COUNT_W-1:0]                               o_desc_used
 );
+
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned DESC_CAP = NUM_CELLS - NUM_QUEUES;
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);

@@ -18,6 +18,7 @@ module tn_adm_ing
     output logic       [    COUNT_W-1:0]                               o_shared_used,
     output logic       [    COUNT_W-1:0]                               o_headroom_used
 );
+
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
   localparam int unsigned FREE_W = COUNT_W + 2;
@@ -260,7 +261,6 @@ module tn_adm_ing
       end
     end
   end
-
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -153,13 +153,19 @@ module tn_fl
   end
 
   // free count
+  // The takes arrive at the end of the write cycle, so the counts for zero,
+  // one and two takes are formed first and the takes only pick one.
   logic [COUNT_W-1:0] free_count_r;
   logic [COUNT_W-1:0] free_count_nxt;
+  logic [COUNT_W-1:0] free_count_kept;
 
   always_comb begin
-    free_count_nxt = free_count_r
-        + COUNT_W'(i_free[0].valid) + COUNT_W'(i_free[1].valid)
-        - COUNT_W'(i_alloc_take[0]) - COUNT_W'(i_alloc_take[1]);
+    free_count_kept = free_count_r + COUNT_W'(i_free[0].valid) + COUNT_W'(i_free[1].valid);
+    case (i_alloc_take)
+      2'b00:   free_count_nxt = free_count_kept;
+      2'b11:   free_count_nxt = free_count_kept - COUNT_W'(2);
+      default: free_count_nxt = free_count_kept - COUNT_W'(1);
+    endcase
   end
 
   always_ff @(posedge i_clk) begin

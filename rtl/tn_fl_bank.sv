@@ -41,6 +41,7 @@ module tn_fl_bank #(
   logic [ROW_BITS-1:0] hold_row_nxt;
   logic [COUNT_BITS-1:0] count_r;
   logic [COUNT_BITS-1:0] count_nxt;
+  logic [COUNT_BITS-1:0] count_kept;
 
   // prefetch state
   logic read_valid_r;
@@ -71,7 +72,9 @@ module tn_fl_bank #(
   logic read_two;
   logic [1:0] read_amount;
   logic [CACHE_W:0] occupancy;
-  logic [CACHE_W-1:0] cache_base;
+  logic [1:0][CACHE_W-1:0] cache_base;
+  logic [1:0][CACHE_DEPTH-1:0][ROW_BITS-1:0] cache_row_after;
+  logic [1:0][CACHE_W-1:0] cache_count_after;
   logic [ROW_BITS-1:0] fetch_first;
   logic [ROW_BITS-1:0] fetch_second;
 
@@ -138,25 +141,32 @@ module tn_fl_bank #(
     tail_nxt   = tail_r + ROW_BITS'(written);
     head_nxt   = head_r + ROW_BITS'(read_amount);
     stored_nxt = stored_r + COUNT_BITS'(written) - COUNT_BITS'(read_amount);
-    count_nxt  = count_r + COUNT_BITS'(push_count) - COUNT_BITS'(i_pop);
+    count_kept = count_r + COUNT_BITS'(push_count);
+    count_nxt  = i_pop ? count_kept - COUNT_BITS'(1) : count_kept;
   end
 
   // pointer cache
+  // The next state is built for both values of the late pop, which then picks one.
   always_comb begin
-    fetch_first = fetch_high_r ? fetch_word_r[ROW_BITS+:ROW_BITS] : fetch_word_r[0+:ROW_BITS];
+    fetch_first  = fetch_high_r ? fetch_word_r[ROW_BITS+:ROW_BITS] : fetch_word_r[0+:ROW_BITS];
     fetch_second = fetch_word_r[ROW_BITS+:ROW_BITS];
-    cache_base = cache_count_r - CACHE_W'(i_pop);
-    cache_row_nxt = cache_row_r;
-    if (i_pop) begin
-      for (int k = 0; k < CACHE_DEPTH - 1; k++) cache_row_nxt[k] = cache_row_r[k+1];
-    end
-    for (int k = 0; k < CACHE_DEPTH; k++) begin
-      if (fetch_valid_r && cache_base == CACHE_W'(k)) begin
-        cache_row_nxt[k] = fetch_first;
-        if (fetch_two_r && k + 1 < CACHE_DEPTH) cache_row_nxt[k+1] = fetch_second;
+    for (int pop = 0; pop < 2; pop++) begin
+      cache_base[pop] = cache_count_r - CACHE_W'(pop);
+      cache_row_after[pop] = cache_row_r;
+      if (pop == 1) begin
+        for (int k = 0; k < CACHE_DEPTH - 1; k++) cache_row_after[pop][k] = cache_row_r[k+1];
       end
+      for (int k = 0; k < CACHE_DEPTH; k++) begin
+        if (fetch_valid_r && cache_base[pop] == CACHE_W'(k)) begin
+          cache_row_after[pop][k] = fetch_first;
+          if (fetch_two_r && k + 1 < CACHE_DEPTH) cache_row_after[pop][k+1] = fetch_second;
+        end
+      end
+      cache_count_after[pop] = cache_base[pop] + CACHE_W'(fetch_valid_r)
+          + CACHE_W'(fetch_valid_r & fetch_two_r);
     end
-    cache_count_nxt = cache_base + CACHE_W'(fetch_valid_r) + CACHE_W'(fetch_valid_r & fetch_two_r);
+    cache_row_nxt   = cache_row_after[i_pop];
+    cache_count_nxt = cache_count_after[i_pop];
   end
 
   always_ff @(posedge i_clk) begin

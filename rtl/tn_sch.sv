@@ -72,7 +72,7 @@ module tn_sch
     end
   end
 
-  // eligibility; the minimum, maximum and port shapers join this term
+  // eligibility
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
