@@ -34,6 +34,7 @@ module tn_ing_port
   localparam int unsigned BEAT_IDX_W = $clog2(BEATS_PER_CELL);
   localparam int unsigned KEEP_CNT_W = $clog2(KEEP_W + 1);
   localparam int unsigned PKT_ID_W = 2;
+  localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
 
   typedef struct packed {
     logic                last;
@@ -181,6 +182,10 @@ module tn_ing_port
         beat_nxt           = '0;
         push_info.reason   = DROP_OVERSIZE;
         push               = i_rx_tlast;
+      end else if (i_rx_tlast && i_rx_tkeep == '0 && beat_r == '0) begin
+        // an empty last beat on a cell boundary opens no cell, so only the end marker is queued
+        push_info.reason = (i_rx_tuser || !in_pkt_r) ? DROP_ERROR : DROP_NONE;
+        push             = 1'b1;
       end else begin
         beat_write       = 1'b1;
         beat_nxt         = beat_r + 1'b1;
@@ -342,6 +347,11 @@ module tn_ing_port
 
   packet_cells_in_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cells_r <= NCELL_W'(MAX_PKT_CELLS));
+
+  admitted_cells_match_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(granted && head.last && (o_pkt.reason == DROP_NONE || o_pkt.reason == DROP_ERROR))
+    || o_pkt.cells == NCELL_W'((32'(o_pkt.bytes) + CELL_BYTES - 1) >> CELL_SHIFT));
 
   ready_low_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
