@@ -8,8 +8,9 @@ FILELIST  := rtl/tn_top.f
 SMALL     := -GNUM_PORTS=4 -GNUM_CELLS=4096 -GNUM_CLASSES=4 -GNUM_GROUPS=256
 BUILD     := build
 JOBS      ?= $(shell nproc)
+ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check lint test elab formal mutants clean
+.PHONY: all check lint test elab formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -36,6 +37,18 @@ formal:
 
 mutants:
 	python3 dv/mutants/run_mutants.py
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
+	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl RUN_LOG_NAME_STEM=1_3_timing run
+
+# small end of every range (4 ports, 4,096 cells, 4 classes, 256 groups)
+# stops at global route because detailed routing of this many cells does not
+# finish on the build machines, see syn/README
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr TN_SIZE=small grt
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,48 @@
+TN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME = tn_top
+
+export VERILOG_FILES   = $(addprefix $(TN_ROOT)/,$(shell grep -v '^//' $(TN_ROOT)/rtl/tn_top.f))
+export SDC_FILE        = $(TN_ROOT)/syn/constraint.sdc
+export VERILOG_DEFINES = -D TN_ASAP7
+
+# top-level parameters, make pnr selects the small end of every range
+TN_SIZE ?= full
+export FLOW_VARIANT = $(TN_SIZE)
+ifeq ($(TN_SIZE),small)
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CELLS 4096 NUM_CLASSES 4 NUM_GROUPS 256
+else
+export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUPS 4096
+# map each unit on its own with the single-pass area script, because abc on
+# the flat netlist grew past 13 GB and ran out of memory on the build machines
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA = 1
+endif
+
+# synthesis
+# abc can hang when the temporary folder path is long
+export TMPDIR             = /tmp
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# macros behind the ram wrappers
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
