@@ -13,18 +13,92 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 TIME_LIMIT = 900
+EQY_TIME_LIMIT = 1800
+
+
+READ = """read_slang --ignore-assertions {boxes} {params} --top {top} {files}
+delete {box_defs}
+hierarchy -generate tn_ram_* o:o_rdata i:*
+hierarchy -top {top}
+proc
+flatten
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+memory_map
+opt_clean
+rename -hide w:* x:* %d t:$*dff* %x:+[Q] %d t:tn_ram_* %x:+[o_rdata] %d
+"""
+
+EQY_SCRIPT = """[options]
+splitnets on
+
+[gold]
+{gold}
+[gate]
+{gate}
+{match}{collect}[strategy sat]
+use sat
+depth 5
+"""
+
+# the ram wrappers stay black boxes, so their ports are compared and their contents are not
+# the default-width box definitions are replaced by ones as wide as the widest instance,
+# because hierarchy would otherwise cut every instance down to the default widths
+RAMS = ("tn_ram_sp", "tn_ram_1r1w")
+
+# registers left out of the matching, so that temporal induction can follow them from reset
+# (a changed reset value of bank_room_r is unseen, because init_done_r is low in that cycle)
+UNMATCHED = {
+    "20": ("bank_room_r", "*init_done_r"),
+}
+
+# ports that carry an unmatched register, kept inside the partitions that read them
+BOUND = {
+    "20": ("o_init_done",),
+}
+
+# smallest specified size for a top whose default size makes the proof too slow
+PARAMS = {
+    "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
+}
 
 
 def apply(row, rtl):
     path = rtl / Path(row["file"]).name
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
-        return False
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # an edit above the line moved it; it still counts if exactly one line holds the text
+        found = [k for k, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return None
+        number = found[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return number
+
+
+def eqy_script(row, rtl):
+    """Gold from rtl/, gate from the faulted copy, both elaborated from the unit's top module.
+
+    Only ports and register outputs keep their names, so they are the only match points and
+    a fault that changes an internal net without reaching a register or port is proved."""
+    names = [Path(line).name for line in (ROOT / "rtl" / "tn_top.f").read_text().split()
+             if not line.startswith("//") and Path(line).name != "tn_top.sv"]
+    names_unmatched = UNMATCHED.get(row["id"], ())
+    match = "".join(f"gold-nomatch {n}\ngate-nomatch {n}\n" for n in names_unmatched)
+    boxes = " ".join(f"--blackboxed-module {m}" for m in RAMS)
+    box_defs = " ".join(f"={m}" for m in RAMS)
+    params = " ".join(f"-G {k}={v}" for k, v in PARAMS.get(row["id"], {}).items())
+    gold, gate = (READ.format(boxes=boxes, box_defs=box_defs, params=params, top=row["test"],
+                              files=" ".join(str(folder / n) for n in names))
+                  for folder in (ROOT / "rtl", rtl))
+    bound = "".join(f"bind {n}\n" for n in BOUND.get(row["id"], ()))
+    return EQY_SCRIPT.format(gold=gold, gate=gate,
+                             match=f"[match {row['test']}]\n{match}\n" if match else "",
+                             collect=f"[collect {row['test']}]\n{bound}\n" if bound else "")
 
 
 def run_one(row):
@@ -32,38 +106,42 @@ def run_one(row):
     shutil.rmtree(work, ignore_errors=True)
     rtl = work / "rtl"
     shutil.copytree(ROOT / "rtl", rtl)
-    if not apply(row, rtl):
+    line = apply(row, rtl)
+    if line is None:
         return row, "line gone"
+    moved = "" if line == int(row["line"]) else f" (now line {line})"
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                            "-f", str(ROOT / "rtl" / "tn_top.f"), "--top-module", "tn_top"],
                           cwd=work, capture_output=True, text=True)
     if lint.returncode != 0:
-        return row, "does not build"
+        return row, "does not build" + moved
     if row["ci"] == "eqy":
-        # the mutant is claimed equivalent: the named eqy script must prove it on the faulted copy
-        eqy_dir = work / "eqy"
-        env = dict(os.environ, TN_RTL_DIR=str(rtl))
+        # the mutant is claimed equivalent, so eqy must prove the faulted unit equal to rtl/
+        script = work / "mutant.eqy"
+        script.write_text(eqy_script(row, rtl))
         try:
-            proof = subprocess.run(["eqy", "-f", "-d", str(eqy_dir), str(ROOT / row["test"])],
-                                   cwd=ROOT, env=env, capture_output=True, text=True,
-                                   timeout=TIME_LIMIT)
+            proof = subprocess.run(["eqy", "-f", "-j", "4", "-d", str(work / "eqy"),
+                                    str(script)], cwd=work, capture_output=True, text=True,
+                                   timeout=EQY_TIME_LIMIT)
         except subprocess.TimeoutExpired:
-            return row, "eqy timed out"
+            return row, "eqy timed out" + moved
         (work / "eqy.log").write_text(proof.stdout + proof.stderr)
-        return row, "equivalent" if proof.returncode == 0 else "not proved equivalent"
+        if proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout:
+            return row, "equivalent" + moved
+        return row, "not proved equivalent" + moved
     env = dict(os.environ, TN_RTL_DIR=str(rtl), TN_BUILD_DIR=str(work / "build"))
     try:
         test = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:xdist",
                                row["test"]], cwd=ROOT, env=env, capture_output=True,
                               text=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
-        return row, "timed out"
+        return row, "timed out" + moved
     (work / "pytest.log").write_text(test.stdout + test.stderr)
     if test.returncode == 1:
-        return row, "killed"
+        return row, "killed" + moved
     if test.returncode == 0:
-        return row, "survived"
-    return row, f"test error {test.returncode}"
+        return row, "survived" + moved
+    return row, f"test error {test.returncode}" + moved
 
 
 def main():
@@ -85,7 +163,7 @@ def main():
     bad = 0
     for row, outcome in results:
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {outcome}")
-        if outcome not in ("killed", "equivalent"):
+        if outcome.split(" (")[0] not in ("killed", "equivalent"):
             bad += 1
     print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent")
     return 1 if bad else 0

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import tn_runner
+import watchdog
 from adm_model import (
     DECISION_LATENCY, DROP_DESC_POOL, DROP_ERROR, DROP_OVERSIZE, DROP_FLUSH, DROP_HEADROOM, DROP_INGRESS, DROP_NONE,
     DROP_QUEUE_CELLS, DROP_QUEUE_DESC, FREE_MARGIN, AdmModel, Cfg, GlbCfg, PgCfg, Pkt, QCfg,
@@ -95,9 +96,10 @@ class Bench:
         self.decided = []
         self.ready_before = 0
 
-    async def reset(self):
+    async def reset(self, budget):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        watchdog.start(dut.i_clk, budget)
         dut.i_rst_n.value = 0
         for sig in (dut.i_charge, dut.i_free, dut.i_pkt, dut.i_deq, dut.i_flush):
             sig.value = 0
@@ -247,9 +249,10 @@ def lossy_cfg(bench, shared_size=16, q_min=0, codes=(0, 0, 0)):
     return cfg
 
 
-async def start(dut):
+async def start(dut, budget=8000, per_desc=0):
+    """Reset with a cycle budget of budget plus per_desc cycles for every descriptor."""
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(budget + per_desc * bench.desc_cap)
     return bench
 
 
@@ -297,7 +300,7 @@ async def test_back_to_back(dut):
 @cocotb.test()
 async def test_alpha_codes(dut):
     """Every alpha code of every color sets the queue limit to min plus alpha times FSc."""
-    bench = await start(dut)
+    bench = await start(dut, 22000)
     free = 64
     for code in range(16):
         for color in range(4):
@@ -510,7 +513,7 @@ async def test_descriptors(dut):
 @cocotb.test()
 async def test_desc_pool_lossless(dut):
     """Lossless packets are dropped only when every descriptor is in use."""
-    bench = await start(dut)
+    bench = await start(dut, 4000, 2)
     cfg = lossy_cfg(bench)
     cfg.q[0] = QCfg(lossless=1)
     bench.commit(cfg)
@@ -564,7 +567,7 @@ def random_cfg(bench, rng):
 @cocotb.test()
 async def test_random(dut):
     """Random traffic, frees, dequeues, flushes, backpressure and commits."""
-    bench = await start(dut)
+    bench = await start(dut, 15000)
     rng = random.Random(int(os.environ.get("TN_ADM_SEED", "7")))
     keys = [(p, g) for p in range(bench.ports) for g in range(bench.classes)]
     hot = rng.sample(keys, 3)

@@ -9,6 +9,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 import tn_runner
+import watchdog
+
+CYCLE_BUDGET = 16000
 
 
 class ArrayModel:
@@ -52,6 +55,7 @@ class Bench:
 
     async def reset(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        watchdog.start(self.dut.i_clk, CYCLE_BUDGET)
         self.dut.i_rst_n.value = 0
         self.dut.i_req.value = 0
         await ClockCycles(self.dut.i_clk, 3)

@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 import tn_runner
+import watchdog
 
 NUM_BANKS = 8
 CELL_W = 15
@@ -23,6 +24,7 @@ LNK_RET_W = 1 + CELL_W + CELL_W
 # fixed latencies stated in the unit notes
 READ_LATENCY = 5
 LINK_LATENCY = 5
+CYCLE_BUDGET = 4000
 
 
 def value(handle):
@@ -67,6 +69,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        watchdog.start(dut.i_clk, CYCLE_BUDGET)
         dut.i_rst_n.value = 0
         dut.i_wr.value = 0
         dut.i_wr_data.value = 0

@@ -10,6 +10,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbHost
 
 import tn_runner
+import watchdog
+
+CYCLE_BUDGET = 10000
 
 # register map
 ID_VALUE = 0x544E0100
@@ -185,6 +188,7 @@ class Bench:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        watchdog.start(dut.i_clk, CYCLE_BUDGET)
         self.clear_inputs()
         bus = ApbBus(dut, None,
                      signals={"psel": "i_psel", "pwrite": "i_pwrite", "paddr": "i_paddr",

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import tn_runner
+import watchdog
 
 CELL_W = 15
 PORT_W = 4
@@ -392,8 +393,9 @@ def cells_of(dut):
     return int(dut.NUM_CELLS.value)
 
 
-async def start(dut, seed):
+async def start(dut, seed, budget):
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    watchdog.start(dut.i_clk, budget)
     env = Env(dut, ports_of(dut), classes_of(dut), cells_of(dut), seed)
     await env.reset()
     return env
@@ -413,7 +415,7 @@ def random_length(rng):
 @cocotb.test()
 async def mixed_traffic(dut):
     """Random lengths on every port with backpressure, grant loss and released chains."""
-    env = await start(dut, 11)
+    env = await start(dut, 11, 61000)
     env.tready_prob = 0.7
     env.grant_prob = 0.7
     env.lnk_grant_prob = 0.6
@@ -429,7 +431,7 @@ async def mixed_traffic(dut):
 @cocotb.test()
 async def back_to_back(dut):
     """Short packets at line rate leave without an idle cycle between them."""
-    env = await start(dut, 12)
+    env = await start(dut, 12, 21000)
     # preamble and gap of 20 bytes, and 27.2 against 25 Gb/s
     env.gap_beats = 3
     for p in range(env.num_ports):
@@ -457,7 +459,7 @@ async def back_to_back(dut):
 @cocotb.test()
 async def long_read_waits(dut):
     """Reads that wait 16 cycles for a grant, one in three at most, leave no gap inside a packet."""
-    env = await start(dut, 16)
+    env = await start(dut, 16, 61000)
     env.grant_wait = 16
     for p in range(env.num_ports):
         for _ in range(6):
@@ -469,7 +471,7 @@ async def long_read_waits(dut):
 @cocotb.test()
 async def release_rate(dut):
     """Short and long chains drain at close to two frees per cycle."""
-    env = await start(dut, 13)
+    env = await start(dut, 13, 21000)
     for _ in range(400):
         env.add_chain(env.rng.choice([1, 2, 3, 4, 8, 20]))
     cells = sum(1 for _ in env.expect_free)
@@ -484,7 +486,7 @@ async def release_rate(dut):
 @cocotb.test()
 async def release_backpressure(dut):
     """Scarce link grants fill the release queue, and ready falls without a loss."""
-    env = await start(dut, 15)
+    env = await start(dut, 15, 61000)
     env.lnk_grant_prob = 0.1
     for _ in range(300):
         env.add_chain(env.rng.choice([1, 2, 4, 9]))
@@ -496,7 +498,7 @@ async def release_backpressure(dut):
 @cocotb.test()
 async def flush_port(dut):
     """A flushed port discards what it has selected and frees every cell."""
-    env = await start(dut, 14)
+    env = await start(dut, 14, 64000)
     env.tready_prob = 0.5
     for p in range(env.num_ports):
         for _ in range(20):

@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import tn_runner
+import watchdog
 
 NUM_BANKS = 8
 BANK_W = 3
@@ -41,8 +42,9 @@ class Bench:
         self.count = self.num_cells
         self.cycle = 0
 
-    async def reset(self, watch=None):
+    async def reset(self, budget, watch=None):
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        watchdog.start(self.dut.i_clk, budget)
         if watch is None:
             watch = random.randrange(self.num_cells)
         self.dut.i_watch.value = watch
@@ -163,7 +165,7 @@ class Bench:
 async def init_and_full_cycle(dut):
     """Init time, then every cell allocated once at two per cycle, freed, and allocated again."""
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(3 * bench.num_cells + 2000)
     start = bench.cycle
     seen = await bench.allocate_all()
     assert seen == set(range(bench.num_cells))
@@ -182,7 +184,7 @@ async def init_and_full_cycle(dut):
 async def random_traffic(dut):
     """Random busy banks, takes and frees, holding the buffer near half full."""
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(2 * bench.num_cells + 8000)
     target = bench.num_cells // 2
     worst = 0
     for cycle in range(4000):
@@ -208,7 +210,7 @@ async def random_traffic(dut):
 async def one_bank_free(dut):
     """Only one bank free at a time: one cell per cycle from it, never a second lane."""
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(bench.num_cells // 2 + 3000)
     per_bank = min(bench.rows, 200)
     for bank in range(NUM_BANKS):
         for cycle in range(per_bank):
@@ -224,7 +226,7 @@ async def one_bank_free(dut):
 async def frees_to_one_bank(dut):
     """Two frees per cycle into one bank while the other banks keep allocating."""
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(2 * bench.num_cells + 3000)
     hot = random.randrange(NUM_BANKS)
     depth = min(bench.rows, 600)
     for _ in range(depth):
@@ -242,7 +244,7 @@ async def frees_to_one_bank(dut):
 async def nearly_empty(dut):
     """With a handful of cells left, a freed cell is offered again within a few cycles."""
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(2 * bench.num_cells + 5000)
     await bench.allocate_all()
     bench.compact()
     for trial in range(300):

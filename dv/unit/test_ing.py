@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 import tn_runner
+import watchdog
 
 NUM_BANKS = 8
 CELL_W = 15
@@ -17,6 +18,7 @@ GROUP_W = 12
 CELL_BYTES = 128
 CELL_BITS = 1024
 MAX_PKT_BYTES = 9216
+CYCLE_BUDGET = 10000
 META_W = 1 + GROUP_W + CLASS_W + 2 + 1 + CLASS_W
 WR_W = 1 + PORT_W + CELL_W + 1 + CELL_W
 CHARGE_W = 1 + PORT_W + CLASS_W
@@ -82,6 +84,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        watchdog.start(dut.i_clk, CYCLE_BUDGET)
         dut.i_rst_n.value = 0
         dut.i_init_done.value = 0
         for name in ("i_rx_tvalid", "i_rx_tdata", "i_rx_tkeep", "i_rx_tlast", "i_rx_tuser",
@@ -96,7 +99,7 @@ class Bench:
             assert value(dut.o_rx_tready) == 0 and value(dut.o_meta_ready) == 0
         dut.i_init_done.value = 1
 
-    def add_packet(self, port, length, error=False, pg=None):
+    def add_packet(self, port, length, error=False, pg=None, empty_tail=False):
         rng = self.rng
         payload = bytes(rng.getrandbits(8) for _ in range(length))
         if pg is None:
@@ -107,9 +110,11 @@ class Bench:
         beats = []
         for offset in range(0, length, 8):
             chunk = payload[offset:offset + 8]
-            last = offset + 8 >= length
+            last = offset + 8 >= length and not empty_tail
             keep = (1 << len(chunk)) - 1
             beats.append((int.from_bytes(chunk, "little"), keep, last, error and last))
+        if empty_tail:
+            beats.append((rng.getrandbits(64), 0, True, error))
         self.beats[port].extend(beats)
 
     def expected(self, port, payload, error, meta):
@@ -119,7 +124,7 @@ class Bench:
         if length > MAX_PKT_BYTES:
             return (DROP_OVERSIZE, MAX_PKT_BYTES // CELL_BYTES)
         cells = (length + CELL_BYTES - 1) // CELL_BYTES
-        return (DROP_ERROR if error else DROP_NONE, cells)
+        return (DROP_ERROR if error or length == 0 else DROP_NONE, cells)
 
     def drive_streams(self):
         dut = self.dut
@@ -318,6 +323,40 @@ async def limits(dut):
         await bench.step()
     assert not bench.busy(), "packets left in the cellizers"
     assert bench.sent[0] == [MAX_PKT_BYTES, MAX_PKT_BYTES + 1, 9300, 64]
+
+
+@cocotb.test()
+async def empty_last_beat(dut):
+    """A last beat with no byte kept adds no byte and opens no cell."""
+    rng = random.Random(3)
+    bench = Bench(dut, rng)
+    await bench.reset()
+    pg = 0
+    cases = [
+        (0, 1, False),
+        (0, 15, False),
+        (1, 16, False),
+        (1, 17, False),
+        (2, 0, False),
+        (2, 0, True),
+        (3 % bench.num_ports, 16, True),
+        (3 % bench.num_ports, 5, True),
+    ]
+    for port, full_beats, error in cases:
+        bench.add_packet(port, 8 * full_beats, error=error, pg=pg, empty_tail=True)
+        bench.add_packet(port, 64, pg=pg)
+    for _ in range(5000):
+        if not bench.busy():
+            break
+        await bench.step()
+    for _ in range(4):
+        await bench.step()
+    assert not bench.busy(), "packets left in the cellizers"
+    assert bench.reasons.get((DROP_ERROR, False)) == 2, "zero-byte packets not dropped as errors"
+    assert bench.reasons.get((DROP_ERROR, True)) == 2
+    assert sum(bench.charges.values()) == len(bench.cells)
+    cells = sum((8 * full_beats + CELL_BYTES - 1) // CELL_BYTES for _, full_beats, _ in cases)
+    assert len(bench.cells) == cells + len(cases)
 
 
 PARAMS = {

@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import tn_runner
+import watchdog
 
 DESC_W = 60
 QUEUE_W = 7
@@ -45,9 +46,10 @@ class Bench:
         self.stalls = 0
         self.cycle = 0
 
-    async def reset(self):
+    async def reset(self, budget):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        watchdog.start(dut.i_clk, budget)
         dut.i_rst_n.value = 0
         dut.i_enq.value = 0
         dut.i_deq.value = 0
@@ -137,16 +139,17 @@ class Bench:
         return random.getrandbits(DESC_W)
 
 
-async def start(dut, seed):
+async def start(dut, seed, fixed, per_cell=0):
+    """Reset with a cycle budget of fixed plus per_cell cycles for every pool cell."""
     random.seed(seed)
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(fixed + per_cell * bench.num_cells)
     return bench
 
 
 @cocotb.test()
 async def all_lanes_one_queue(dut):
-    bench = await start(dut, 11)
+    bench = await start(dut, 11, 20000)
     qid = bench.num_queues - 1
     for _ in range(400):
         await bench.step([(qid, bench.desc()) for _ in range(4)], lambda ready: ready[:2])
@@ -159,7 +162,7 @@ async def all_lanes_one_queue(dut):
 
 @cocotb.test()
 async def enqueue_and_dequeue_together(dut):
-    bench = await start(dut, 12)
+    bench = await start(dut, 12, 6000)
     qid = 3
     await bench.step([(qid, bench.desc())], lambda ready: [])
     for _ in range(600):
@@ -170,7 +173,7 @@ async def enqueue_and_dequeue_together(dut):
 
 @cocotb.test()
 async def empty_queue_then_dequeue(dut):
-    bench = await start(dut, 13)
+    bench = await start(dut, 13, 2500)
     for _ in range(200):
         qid = random.randrange(bench.num_queues)
         await bench.step([(qid, bench.desc())], lambda ready: [])
@@ -184,7 +187,7 @@ async def empty_queue_then_dequeue(dut):
 
 @cocotb.test()
 async def pool_full(dut):
-    bench = await start(dut, 14)
+    bench = await start(dut, 14, 6000, 5)
     for round_ in range(2):
         while bench.sent < (round_ + 1) * bench.desc_cap:
             want = min(4, (round_ + 1) * bench.desc_cap - bench.sent)
@@ -206,7 +209,7 @@ async def pool_full(dut):
 
 @cocotb.test()
 async def random_traffic(dut):
-    bench = await start(dut, 15)
+    bench = await start(dut, 15, 25000)
     hot = random.sample(range(bench.num_queues), 3)
     for cycle in range(6000):
         room = bench.desc_cap - sum(len(q) for q in bench.model)
@@ -227,7 +230,7 @@ async def random_traffic(dut):
 @cocotb.test()
 async def bank_conflicts(dut):
     """Crowd the free list with slots of one pool bank, then write only into that bank."""
-    bench = await start(dut, 16)
+    bench = await start(dut, 16, 4000, 3)
     # with no dequeue since reset, slots are handed out in order above the queues' own tail
     # slots, so queue 0 is given every enqueue whose new slot falls in bank 0
     others = list(range(1, bench.num_queues))

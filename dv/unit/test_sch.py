@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import tn_runner
+import watchdog
 
 SEL_DEPTH = 2
 QUEUE_W = 7
@@ -61,9 +62,10 @@ class Bench:
         self.selections = 0
         self.cycle = 0
 
-    async def reset(self):
+    async def reset(self, budget):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        watchdog.start(dut.i_clk, budget)
         dut.i_rst_n.value = 0
         for name in ("i_pause", "i_flush", "i_q_ready", "i_deq_desc", "i_desc_taken"):
             getattr(dut, name).value = 0
@@ -209,7 +211,7 @@ async def dwrr_shares(dut):
     bench = Bench(dut, list(range(64, 1519)), speed=4.0)
     for q in range(bench.num_queues):
         bench.quantum[q] = random.choice([600, 900, 1200, 1800, 2400, 3000])
-    await bench.reset()
+    await bench.reset(46000)
     backlog_all(bench)
     for _ in range(45000):
         await bench.step()
@@ -228,7 +230,7 @@ async def strict_priority(dut):
     for q in range(bench.num_queues):
         bench.group[q] = random.randrange(4)
         bench.quantum[q] = random.choice([1600, 3200, 9000])
-    await bench.reset()
+    await bench.reset(7000)
     for _ in range(6000):
         for q in range(bench.num_queues):
             if bench.backlog[q] == 0 and random.random() < 0.02:
@@ -243,10 +245,10 @@ async def strict_priority(dut):
 async def pause_bound(dut):
     random.seed(23)
     bench = Bench(dut, [64], speed=1.0)
-    await bench.reset()
+    period = math.ceil((64 + GAP_BYTES) / bench.rate)
+    await bench.reset(3 * period * (100 + 7 * period))
     backlog_all(bench)
     paused_cls = 1
-    period = math.ceil((64 + GAP_BYTES) / bench.rate)
     worst = 0
     offsets = set()
     for trial in range(3 * period):
@@ -284,7 +286,7 @@ async def pause_bound(dut):
 async def flush_ignores_pause(dut):
     random.seed(24)
     bench = Bench(dut, list(range(64, 1519)), speed=2.0)
-    await bench.reset()
+    await bench.reset(2200)
     backlog_all(bench)
     for port in range(bench.num_ports):
         for cls in range(bench.num_classes):
@@ -309,6 +311,24 @@ async def flush_ignores_pause(dut):
                 f"flushed port {port} served only classes {sorted(served)}")
         else:
             assert not served, f"paused port {port} was served without flush"
+
+
+@cocotb.test()
+async def lone_queue(dut):
+    random.seed(25)
+    bench = Bench(dut, [64], speed=50.0, refetch=(0, 0))
+    await bench.reset(800)
+    lone = [0, 2 * bench.num_classes - 1]
+    for qid in lone:
+        bench.backlog[qid] = 10 ** 9
+    for _ in range(600):
+        await bench.step()
+
+    # with credits and deficit to spare, only the rule against reusing a stale ready bit
+    # spaces the selections, so the queue must still be picked at least every fourth cycle
+    for qid in lone:
+        served = [c for port in bench.starts for c, q, _ in port if q == qid]
+        assert len(served) >= 600 // 4, f"queue {qid} selected only {len(served)} times"
 
 
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
