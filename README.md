@@ -68,12 +68,15 @@ Verilator through pytest), `elab` (Yosys reads the whole design at both ends
 and fails on latches, loops, undriven or multiply driven nets), `formal`
 (SymbiYosys proofs) and `mutants` (the drawn one-line faults of
 `dv/mutants/mutants.tsv`, each run against its test). Python packages are
-listed in `dv/requirements.txt`.
+listed in `dv/requirements.txt`. `make synth` and `make pnr` run the
+OpenROAD flow on ASAP7 and need `FLOW_HOME`; they are outside `make check`
+(see `syn/README`).
 
 ## Measured results
 
-Every figure below was measured by `make test` (the test named in each row)
-in the current build; timing figures come from `make synth`.
+Each figure below names the test that measured it: tests under `dv/` run in
+`make test`, proofs in `make formal`, mutants in `make mutants`, and timing
+comes from `make synth`.
 
 Uniform unicast at 25GbE line rate on every port (20 bytes of preamble and
 gap per packet), uniform destinations, 20,000-cycle window after a
