@@ -1,224 +1,224 @@
 module tn_top
   import tn_pkg::*;
 #(
-  parameter  int unsigned NUM_PORTS   = 16,
-  parameter  int unsigned NUM_CELLS   = 32768,
-  parameter  int unsigned NUM_CLASSES = 8,
-  parameter  int unsigned NUM_GROUPS  = 4096,
-  localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
+    parameter  int unsigned NUM_PORTS   = 16,
+    parameter  int unsigned NUM_CELLS   = 32768,
+    parameter  int unsigned NUM_CLASSES = 8,
+    parameter  int unsigned NUM_GROUPS  = 4096,
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic [NUM_PORTS-1:0]                  i_rx_tvalid,
-  output logic [NUM_PORTS-1:0]                  o_rx_tready,
-  input  logic [NUM_PORTS-1:0][DATA_W-1:0]      i_rx_tdata,
-  input  logic [NUM_PORTS-1:0][KEEP_W-1:0]      i_rx_tkeep,
-  input  logic [NUM_PORTS-1:0]                  i_rx_tlast,
-  input  logic [NUM_PORTS-1:0]                  i_rx_tuser,
+    input  logic [NUM_PORTS-1:0]             i_rx_tvalid,
+    output logic [NUM_PORTS-1:0]             o_rx_tready,
+    input  logic [NUM_PORTS-1:0][DATA_W-1:0] i_rx_tdata,
+    input  logic [NUM_PORTS-1:0][KEEP_W-1:0] i_rx_tkeep,
+    input  logic [NUM_PORTS-1:0]             i_rx_tlast,
+    input  logic [NUM_PORTS-1:0]             i_rx_tuser,
 
-  input  logic [NUM_PORTS-1:0]                  i_meta_valid,
-  output logic [NUM_PORTS-1:0]                  o_meta_ready,
-  input  tn_meta_t [NUM_PORTS-1:0]              i_meta,
+    input  logic     [NUM_PORTS-1:0] i_meta_valid,
+    output logic     [NUM_PORTS-1:0] o_meta_ready,
+    input  tn_meta_t [NUM_PORTS-1:0] i_meta,
 
-  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
-  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] o_xoff,
+    input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] o_xoff,
 
-  output logic [NUM_PORTS-1:0]                  o_tx_tvalid,
-  input  logic [NUM_PORTS-1:0]                  i_tx_tready,
-  output logic [NUM_PORTS-1:0][DATA_W-1:0]      o_tx_tdata,
-  output logic [NUM_PORTS-1:0][KEEP_W-1:0]      o_tx_tkeep,
-  output logic [NUM_PORTS-1:0]                  o_tx_tlast,
-  output logic [NUM_PORTS-1:0]                  o_tx_tuser,
+    output logic [NUM_PORTS-1:0]             o_tx_tvalid,
+    input  logic [NUM_PORTS-1:0]             i_tx_tready,
+    output logic [NUM_PORTS-1:0][DATA_W-1:0] o_tx_tdata,
+    output logic [NUM_PORTS-1:0][KEEP_W-1:0] o_tx_tkeep,
+    output logic [NUM_PORTS-1:0]             o_tx_tlast,
+    output logic [NUM_PORTS-1:0]             o_tx_tuser,
 
-  input  logic                                  i_psel,
-  input  logic                                  i_penable,
-  input  logic                                  i_pwrite,
-  input  logic [APB_ADDR_W-1:0]                 i_paddr,
-  input  logic [APB_DATA_W-1:0]                 i_pwdata,
-  input  logic [APB_DATA_W/8-1:0]               i_pstrb,
-  input  logic [2:0]                            i_pprot,
-  output logic [APB_DATA_W-1:0]                 o_prdata,
-  output logic                                  o_pready,
-  output logic                                  o_pslverr,
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic [             2:0] i_pprot,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
 
-  output logic                                  o_irq
+    output logic o_irq
 );
 
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
 
   // initialization
-  logic fl_init_done;
-  logic qm_init_done;
-  logic init_done;
+  logic                                                         fl_init_done;
+  logic                                                         qm_init_done;
+  logic                                                         init_done;
 
   // cell write path
-  logic [1:0][NUM_PORTS-1:0]     arb_req;
-  logic [1:0][NUM_PORTS-1:0]     arb_gnt;
-  logic [1:0]                    arb_gnt_valid;
-  logic [1:0][PORT_IDX_W-1:0]    arb_gnt_idx;
-  logic [NUM_BANKS-1:0]          wr_bank_free;
-  logic [1:0]                    alloc_ok;
-  logic [1:0][CELL_W-1:0]        alloc_cell;
-  logic [1:0]                    alloc_take;
-  tn_cell_wr_t [1:0]             cell_wr;
-  logic [1:0][CELL_DATA_W-1:0]   cell_wr_data;
-  tn_charge_t [1:0]              charge;
-  tn_pkt_t [1:0]                 pkt;
-  logic [COUNT_W-1:0]            free_count;
+  logic         [            1:0][  NUM_PORTS-1:0]              arb_req;
+  logic         [            1:0][  NUM_PORTS-1:0]              arb_gnt;
+  logic         [            1:0]                               arb_gnt_valid;
+  logic         [            1:0][ PORT_IDX_W-1:0]              arb_gnt_idx;
+  logic         [  NUM_BANKS-1:0]                               wr_bank_free;
+  logic         [            1:0]                               alloc_ok;
+  logic         [            1:0][     CELL_W-1:0]              alloc_cell;
+  logic         [            1:0]                               alloc_take;
+  tn_cell_wr_t  [            1:0]                               cell_wr;
+  logic         [            1:0][CELL_DATA_W-1:0]              cell_wr_data;
+  tn_charge_t   [            1:0]                               charge;
+  tn_pkt_t      [            1:0]                               pkt;
+  logic         [    COUNT_W-1:0]                               free_count;
 
   // cell read path
-  logic [NUM_PORTS-1:0]               rd_req;
-  logic [NUM_PORTS-1:0][CELL_W-1:0]   rd_cell;
-  logic [NUM_PORTS-1:0]               rd_gnt;
-  tn_rd_ret_t [1:0]                   rd_ret;
-  logic [1:0][CELL_DATA_W-1:0]        rd_data;
-  tn_lnk_req_t [1:0]                  lnk_req;
-  logic [1:0]                         lnk_gnt;
-  tn_lnk_ret_t [1:0]                  lnk_ret;
-  tn_free_t [1:0]                     cell_free;
+  logic         [  NUM_PORTS-1:0]                               rd_req;
+  logic         [  NUM_PORTS-1:0][     CELL_W-1:0]              rd_cell;
+  logic         [  NUM_PORTS-1:0]                               rd_gnt;
+  tn_rd_ret_t   [            1:0]                               rd_ret;
+  logic         [            1:0][CELL_DATA_W-1:0]              rd_data;
+  tn_lnk_req_t  [            1:0]                               lnk_req;
+  logic         [            1:0]                               lnk_gnt;
+  tn_lnk_ret_t  [            1:0]                               lnk_ret;
+  tn_free_t     [            1:0]                               cell_free;
 
   // admission and queues
-  logic                                        pkt_ready;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]       doom;
-  tn_enq_t [1:0]                               adm_enq;
-  tn_enq_t [3:0]                               qm_enq;
-  logic                                        enq_ready;
-  tn_rel_t [1:0]                               rel;
-  logic                                        rel_ready;
-  logic [NUM_QUEUES-1:0]                       q_ready;
-  tn_deq_t [1:0]                               deq;
-  tn_enq_t [1:0]                               deq_desc;
-  logic [NUM_PORTS-1:0]                        desc_taken;
+  logic                                                         pkt_ready;
+  logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              doom;
+  tn_enq_t      [            1:0]                               adm_enq;
+  tn_enq_t      [            3:0]                               qm_enq;
+  logic                                                         enq_ready;
+  tn_rel_t      [            1:0]                               rel;
+  logic                                                         rel_ready;
+  logic         [ NUM_QUEUES-1:0]                               q_ready;
+  tn_deq_t      [            1:0]                               deq;
+  tn_enq_t      [            1:0]                               deq_desc;
+  logic         [  NUM_PORTS-1:0]                               desc_taken;
 
   // configuration, status and counters
-  tn_pg_cfg_t [NUM_CLASSES-1:0]                        pg_cfg;
-  tn_q_cfg_t [NUM_CLASSES-1:0]                         q_cfg;
-  tn_glb_cfg_t                                         glb_cfg;
-  tn_sch_cfg_t [NUM_QUEUES-1:0]                        sch_cfg;
-  logic [NUM_PORTS-1:0]                                flush;
-  logic [NUM_PORTS-1:0]                                port_empty;
-  logic [NUM_PORTS-1:0]                                port_idle;
-  logic [NUM_PORTS-1:0]                                port_busy;
-  tn_drop_evt_t [1:0]                                  drop_evt;
-  tn_drop_evt_t [1:0]                                  disc_evt;
-  tn_mark_evt_t [1:0]                                  mark_evt;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0]  ing_cells;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0]  ing_desc;
-  logic [NUM_QUEUES-1:0][COUNT_W-1:0]                  q_cells;
-  logic [NUM_QUEUES-1:0][COUNT_W-1:0]                  q_desc;
-  logic [COUNT_W-1:0]                                  shared_used;
-  logic [COUNT_W-1:0]                                  headroom_used;
-  logic [COUNT_W-1:0]                                  desc_used;
+  tn_pg_cfg_t   [NUM_CLASSES-1:0]                               pg_cfg;
+  tn_q_cfg_t    [NUM_CLASSES-1:0]                               q_cfg;
+  tn_glb_cfg_t                                                  glb_cfg;
+  tn_sch_cfg_t  [ NUM_QUEUES-1:0]                               sch_cfg;
+  logic         [  NUM_PORTS-1:0]                               flush;
+  logic         [  NUM_PORTS-1:0]                               port_empty;
+  logic         [  NUM_PORTS-1:0]                               port_idle;
+  logic         [  NUM_PORTS-1:0]                               port_busy;
+  tn_drop_evt_t [            1:0]                               drop_evt;
+  tn_drop_evt_t [            1:0]                               disc_evt;
+  tn_mark_evt_t [            1:0]                               mark_evt;
+  logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ing_cells;
+  logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ing_desc;
+  logic         [ NUM_QUEUES-1:0][    COUNT_W-1:0]              q_cells;
+  logic         [ NUM_QUEUES-1:0][    COUNT_W-1:0]              q_desc;
+  logic         [    COUNT_W-1:0]                               shared_used;
+  logic         [    COUNT_W-1:0]                               headroom_used;
+  logic         [    COUNT_W-1:0]                               desc_used;
 
   assign init_done = fl_init_done & qm_init_done;
 
   tn_ing #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CLASSES(NUM_CLASSES)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
   ) u_ing (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_init_done (init_done),
-    .i_rx_tvalid (i_rx_tvalid),
-    .o_rx_tready (o_rx_tready),
-    .i_rx_tdata  (i_rx_tdata),
-    .i_rx_tkeep  (i_rx_tkeep),
-    .i_rx_tlast  (i_rx_tlast),
-    .i_rx_tuser  (i_rx_tuser),
-    .i_meta_valid(i_meta_valid),
-    .o_meta_ready(o_meta_ready),
-    .i_meta      (i_meta),
-    .o_arb_req   (arb_req),
-    .i_gnt       (arb_gnt),
-    .i_alloc_ok  (alloc_ok),
-    .i_alloc_cell(alloc_cell),
-    .o_alloc_take(alloc_take),
-    .i_pkt_ready (pkt_ready),
-    .i_doom      (doom),
-    .o_wr        (cell_wr),
-    .o_wr_data   (cell_wr_data),
-    .o_charge    (charge),
-    .o_pkt       (pkt)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init_done (init_done),
+      .i_rx_tvalid (i_rx_tvalid),
+      .o_rx_tready (o_rx_tready),
+      .i_rx_tdata  (i_rx_tdata),
+      .i_rx_tkeep  (i_rx_tkeep),
+      .i_rx_tlast  (i_rx_tlast),
+      .i_rx_tuser  (i_rx_tuser),
+      .i_meta_valid(i_meta_valid),
+      .o_meta_ready(o_meta_ready),
+      .i_meta      (i_meta),
+      .o_arb_req   (arb_req),
+      .i_gnt       (arb_gnt),
+      .i_alloc_ok  (alloc_ok),
+      .i_alloc_cell(alloc_cell),
+      .o_alloc_take(alloc_take),
+      .i_pkt_ready (pkt_ready),
+      .i_doom      (doom),
+      .o_wr        (cell_wr),
+      .o_wr_data   (cell_wr_data),
+      .o_charge    (charge),
+      .o_pkt       (pkt)
   );
 
   tn_arb #(
-    .NUM_REQ(NUM_PORTS),
-    .NUM_GNT(2)
+      .NUM_REQ(NUM_PORTS),
+      .NUM_GNT(2)
   ) u_arb (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_req      (arb_req),
-    .o_gnt      (arb_gnt),
-    .o_gnt_valid(arb_gnt_valid),
-    .o_gnt_idx  (arb_gnt_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (arb_req),
+      .o_gnt      (arb_gnt),
+      .o_gnt_valid(arb_gnt_valid),
+      .o_gnt_idx  (arb_gnt_idx)
   );
 
   tn_fl #(
-    .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS(NUM_CELLS)
   ) u_fl (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .o_init_done (fl_init_done),
-    .i_bank_free (wr_bank_free),
-    .o_alloc_ok  (alloc_ok),
-    .o_alloc_cell(alloc_cell),
-    .i_alloc_take(alloc_take),
-    .i_free      (cell_free),
-    .o_free_count(free_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_init_done (fl_init_done),
+      .i_bank_free (wr_bank_free),
+      .o_alloc_ok  (alloc_ok),
+      .o_alloc_cell(alloc_cell),
+      .i_alloc_take(alloc_take),
+      .i_free      (cell_free),
+      .o_free_count(free_count)
   );
 
   tn_buf #(
-    .NUM_PORTS(NUM_PORTS),
-    .NUM_CELLS(NUM_CELLS)
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
   ) u_buf (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .o_wr_bank_free(wr_bank_free),
-    .i_wr          (cell_wr),
-    .i_wr_data     (cell_wr_data),
-    .i_rd_req      (rd_req),
-    .i_rd_cell     (rd_cell),
-    .o_rd_gnt      (rd_gnt),
-    .o_rd_ret      (rd_ret),
-    .o_rd_data     (rd_data),
-    .i_lnk_req     (lnk_req),
-    .o_lnk_gnt     (lnk_gnt),
-    .o_lnk_ret     (lnk_ret)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_wr_bank_free(wr_bank_free),
+      .i_wr          (cell_wr),
+      .i_wr_data     (cell_wr_data),
+      .i_rd_req      (rd_req),
+      .i_rd_cell     (rd_cell),
+      .o_rd_gnt      (rd_gnt),
+      .o_rd_ret      (rd_ret),
+      .o_rd_data     (rd_data),
+      .i_lnk_req     (lnk_req),
+      .o_lnk_gnt     (lnk_gnt),
+      .o_lnk_ret     (lnk_ret)
   );
 
   tn_adm #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CELLS  (NUM_CELLS),
-    .NUM_CLASSES(NUM_CLASSES)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES)
   ) u_adm (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_pg_cfg       (pg_cfg),
-    .i_q_cfg        (q_cfg),
-    .i_glb_cfg      (glb_cfg),
-    .i_flush        (flush),
-    .i_charge       (charge),
-    .i_free         (cell_free),
-    .i_pkt          (pkt),
-    .o_pkt_ready    (pkt_ready),
-    .o_doom         (doom),
-    .o_enq          (adm_enq),
-    .i_enq_ready    (enq_ready),
-    .o_rel          (rel),
-    .i_rel_ready    (rel_ready),
-    .i_deq          (deq_desc),
-    .o_xoff         (o_xoff),
-    .o_drop_evt     (drop_evt),
-    .o_mark_evt     (mark_evt),
-    .o_port_busy    (port_busy),
-    .o_ing_cells    (ing_cells),
-    .o_ing_desc     (ing_desc),
-    .o_q_cells      (q_cells),
-    .o_q_desc       (q_desc),
-    .o_shared_used  (shared_used),
-    .o_headroom_used(headroom_used),
-    .o_desc_used    (desc_used)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_pg_cfg       (pg_cfg),
+      .i_q_cfg        (q_cfg),
+      .i_glb_cfg      (glb_cfg),
+      .i_flush        (flush),
+      .i_charge       (charge),
+      .i_free         (cell_free),
+      .i_pkt          (pkt),
+      .o_pkt_ready    (pkt_ready),
+      .o_doom         (doom),
+      .o_enq          (adm_enq),
+      .i_enq_ready    (enq_ready),
+      .o_rel          (rel),
+      .i_rel_ready    (rel_ready),
+      .i_deq          (deq_desc),
+      .o_xoff         (o_xoff),
+      .o_drop_evt     (drop_evt),
+      .o_mark_evt     (mark_evt),
+      .o_port_busy    (port_busy),
+      .o_ing_cells    (ing_cells),
+      .o_ing_desc     (ing_desc),
+      .o_q_cells      (q_cells),
+      .o_q_desc       (q_desc),
+      .o_shared_used  (shared_used),
+      .o_headroom_used(headroom_used),
+      .o_desc_used    (desc_used)
   );
 
   // the copy lanes belong to the multicast replicator, which this build does not have
@@ -226,106 +226,106 @@ module tn_top
   assign qm_enq[3:2] = '0;
 
   tn_qm #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CELLS  (NUM_CELLS),
-    .NUM_CLASSES(NUM_CLASSES)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES)
   ) u_qm (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .o_init_done (qm_init_done),
-    .i_enq       (qm_enq),
-    .o_enq_ready (enq_ready),
-    .o_q_ready   (q_ready),
-    .i_deq       (deq),
-    .o_deq_desc  (deq_desc),
-    .o_port_empty(port_empty)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_init_done (qm_init_done),
+      .i_enq       (qm_enq),
+      .o_enq_ready (enq_ready),
+      .o_q_ready   (q_ready),
+      .i_deq       (deq),
+      .o_deq_desc  (deq_desc),
+      .o_port_empty(port_empty)
   );
 
   tn_sch #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CLASSES(NUM_CLASSES)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
   ) u_sch (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_sch_cfg   (sch_cfg),
-    .i_pause     (i_pause),
-    .i_flush     (flush),
-    .i_q_ready   (q_ready),
-    .o_deq       (deq),
-    .i_deq_desc  (deq_desc),
-    .i_desc_taken(desc_taken)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sch_cfg   (sch_cfg),
+      .i_pause     (i_pause),
+      .i_flush     (flush),
+      .i_q_ready   (q_ready),
+      .o_deq       (deq),
+      .i_deq_desc  (deq_desc),
+      .i_desc_taken(desc_taken)
   );
 
   tn_egr #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CELLS  (NUM_CELLS),
-    .NUM_CLASSES(NUM_CLASSES)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES)
   ) u_egr (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_deq_desc  (deq_desc),
-    .o_desc_taken(desc_taken),
-    .i_flush     (flush),
-    .o_port_idle (port_idle),
-    .o_rd_req    (rd_req),
-    .o_rd_cell   (rd_cell),
-    .i_rd_gnt    (rd_gnt),
-    .i_rd_ret    (rd_ret),
-    .i_rd_data   (rd_data),
-    .i_rel       (rel),
-    .o_rel_ready (rel_ready),
-    .o_lnk_req   (lnk_req),
-    .i_lnk_gnt   (lnk_gnt),
-    .i_lnk_ret   (lnk_ret),
-    .o_free      (cell_free),
-    .o_disc_evt  (disc_evt),
-    .o_tx_tvalid (o_tx_tvalid),
-    .i_tx_tready (i_tx_tready),
-    .o_tx_tdata  (o_tx_tdata),
-    .o_tx_tkeep  (o_tx_tkeep),
-    .o_tx_tlast  (o_tx_tlast),
-    .o_tx_tuser  (o_tx_tuser)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_deq_desc  (deq_desc),
+      .o_desc_taken(desc_taken),
+      .i_flush     (flush),
+      .o_port_idle (port_idle),
+      .o_rd_req    (rd_req),
+      .o_rd_cell   (rd_cell),
+      .i_rd_gnt    (rd_gnt),
+      .i_rd_ret    (rd_ret),
+      .i_rd_data   (rd_data),
+      .i_rel       (rel),
+      .o_rel_ready (rel_ready),
+      .o_lnk_req   (lnk_req),
+      .i_lnk_gnt   (lnk_gnt),
+      .i_lnk_ret   (lnk_ret),
+      .o_free      (cell_free),
+      .o_disc_evt  (disc_evt),
+      .o_tx_tvalid (o_tx_tvalid),
+      .i_tx_tready (i_tx_tready),
+      .o_tx_tdata  (o_tx_tdata),
+      .o_tx_tkeep  (o_tx_tkeep),
+      .o_tx_tlast  (o_tx_tlast),
+      .o_tx_tuser  (o_tx_tuser)
   );
 
   tn_csr #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CELLS  (NUM_CELLS),
-    .NUM_CLASSES(NUM_CLASSES),
-    .NUM_GROUPS (NUM_GROUPS)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .NUM_GROUPS (NUM_GROUPS)
   ) u_csr (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_psel         (i_psel),
-    .i_penable      (i_penable),
-    .i_pwrite       (i_pwrite),
-    .i_paddr        (i_paddr),
-    .i_pwdata       (i_pwdata),
-    .i_pstrb        (i_pstrb),
-    .i_pprot        (i_pprot),
-    .o_prdata       (o_prdata),
-    .o_pready       (o_pready),
-    .o_pslverr      (o_pslverr),
-    .o_irq          (o_irq),
-    .i_init_done    (init_done),
-    .o_pg_cfg       (pg_cfg),
-    .o_q_cfg        (q_cfg),
-    .o_glb_cfg      (glb_cfg),
-    .o_sch_cfg      (sch_cfg),
-    .o_flush        (flush),
-    .i_port_empty   (port_empty),
-    .i_port_idle    (port_idle),
-    .i_port_busy    (port_busy),
-    .i_drop_evt     (drop_evt),
-    .i_disc_evt     (disc_evt),
-    .i_mark_evt     (mark_evt),
-    .i_ing_cells    (ing_cells),
-    .i_ing_desc     (ing_desc),
-    .i_q_cells      (q_cells),
-    .i_q_desc       (q_desc),
-    .i_shared_used  (shared_used),
-    .i_headroom_used(headroom_used),
-    .i_desc_used    (desc_used),
-    .i_free_count   (free_count)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .i_pprot        (i_pprot),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .o_irq          (o_irq),
+      .i_init_done    (init_done),
+      .o_pg_cfg       (pg_cfg),
+      .o_q_cfg        (q_cfg),
+      .o_glb_cfg      (glb_cfg),
+      .o_sch_cfg      (sch_cfg),
+      .o_flush        (flush),
+      .i_port_empty   (port_empty),
+      .i_port_idle    (port_idle),
+      .i_port_busy    (port_busy),
+      .i_drop_evt     (drop_evt),
+      .i_disc_evt     (disc_evt),
+      .i_mark_evt     (mark_evt),
+      .i_ing_cells    (ing_cells),
+      .i_ing_desc     (ing_desc),
+      .i_q_cells      (q_cells),
+      .i_q_desc       (q_desc),
+      .i_shared_used  (shared_used),
+      .i_headroom_used(headroom_used),
+      .i_desc_used    (desc_used),
+      .i_free_count   (free_count)
   );
 
   // write grants agree with their summaries
