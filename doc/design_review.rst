@@ -107,8 +107,9 @@ First review
      - medium
      - Two reads in flight per port, two cells held before a packet starts,
        a stated read-grant bound, and bus-rate bursts absorbed by ``tready``.
-     - ``dv/unit/test_buf.py`` (``one_bank_grant_bound``); egress gap check
-       in every top-level test
+     - ``dv/unit/test_buf.py`` (``one_bank_grant_bound``); formal
+       ``tn_buf_grant_n4`` and ``tn_buf_grant_n16``; egress gap check in every
+       top-level test
    * - 10
      - Headroom sized in bytes misses cell packing (a 129-byte frame fills
        two cells) and the cells the block holds before charging them.
@@ -174,5 +175,5 @@ Second review
      - high
      - The release engine walks several chains at once, interleaved across
        link banks.
-     - ``dv/unit/test_egr.py`` (``release_rate``); planned: 16-port lossy
-       overload at the top level
+     - ``dv/unit/test_egr.py`` (``release_rate``);
+       ``dv/top/test_overload.py`` (``test_lossy_overload``, 16 ports)
