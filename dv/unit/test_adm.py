@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 import tn_runner
 import watchdog
+from structs import pack, pack_lanes, unpack_lanes, width
 from adm_model import (
     DECISION_LATENCY, DROP_DESC_POOL, DROP_ERROR, DROP_OVERSIZE, DROP_FLUSH, DROP_HEADROOM, DROP_INGRESS, DROP_NONE,
     DROP_QUEUE_CELLS, DROP_QUEUE_DESC, FREE_MARGIN, AdmModel, Cfg, GlbCfg, PgCfg, Pkt, QCfg,
@@ -33,35 +34,6 @@ Q_FIELDS = [("lossless", 1), ("min", 16), ("alpha2", 4), ("alpha1", 4), ("alpha0
 GLB_FIELDS = [("shared_size", 16), ("desc_reserve", 16)]
 COUNT_W = 16
 XOFF_LIMIT = 8
-
-
-def width(fields):
-    return sum(w for _, w in fields)
-
-
-def pack(fields, values):
-    word = 0
-    for name, w in fields:
-        word = (word << w) | (values.get(name, 0) & ((1 << w) - 1))
-    return word
-
-
-def unpack(fields, word):
-    out = {}
-    for name, w in reversed(fields):
-        out[name] = word & ((1 << w) - 1)
-        word >>= w
-    return out
-
-
-def pack_lanes(fields, lanes):
-    w = width(fields)
-    return sum(pack(fields, v) << (i * w) for i, v in enumerate(lanes))
-
-
-def unpack_lanes(fields, word, count):
-    w = width(fields)
-    return [unpack(fields, (word >> (i * w)) & ((1 << w) - 1)) for i in range(count)]
 
 
 def value(handle):

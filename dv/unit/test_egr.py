@@ -10,6 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import tn_runner
 import watchdog
+from structs import pack_lanes, unpack_lanes
 
 CELL_W = 15
 PORT_W = 4
@@ -38,35 +39,6 @@ LNK_RET_FIELDS = [("valid", 1), ("addr", CELL_W), ("next", CELL_W)]
 FREE_FIELDS = [("valid", 1), ("addr", CELL_W), ("port", PORT_W), ("pg", CLASS_W)]
 DROP_FIELDS = [("valid", 1), ("reason", 4), ("queue_valid", 1), ("qid", QUEUE_W),
                ("port", PORT_W), ("pg", CLASS_W)]
-
-
-def width(fields):
-    return sum(w for _, w in fields)
-
-
-def pack(fields, values):
-    word = 0
-    for name, w in fields:
-        word = (word << w) | (values.get(name, 0) & ((1 << w) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, w in reversed(fields):
-        values[name] = word & ((1 << w) - 1)
-        word >>= w
-    return values
-
-
-def pack_lanes(fields, lanes):
-    w = width(fields)
-    return sum(pack(fields, lane) << (w * i) for i, lane in enumerate(lanes))
-
-
-def unpack_lanes(fields, word, count):
-    w = width(fields)
-    return [unpack(fields, (word >> (w * i)) & ((1 << w) - 1)) for i in range(count)]
 
 
 def field(word, index, w):
