@@ -336,5 +336,4 @@ module tn_top
       arb_gnt_valid[g] |-> arb_gnt[g] == (NUM_PORTS'(1) << arb_gnt_idx[g]));
   end
 
-
 endmodule
