@@ -203,9 +203,9 @@ Weaknesses:
     and more. The lossy overload runs with a green alpha of 1/16, so the
     default alpha is not exercised under incast. A run with headroom one cell
     below the formula (to show it is tight) is not written.
-17. `make check` takes well over the ten-minute aim on eight cores (the
-    full-size top-level simulations and the eqy proof of mutant row 20
-    dominate).
+17. `make check` takes 27 minutes on eight cores from a clean clone, well
+    over the ten-minute aim (the eqy proof of mutant row 20 takes about 20
+    minutes of it; the tests take 5).
 18. Egress unit tests run each case to its full cycle limit because their
     outstanding-work check never empties, which costs about 1.5 minutes of
     wall time per run.
