@@ -21,7 +21,7 @@ lint:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP) $(SMALL)
 	slang -q -f $(FILELIST) --top $(TOP)
-	slang -q -f $(FILELIST) --top $(TOP) -G NUM_PORTS=4 -G NUM_CELLS=4096 -G NUM_CLASSES=4 -G NUM_GROUPS=256
+	slang -q -f $(FILELIST) --top $(TOP) $(SMALL)
 	cc -fsyntax-only -Wall -Werror -x c sw/tn_regs.h
 
 test:
