@@ -10,7 +10,10 @@ module tn_adm
     input  logic                                                         i_rst_n,
     input  tn_pg_cfg_t   [NUM_CLASSES-1:0]                               i_pg_cfg,
     input  tn_q_cfg_t    [NUM_CLASSES-1:0]                               i_q_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // pend_reserve is read once the pending queue is built
     input  tn_glb_cfg_t                                                  i_glb_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [  NUM_PORTS-1:0]                               i_flush,
     input  tn_charge_t   [            1:0]                               i_charge,
     input  tn_free_t     [            1:0]                               i_free,
@@ -302,7 +305,7 @@ module tn_adm
       cfg_info_nxt[l].desc.bytes = pkt.bytes;
       cfg_info_nxt[l].desc.cells = pkt.cells;
       cfg_info_nxt[l].desc.mark = 1'b0;
-      cfg_info_nxt[l].desc.shared = 1'b0;
+      cfg_info_nxt[l].desc.copies = REF_W'(1);
       cfg_info_nxt[l].desc.port = pkt.port;
       cfg_info_nxt[l].desc.pg = pkt.meta.pg;
 
@@ -546,8 +549,11 @@ module tn_adm
       o_drop_evt[l].port = out_info_r[l].desc.port;
       o_drop_evt[l].pg = out_info_r[l].desc.pg;
 
-      o_mark_evt[l].valid = o_enq[l].valid && out_info_r[l].desc.mark;
-      o_mark_evt[l].qid = out_info_r[l].qid;
+      o_mark_evt[l].tc = CLASS_W'(out_info_r[l].qid[CLASS_IDX_W-1:0]);
+      o_mark_evt[l].ports = '0;
+      if (o_enq[l].valid && out_info_r[l].desc.mark) begin
+        o_mark_evt[l].ports[PORT_W'(out_info_r[l].qid[CLASS_IDX_W+:PORT_IDX_W])] = 1'b1;
+      end
     end
   end
 

@@ -65,7 +65,9 @@ module tn_csr_cfg
       xon: '1,
       alpha: ALPHA_W'(ALPHA_ONE),
       desc_xoff: '1,
-      desc_xon: '1
+      desc_xon: '1,
+      pend_xoff: '1,
+      pend_xon: '1
   };
 
   localparam tn_q_cfg_t Q_RESET = '{
@@ -77,9 +79,18 @@ module tn_csr_cfg
       mark: '1
   };
 
-  localparam tn_glb_cfg_t GLB_RESET = '{shared_size: COUNT_W'(SHARED_RESET), desc_reserve: '0};
+  localparam tn_glb_cfg_t GLB_RESET = '{
+      shared_size: COUNT_W'(SHARED_RESET),
+      desc_reserve: '0,
+      pend_reserve: '0
+  };
 
-  localparam tn_sch_cfg_t SCH_RESET = '{quantum: QUANTUM_W'(QUANTUM_RESET), group: '0};
+  localparam tn_sch_cfg_t SCH_RESET = '{
+      quantum: QUANTUM_W'(QUANTUM_RESET),
+      group: '0,
+      min_shaper: '0,
+      max_shaper: '0
+  };
 
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
                                                   input logic [APB_DATA_W-1:0] data,

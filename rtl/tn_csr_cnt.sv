@@ -101,7 +101,7 @@ module tn_csr_cnt
       end
       mark_inc_nxt[q] = '0;
       for (int l = 0; l < 2; l++) begin
-        if (i_mark_evt[l].valid && i_mark_evt[l].qid == QUEUE_W'(q)) begin
+        if (i_mark_evt[l].ports[q/NUM_CLASSES] && i_mark_evt[l].tc == CLASS_W'(q % NUM_CLASSES)) begin
           mark_inc_nxt[q] = mark_inc_nxt[q] + MARK_INC_W'(1);
         end
       end
@@ -224,7 +224,7 @@ module tn_csr_cnt
   end
   for (genvar l = 0; l < 2; l++) begin : gen_mark_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_mark_evt[l].valid || 32'(i_mark_evt[l].qid) < NUM_QUEUES);
+        (i_mark_evt[l].ports & ~MAX_PORTS'((1 << NUM_PORTS) - 1)) == '0);
   end
 
   // watermark bounds the cell count

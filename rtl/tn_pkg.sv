@@ -25,6 +25,27 @@ package tn_pkg;
   localparam int unsigned QUANTUM_W = 16;
   localparam int unsigned NUM_COLORS = 3;
 
+  /* verilator lint_off UNUSEDPARAM */
+  // multicast
+  localparam int unsigned PEND_DEPTH = 1024;
+  localparam int unsigned PEND_CNT_W = $clog2(PEND_DEPTH + 1);
+  localparam int unsigned REF_W = $clog2(MAX_PORTS + 1);
+
+  // threshold profiles
+  localparam int unsigned NUM_PROFILES = 8;
+  localparam int unsigned PROFILE_W = $clog2(NUM_PROFILES);
+
+  // shapers: rates in bytes per cycle with RATE_FRAC_W fraction bits, bursts in bytes
+  localparam int unsigned RATE_W = 20;
+  localparam int unsigned RATE_FRAC_W = 16;
+  localparam int unsigned BURST_W = 20;
+  localparam int unsigned WIRE_OVERHEAD = 20;
+
+  // watchdog
+  localparam int unsigned WD_TIME_W = 16;
+  localparam int unsigned WD_PRESCALE_W = 16;
+  /* verilator lint_on UNUSEDPARAM */
+
   // handshake slack: a receiver that drops its ready in cycle t still takes
   // this many lane entries from t+1 on
   localparam int unsigned PKT_SKID = 16;
@@ -71,7 +92,8 @@ package tn_pkg;
     DROP_FLUSH        = 4'd8,
     DROP_MCAST        = 4'd9,
     DROP_PENDING_FULL = 4'd10,
-    DROP_BAD_DEST     = 4'd11
+    DROP_BAD_DEST     = 4'd11,
+    DROP_WATCHDOG     = 4'd12
   } tn_drop_e;
 
   localparam int unsigned NUM_DROP_REASONS = 16;
@@ -119,7 +141,7 @@ package tn_pkg;
     logic [BYTES_W-1:0] bytes;
     logic [NCELL_W-1:0] cells;
     logic               mark;
-    logic               shared;
+    logic [REF_W-1:0]   copies;
     logic [PORT_W-1:0]  port;
     logic [CLASS_W-1:0] pg;
   } tn_desc_t;
@@ -174,12 +196,72 @@ package tn_pkg;
     logic [CLASS_W-1:0] pg;
   } tn_drop_evt_t;
 
+  // copies marked at admission, one bit per egress port
   typedef struct packed {
-    logic               valid;
-    logic [QUEUE_W-1:0] qid;
+    logic [CLASS_W-1:0]   tc;
+    logic [MAX_PORTS-1:0] ports;
   } tn_mark_evt_t;
 
-  // ingress (priority group) profile, shared by every ingress port
+  // copies dropped at admission, one mask per reason
+  typedef struct packed {
+    logic [CLASS_W-1:0]   tc;
+    logic [MAX_PORTS-1:0] cells;
+    logic [MAX_PORTS-1:0] desc;
+    logic [MAX_PORTS-1:0] flush;
+    logic [MAX_PORTS-1:0] watchdog;
+  } tn_copy_drop_t;
+
+  // group table lookup by admission
+  typedef struct packed {
+    logic               valid;
+    logic [GROUP_W-1:0] group;
+  } tn_grp_rd_t;
+
+  // group table write at a commit
+  typedef struct packed {
+    logic                 valid;
+    logic [GROUP_W-1:0]   group;
+    logic [MAX_PORTS-1:0] ports;
+  } tn_grp_wr_t;
+
+  // admitted packet pushed into the pending queue
+  typedef struct packed {
+    logic                 valid;
+    logic [MAX_PORTS-1:0] copies;
+    logic [MAX_PORTS-1:0] mark;
+    logic [CLASS_W-1:0]   tc;
+    logic                 lossless;
+    tn_desc_t             desc;
+  } tn_pend_t;
+
+  // pending entry whose last copy reached tn_qm
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tc;
+    logic [CLASS_W-1:0] pg;
+    logic               lossless;
+  } tn_pend_done_t;
+
+  // one finished shared copy, counted at its packet's last cell
+  typedef struct packed {
+    logic               valid;
+    logic [CELL_W-1:0]  tail;
+    logic [REF_W-1:0]   copies;
+    logic [CELL_W-1:0]  head;
+    logic [NCELL_W-1:0] cells;
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] pg;
+  } tn_ref_upd_t;
+
+  // answer to a finished copy; last is set for the copy that completes the packet
+  typedef struct packed {
+    logic    valid;
+    logic    last;
+    tn_rel_t rel;
+  } tn_ref_ret_t;
+
+  // ingress profile, selected per (ingress port, priority group)
   typedef struct packed {
     logic               lossless;
     logic [COUNT_W-1:0] min;
@@ -189,9 +271,11 @@ package tn_pkg;
     logic [ALPHA_W-1:0] alpha;
     logic [COUNT_W-1:0] desc_xoff;
     logic [COUNT_W-1:0] desc_xon;
+    logic [PEND_CNT_W-1:0] pend_xoff;
+    logic [PEND_CNT_W-1:0] pend_xon;
   } tn_pg_cfg_t;
 
-  // egress queue profile per class, shared by every egress port
+  // egress profile, selected per queue
   typedef struct packed {
     logic                               lossless;
     logic [COUNT_W-1:0]                 min;
@@ -202,14 +286,31 @@ package tn_pkg;
   } tn_q_cfg_t;
 
   typedef struct packed {
-    logic [COUNT_W-1:0] shared_size;
-    logic [COUNT_W-1:0] desc_reserve;
+    logic [COUNT_W-1:0]    shared_size;
+    logic [COUNT_W-1:0]    desc_reserve;
+    logic [PEND_CNT_W-1:0] pend_reserve;
   } tn_glb_cfg_t;
+
+  // token bucket; a rate of zero turns a minimum shaper off and a maximum shaper into no limit
+  typedef struct packed {
+    logic [RATE_W-1:0]  rate;
+    logic [BURST_W-1:0] burst;
+  } tn_shaper_cfg_t;
 
   // scheduler settings per queue; a larger group number is served first
   typedef struct packed {
     logic [QUANTUM_W-1:0] quantum;
     logic [CLASS_W-1:0]   group;
+    tn_shaper_cfg_t       min_shaper;
+    tn_shaper_cfg_t       max_shaper;
   } tn_sch_cfg_t;
+
+  // watchdog settings per class; times count prescaler ticks
+  typedef struct packed {
+    logic                 enable;
+    logic                 drop;
+    logic [WD_TIME_W-1:0] time_limit;
+    logic [WD_TIME_W-1:0] recovery;
+  } tn_wd_class_cfg_t;
 
 endpackage

@@ -22,16 +22,17 @@ PKT_FIELDS = [("valid", 1), ("port", 4), ("mcast", 1), ("dest", 12), ("tc", 3), 
 CHARGE_FIELDS = [("valid", 1), ("port", 4), ("pg", 3)]
 FREE_FIELDS = [("valid", 1), ("addr", 15), ("port", 4), ("pg", 3)]
 ENQ_FIELDS = [("valid", 1), ("qid", 7), ("head", 15), ("tail", 15), ("bytes", 14),
-              ("cells", 7), ("mark", 1), ("shared", 1), ("port", 4), ("pg", 3)]
+              ("cells", 7), ("mark", 1), ("copies", 5), ("port", 4), ("pg", 3)]
 REL_FIELDS = [("valid", 1), ("head", 15), ("cells", 7), ("port", 4), ("pg", 3)]
 DROP_FIELDS = [("valid", 1), ("reason", 4), ("queue_valid", 1), ("qid", 7), ("port", 4),
                ("pg", 3)]
-MARK_FIELDS = [("valid", 1), ("qid", 7)]
+MARK_FIELDS = [("tc", 3), ("ports", 16)]
 PG_FIELDS = [("lossless", 1), ("min", 16), ("headroom", 16), ("xoff", 16), ("xon", 16),
-             ("alpha", 4), ("desc_xoff", 16), ("desc_xon", 16)]
+             ("alpha", 4), ("desc_xoff", 16), ("desc_xon", 16), ("pend_xoff", 11),
+             ("pend_xon", 11)]
 Q_FIELDS = [("lossless", 1), ("min", 16), ("alpha2", 4), ("alpha1", 4), ("alpha0", 4),
             ("desc_min", 16), ("desc_alpha", 4), ("mark", 16)]
-GLB_FIELDS = [("shared_size", 16), ("desc_reserve", 16)]
+GLB_FIELDS = [("shared_size", 16), ("desc_reserve", 16), ("pend_reserve", 11)]
 COUNT_W = 16
 XOFF_LIMIT = 8
 
@@ -97,12 +98,18 @@ class Bench:
         self.cfg = cfg
         self.drive_cfg()
 
+    def mark_view(self, event):
+        ports = event["ports"]
+        if not ports:
+            return dict(valid=0, qid=0)
+        return dict(valid=1, qid=(ports.bit_length() - 1) * self.classes + event["tc"])
+
     def check(self):
         dut, m = self.dut, self.model
         enq = unpack_lanes(ENQ_FIELDS, value(dut.o_enq), 2)
         rel = unpack_lanes(REL_FIELDS, value(dut.o_rel), 2)
         drop = unpack_lanes(DROP_FIELDS, value(dut.o_drop_evt), 2)
-        mark = unpack_lanes(MARK_FIELDS, value(dut.o_mark_evt), 2)
+        mark = [self.mark_view(m) for m in unpack_lanes(MARK_FIELDS, value(dut.o_mark_evt), 2)]
         for lane in range(2):
             d = m.decisions[lane] if m.decisions else None
             where = f"cycle {m.cycle} lane {lane}"
@@ -116,7 +123,7 @@ class Bench:
             if d.admit:
                 got = enq[lane]
                 want = dict(valid=1, qid=d.qid, head=pkt.head, tail=pkt.tail, bytes=pkt.bytes,
-                            cells=pkt.cells, mark=int(d.mark), shared=0, port=pkt.port,
+                            cells=pkt.cells, mark=int(d.mark), copies=1, port=pkt.port,
                             pg=pkt.pg)
                 assert got == want, f"{where}: enq {got} expected {want}"
                 assert mark[lane] == dict(valid=int(d.mark), qid=d.qid if d.mark else

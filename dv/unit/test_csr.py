@@ -60,14 +60,16 @@ SCH_REGS = [("quantum", 16, 1536), ("group", 3, 0)]
 
 # packed struct layouts of tn_pkg, most significant field first
 PG_STRUCT = [("lossless", 1), ("min", 16), ("headroom", 16), ("xoff", 16), ("xon", 16),
-             ("alpha", 4), ("desc_xoff", 16), ("desc_xon", 16)]
+             ("alpha", 4), ("desc_xoff", 16), ("desc_xon", 16), ("pend_xoff", 11),
+             ("pend_xon", 11)]
 QC_STRUCT = [("lossless", 1), ("min", 16), ("alpha_red", 4), ("alpha_yellow", 4),
              ("alpha_green", 4), ("desc_min", 16), ("desc_alpha", 4), ("mark", 16)]
-GLB_STRUCT = [("shared_size", 16), ("desc_reserve", 16)]
-SCH_STRUCT = [("quantum", 16), ("group", 3)]
+GLB_STRUCT = [("shared_size", 16), ("desc_reserve", 16), ("pend_reserve", 11)]
+SCH_STRUCT = [("quantum", 16), ("group", 3), ("min_rate", 20), ("min_burst", 20),
+              ("max_rate", 20), ("max_burst", 20)]
 DROP_EVT_STRUCT = [("valid", 1), ("reason", 4), ("queue_valid", 1), ("qid", 7), ("port", 4),
                    ("pg", 3)]
-MARK_EVT_STRUCT = [("valid", 1), ("qid", 7)]
+MARK_EVT_STRUCT = [("tc", 3), ("ports", 16)]
 
 COUNT_MASK = 0xFFFF
 WORD_MASK = 0xFFFFFFFF
@@ -168,6 +170,12 @@ class RegModel:
                 sch[p * self.classes + c][name] = self.active[addr]
             else:
                 glb[name] = self.active[addr]
+        # fields without registers yet hold their reset values
+        for entry in pg:
+            entry.update(pend_xoff=0x7FF, pend_xon=0x7FF)
+        glb["pend_reserve"] = 0
+        for entry in sch:
+            entry.update(min_rate=0, min_burst=0, max_rate=0, max_burst=0)
         return pg, qc, glb, sch
 
 
@@ -449,7 +457,10 @@ async def drive_events(bench, drops, marks):
     await RisingEdge(dut.i_clk)
     dut.i_drop_evt.value = pack_array(DROP_EVT_STRUCT, drops[0:2])
     dut.i_disc_evt.value = pack_array(DROP_EVT_STRUCT, drops[2:4])
-    dut.i_mark_evt.value = pack_array(MARK_EVT_STRUCT, marks)
+    dut.i_mark_evt.value = pack_array(MARK_EVT_STRUCT, [
+        {"tc": m.get("qid", 0) % bench.classes,
+         "ports": (1 << (m.get("qid", 0) // bench.classes)) if m.get("valid") else 0}
+        for m in marks])
 
 
 async def idle_events(bench):

@@ -29,7 +29,7 @@ LNK_LATENCY = 5
 WARM_UP = 3
 
 DESC_FIELDS = [("head", CELL_W), ("tail", CELL_W), ("bytes", BYTES_W), ("cells", NCELL_W),
-               ("mark", 1), ("shared", 1), ("port", PORT_W), ("pg", CLASS_W)]
+               ("mark", 1), ("copies", 5), ("port", PORT_W), ("pg", CLASS_W)]
 ENQ_FIELDS = [("valid", 1), ("qid", QUEUE_W)] + DESC_FIELDS
 RD_RET_FIELDS = [("valid", 1), ("port", PORT_W), ("addr", CELL_W), ("next", CELL_W)]
 REL_FIELDS = [("valid", 1), ("head", CELL_W), ("cells", NCELL_W), ("port", PORT_W),

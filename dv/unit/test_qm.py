@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 import tn_runner
 import watchdog
 
-DESC_W = 60
+DESC_W = 64
 QUEUE_W = 7
 ENQ_W = 1 + QUEUE_W + DESC_W
 PKT_SKID = 16

@@ -14,10 +14,11 @@ import watchdog
 
 SEL_DEPTH = 2
 QUEUE_W = 7
-DESC_W = 60
+DESC_W = 64
 ENQ_W = 1 + QUEUE_W + DESC_W
-BYTES_LSB = 16
-CFG_W = 19
+BYTES_LSB = 20
+SHAPERS_W = 80
+CFG_W = 19 + SHAPERS_W
 LINE_BYTES_PER_CYCLE = 25e9 / 8 / 425e6
 GAP_BYTES = 20
 WINDOW = 256 * 1024
@@ -77,7 +78,7 @@ class Bench:
     def write_cfg(self):
         word = 0
         for q in range(self.num_queues):
-            word |= ((self.quantum[q] << 3) | self.group[q]) << (q * CFG_W)
+            word |= ((self.quantum[q] << 3) | self.group[q]) << (q * CFG_W + SHAPERS_W)
         self.dut.i_sch_cfg.value = word
 
     def ready(self, q):
