@@ -65,6 +65,9 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
                 timescale=("1ns", "1ps"),
             )
             stamp_file.write_text(stamp)
+    # the mutation runner narrows a unit test to the testcase that kills its mutant
+    if testcase is None and os.environ.get("TN_TESTCASE"):
+        testcase = os.environ["TN_TESTCASE"].split(",")
     test_dir = build_dir / "runs" / test_name if test_name else build_dir
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join(

@@ -129,10 +129,13 @@ def run_one(row):
         if proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout:
             return row, "equivalent" + moved
         return row, "not proved equivalent" + moved
-    env = dict(os.environ, TN_RTL_DIR=str(rtl), TN_BUILD_DIR=str(work / "build"))
+    # a test written node@testcase runs only the named cocotb testcases of the node
+    node, _, cases = row["test"].partition("@")
+    env = dict(os.environ, TN_RTL_DIR=str(rtl), TN_BUILD_DIR=str(work / "build"),
+               TN_TESTCASE=cases)
     try:
         test = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:xdist",
-                               row["test"]], cwd=ROOT, env=env, capture_output=True,
+                               node], cwd=ROOT, env=env, capture_output=True,
                               text=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
         return row, "timed out" + moved
@@ -154,6 +157,9 @@ def main():
     for row in waived:
         print(f"{row['id']:>3} {row['unit']:<8} waived: {row['note']}")
     rows = [r for r in rows if r["ci"] in ("yes", "eqy")]
+    # ids on the command line run only those rows
+    if len(sys.argv) > 1:
+        rows = [r for r in rows if r["id"] in sys.argv[1:]]
     if not rows:
         print("no mutants enabled")
         return 1
