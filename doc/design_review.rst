@@ -9,9 +9,7 @@ second review of the plan followed the same rules. Every fault below was
 fixed in the plan or in the specification before the RTL that it concerns
 was written.
 
-The last column names the test or run that covers the case. A case marked
-*planned* has no test yet, because the unit it concerns is not built; the
-known-issues list in the README carries it.
+The last column names the test or run that covers the case.
 
 First review
 ------------
@@ -32,8 +30,9 @@ First review
      - high
      - A per (ingress port, class) count of pending entries diverts later
        unicast packets into the pending queue while it is not zero.
-     - planned (multicast): multicast then unicast from one port and class
-       with a backlogged pending queue
+     - ``dv/top/test_mcast.py`` (``mcast_order_behind_pending``, and the
+       per-flow order check of ``mcast_random``); ``dv/unit/test_adm.py``
+       (``test_diversion``)
    * - 2
      - A storm of one-cell broadcast packets uses 16 descriptors per cell,
        so the descriptor pool empties long before the cells and lossless
@@ -43,8 +42,8 @@ First review
        admission, a per-queue minimum and dynamic threshold for lossy
        copies, a per (port, group) count with XOFF, and a lossless reserve.
      - ``dv/unit/test_adm.py`` (``test_descriptors``,
-       ``test_desc_pool_lossless``); planned (multicast): broadcast storm
-       beside lossless unicast
+       ``test_desc_pool_lossless``); ``dv/top/test_mcast.py``
+       (``mcast_storm_beside_lossless``)
    * - 3
      - A cell freed inline by egress does not say which ingress (port,
        group) it was charged to, so that counter never returns to zero and
@@ -72,8 +71,9 @@ First review
        (multicast). Admission forwards every charge still in its pipeline
        and uses a conservatively reduced free count.
      - ``dv/unit/test_adm.py`` (``test_back_to_back``,
-       ``test_last_cell_pair``); planned (multicast): reference-count unit
-       test and proof
+       ``test_last_cell_pair``); ``dv/unit/test_mcr.py`` (back-to-back
+       updates to one count); formal ``tn_mcr_ref``;
+       ``dv/top/test_mcast.py`` (``mcast_sixteen_copies``)
    * - 6
      - Lossy groups fill the shared pool, and a lossless group still below
        its static XOFF threshold finds no cell, so its packet is lost with
@@ -89,7 +89,7 @@ First review
      - medium
      - Superseded by case 5 of the second review: every admitted copy is
        enqueued and discarded by the flushed port.
-     - planned (multicast): flush with a copy pending
+     - ``dv/top/test_mcast.py`` (``mcast_flush_pending_copy``)
    * - 8
      - RAM port budgets: two free-list pushes per cycle into one bank, four
        descriptor enqueues each writing two entries, no descriptor free
@@ -100,7 +100,7 @@ First review
        descriptor free list, and reference counts indexed by the last cell.
      - ``dv/unit/test_fl.py`` (``frees_to_one_bank``); ``dv/unit/test_qm.py``
        (``all_lanes_one_queue``, ``bank_conflicts``); formal ``tn_fl``;
-       planned (multicast): reference counts
+       ``dv/unit/test_mcr.py`` (updates in distinct banks every cycle)
    * - 9
      - A port's next cell waits behind 15 copies in one bank, and with one
        read in flight the egress packet has a gap (a MAC underrun).
@@ -152,9 +152,11 @@ Second review
        another port waits in its cellizer without raising XOFF until its
        MAC overflows.
      - high
-     - Specified for the replicator: entries reserved for lossless groups
-       and a per-group entry count that raises XOFF.
-     - planned (multicast)
+     - Entries are reserved for lossless groups, a per (port, group) entry
+       count raises XOFF, and a lossy packet without an entry is dropped at
+       its decision, so no packet waits in its cellizer for an entry.
+     - ``dv/top/test_mcast.py`` (``mcast_pending_full``);
+       ``dv/unit/test_adm.py`` (``test_pending_full``, ``test_pending_xoff``)
    * - 4
      - A bank conflict stalls one enqueue lane and a later packet of the
        same flow overtakes the stalled one.
@@ -166,9 +168,12 @@ Second review
      - A copy dropped by the replicator during a flush never releases its
        reference, so the packet's cells leak.
      - high
-     - Specified for the replicator: it never drops a copy, and the flushed
-       port's discard path walks, counts and releases every copy.
-     - planned (multicast)
+     - The replicator never drops a copy. The flushed port discards every
+       copy it finds, counts it and sends its reference update, and the
+       last update releases the cells.
+     - ``dv/top/test_mcast.py`` (``mcast_flush_pending_copy``,
+       ``mcast_flush_shared_copies``); ``dv/unit/test_egr.py`` (discard of
+       shared copies)
    * - 6
      - One release engine following links frees at most one cell every two
        cycles, below the drop rate of a 16-port lossy overload.
