@@ -587,53 +587,79 @@ the admission pipeline is forwarded, so consecutive packets to one counter
 always see each other. Which of two ports gets lane 0 in a cycle is decided
 by the write arbiter and is not specified.
 
-For a packet from ingress port ``p`` with group ``g = pg``, class
-``c = tc``, queue ``q = dest * NUM_CLASSES + c`` and ``cells`` written cells,
-the first rule that matches decides:
+A packet from ingress port ``p`` with group ``g = pg``, class ``c = tc`` and
+``cells`` written cells has a destination set ``D`` of egress ports. For a
+unicast packet ``D = {dest}``. For a multicast packet ``D`` is the port mask
+of group ``dest`` in the group table (see `Multicast`_), without the bits at
+or above ``NUM_PORTS``. The queue of port ``e`` is
+``q(e) = e * NUM_CLASSES + c``. The packet is decided in three steps.
+
+Packet checks, where the first rule that matches drops the whole packet:
 
 1. A reason known before the decision (error, oversize or doom): drop with
    that reason. ``DROP_INGRESS`` becomes ``DROP_HEADROOM`` when
    ``pg_cfg[g].lossless`` is set.
-2. ``mcast`` is set: drop, ``DROP_MCAST``.
-3. ``dest >= NUM_PORTS``: drop, ``DROP_BAD_DEST``.
-4. Egress port ``dest`` is under flush: drop, ``DROP_FLUSH``.
-5. Lossless class (``q_cfg[c].lossless``): if ``Dused >= DESC_CAP``, drop,
-   ``DROP_DESC_POOL``. Otherwise admit.
-6. Lossy class, checked in this order:
+2. Unicast with ``dest >= NUM_PORTS``, multicast with
+   ``dest >= NUM_GROUPS``, or an empty ``D``: drop, ``DROP_BAD_DEST``.
 
-   a. ``Qc[q] >= q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)``: drop,
-      ``DROP_QUEUE_CELLS``. Color 3 uses the red alpha.
-   b. ``Qd[q] >= q_cfg[c].desc_min + alpha(q_cfg[c].desc_alpha, FDc)``:
-      drop, ``DROP_QUEUE_DESC``.
-   c. ``Dused >= DESC_CAP - glb.desc_reserve``: drop, ``DROP_DESC_POOL``.
-      The right side is signed, so a reserve above ``DESC_CAP`` drops every
-      lossy packet.
-   d. Otherwise admit.
+Copy checks at the egress ports, where each port ``e`` of ``D`` is taken in
+turn and the first rule that matches drops the copy for ``e``:
 
-``Qc`` and ``Qd`` are the values before the packet. Every sum is computed
-wide enough not to overflow.
+3. Port ``e`` is under flush: ``DROP_FLUSH``.
+4. The watchdog drops queue ``q(e)`` (see `PFC watchdog`_):
+   ``DROP_WATCHDOG``.
 
-On admission the mark and the counts are updated:
+The remaining ports form ``D'``. When ``D'`` is empty the packet is dropped,
+and it is counted by its copies only. Otherwise the packet checks go on:
+
+5. The packet needs a pending entry (every multicast packet, and a unicast
+   packet that is diverted as described under `Ordering`_), and
+   ``Pused >= PEND_DEPTH - glb.pend_reserve`` for a lossy group, or
+   ``Pused >= PEND_DEPTH`` for a lossless group: drop, ``DROP_PENDING_FULL``.
+6. ``Dused + |D'| > DESC_CAP`` for a lossless class, or
+   ``Dused + |D'| > DESC_CAP - glb.desc_reserve`` for a lossy class: drop,
+   ``DROP_DESC_POOL``. The right side is signed, so a reserve above
+   ``DESC_CAP`` drops every lossy packet.
+
+Queue checks, for each port ``e`` of ``D'`` with ``q = q(e)``, where the first
+rule that matches drops the copy for ``e``:
+
+7. Lossless class (``q_cfg[c].lossless``): admit the copy.
+8. ``Qc[q] >= q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)``:
+   ``DROP_QUEUE_CELLS``. Color 3 uses the red alpha.
+9. ``Qd[q] >= q_cfg[c].desc_min + alpha(q_cfg[c].desc_alpha, FDc)``:
+   ``DROP_QUEUE_DESC``.
+10. Otherwise admit the copy.
+
+The admitted copies form the set ``A``. When ``A`` is empty the packet is
+dropped and counted by its copies only. ``Qc``, ``Qd``, ``Dused`` and
+``Pused`` are the values before the packet, every sum is computed wide enough
+not to overflow, and ``|X|`` is the number of ports in ``X``.
+
+On admission each copy gets its own mark, and the counts are updated:
 
 ::
 
-   mark       = ecn and Qc[q] >= q_cfg[c].mark
-   Qc[q]     += cells
-   Qd[q]     += 1
-   Dpg[p][g] += 1
-   Dused     += 1
+   mark(e)    = ecn and Qc[q(e)] >= q_cfg[c].mark      for e in A
+   Qc[q(e)]  += cells                                   for e in A
+   Qd[q(e)]  += 1                                       for e in A
+   Dpg[p][g] += |A|
+   Dused     += |A|
+   Pused     += 1, Ppg[p][g] += 1, Pcnt[p][c] += 1      with a pending entry
 
-The packet is appended to queue ``q`` and is sent with ``o_tx_tuser`` equal to
-``mark``. A marked packet is counted in ``Q_MARK_COUNT`` of its queue.
+Each copy is appended to its queue and is sent with ``o_tx_tuser`` equal to
+its mark. A marked copy is counted in ``Q_MARK_COUNT`` of its queue.
 
-A dropped packet is counted once under its reason (``DROP_COUNT``), and in
-the drop counter of queue ``q`` (``Q_DROP_COUNT``) when it is unicast with
-``dest < NUM_PORTS``. Its written cells, if any, are released and return to
-(``p``, ``g``) as they are freed. Released
-cells are freed at up to two per cycle, shared with the frees of egress, so a
-sustained stream of drops at admission does not leave cells charged.
+A packet dropped by a packet check is counted once under its reason
+(``DROP_COUNT``), and also in ``Q_DROP_COUNT`` of queue ``q(dest)`` when it
+is unicast with ``dest < NUM_PORTS``. A copy dropped by a copy or queue check
+is counted once under its reason and once in ``Q_DROP_COUNT`` of its queue.
+A packet with no admitted copy has its written cells, if any, released, and
+they return to (``p``, ``g``) as they are freed. Released cells are freed at
+up to two per cycle, shared with the frees of egress, so a sustained stream
+of drops at admission does not leave cells charged.
 
-When a packet is dequeued for transmission or for discard, its counts are
+When a copy is dequeued for transmission or for discard, its counts are
 returned:
 
 ::
@@ -660,9 +686,13 @@ code reason                  cause
 7    ``DROP_DESC_POOL``      descriptor pool exhausted
 8    ``DROP_FLUSH``          egress port under flush, at admission or from
                              its queues
-9    ``DROP_MCAST``          multicast packet, not supported in this build
-10   ``DROP_PENDING_FULL``   reserved for multicast
-11   ``DROP_BAD_DEST``       unicast destination at or above ``NUM_PORTS``
+9    not used
+10   ``DROP_PENDING_FULL``   no pending-queue entry left for the packet
+11   ``DROP_BAD_DEST``       unicast destination at or above ``NUM_PORTS``,
+                             multicast group at or above ``NUM_GROUPS``, or
+                             a group with no port
+12   ``DROP_WATCHDOG``       queue drained by the PFC watchdog, at admission
+                             or from the queue
 ==== ======================= ===============================================
 
 A ``DROP_HEADROOM`` drop also sets the ``HEADROOM_DROP`` interrupt status,
@@ -714,8 +744,18 @@ Ordering
 --------
 
 Packets from one ingress port and class to one egress port leave in the
-order in which they arrived. Nothing is promised between classes, or between
-packets of different ingress ports.
+order in which they arrived, unicast packets and multicast copies alike.
+Nothing is promised between classes, or between packets of different ingress
+ports.
+
+Multicast packets pass through the pending queue, so a unicast packet could
+overtake an earlier multicast packet of its port and class. To avoid this,
+``Pcnt[p][c]`` counts the pending entries of ingress port ``p`` and class
+``c``. While it is not zero, a unicast packet of that port and class is
+diverted into the pending queue as an entry with one copy, behind the
+multicast packets. ``Pcnt`` is decremented only once the entry's last copy has
+been appended to its queue. Unicast packets of other classes of the port
+still go straight to their queues.
 
 Scheduling
 ----------
@@ -909,25 +949,61 @@ and every offered byte that is admitted must leave after drain.
 Multicast
 ---------
 
-The metadata word carries multicast (``mcast`` and a group in ``dest``), but
-this build has no replicator. Every multicast packet is dropped at admission
-as ``DROP_MCAST`` and counted.
+A multicast packet names a group in ``dest``. The group table holds one port
+mask of ``NUM_PORTS`` bits per group, and the packet is decided against the
+mask that its group held when the packet was looked up, which happens during
+its decision. The packet's cells are stored once. Each admitted copy is then
+an independent packet in its own queue: it is scheduled, paused, marked,
+sent or discarded by its own egress port at its own time, and a copy that
+waits behind a paused class never holds back the copies of other ports. The
+packet's cells are freed after the last of its copies has been sent or
+discarded.
 
-Multicast (planned)
-~~~~~~~~~~~~~~~~~~~
+Group table
+~~~~~~~~~~~
 
-The rules below apply once the replicator is built. They are given here so
-that the interface does not change.
+Software writes a group by writing its port mask to a staging register and
+then a write command with the group number (see `Registers`_). The command
+replaces the whole entry at once. Every packet is therefore replicated to
+exactly the old mask or exactly the new mask, never to a mixture, and copies
+already admitted are not changed by a later write. A packet whose decision
+comes more than 16 cycles after the write command completes sees the new
+mask. The table is cleared to zero by the initialization sweep after reset,
+and an empty group drops its packets as ``DROP_BAD_DEST``. Software can read
+any entry back through a read command.
 
-Pending-queue entries are reserved for lossless priority groups. Each
-lossless group keeps a count of its entries in the pending queue, and XOFF
-for the group also rises when that count crosses its threshold. Lossy
-multicast therefore can never fill the pending queue and stall a lossless
-port, and ``DROP_PENDING_FULL`` applies only to lossy packets.
+Pending queue
+~~~~~~~~~~~~~
 
-The replicator never drops a copy. Every admitted copy is enqueued, a copy for
-a port under flush included, and the flushed port's discard path walks the
-copy, counts it as ``DROP_FLUSH`` and releases its reference and its cells.
-The flush-done condition already waits for such copies.
+Admitted multicast packets wait in a pending queue of ``PEND_DEPTH`` (1,024)
+entries until their copies have been appended to their queues. Entries are
+returned in admission order. ``Pused`` counts the entries in use and reads as
+``PEND_USED``. An entry is held from the packet's decision until its last
+copy has reached its queue.
+
+The last ``glb.pend_reserve`` entries can be taken only by packets of
+lossless priority groups. Each (ingress port, priority group) counts its
+entries in ``Ppg[p][g]``, and for a lossless group XOFF also rises when
+``Ppg[p][g] >= pg_cfg[g].pend_xoff`` and is released only when
+``Ppg[p][g] < pg_cfg[g].pend_xon`` as well as the other XON conditions (see
+`XOFF`_). Lossy multicast can therefore never take the entries that a
+lossless port needs, and no packet ever waits in its ingress port for an
+entry: a lossy packet without an entry is dropped at its decision as
+``DROP_PENDING_FULL``. A lossless packet that finds no entry at all is also
+dropped as ``DROP_PENDING_FULL`` and sets the ``PENDING_FULL`` interrupt,
+because the reserve or the XOFF thresholds are set too small.
+
+Replication
+~~~~~~~~~~~
+
+Copies leave the pending queue at up to two per cycle, entry by entry, in
+ascending port order within an entry. Every admitted copy is appended to its
+queue, even when its port has gone under flush or its queue under watchdog
+drop since the decision. Such a copy is then discarded from the queue and
+counted as ``DROP_FLUSH`` or ``DROP_WATCHDOG``. A copy is never dropped
+between the decision and its queue.
+
+A packet with exactly one admitted copy is handled like a unicast packet from
+its queue on.
 
 .. include:: registers.rst

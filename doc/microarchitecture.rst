@@ -152,6 +152,61 @@ tn_egr drives ``o_free`` (two lanes), each carrying a cell and the ingress
 port and group to which it is returned. tn_fl and tn_adm take every free in
 the cycle it is presented; neither can refuse it.
 
+Multicast
+---------
+
+Group lookup
+  tn_adm drives ``o_grp_rd[l]`` combinationally from ``i_pkt[l]`` for every
+  valid multicast descriptor. tn_mcr returns the group's port mask on
+  ``o_grp_ports[l]`` (registered) two cycles later, whatever happens in
+  between. A group written by a commit in cycle *t* is seen by every lookup
+  presented after *t*. tn_csr reads the table for software through
+  ``o_grp_rd_req``; tn_mcr answers on ``i_grp_rd_ack`` and ``i_grp_rd_data``
+  within a bound it states, and may raise ``o_hold`` to tn_adm, which then
+  lowers ``o_pkt_ready`` so that a lookup slot is free.
+
+Pending queue
+  tn_adm pushes every admitted packet that needs the pending queue on
+  ``o_pend[l]`` (``tn_pend_t``), lane 0 before lane 1. tn_adm keeps the entry
+  count and never pushes past ``PEND_DEPTH``, so tn_mcr has no ready. The
+  descriptor inside carries head, tail, bytes, cells, port and pg; tn_mcr
+  fills ``mark`` and ``copies`` per copy.
+
+Copies
+  tn_mcr drives tn_qm enqueue lanes 2 and 3, which follow the ``PKT_SKID``
+  rule of ``o_enq_ready``. A copy's ``desc.copies`` is the packet's number of
+  admitted copies. A value of 1 marks a packet that is handled as unicast. In
+  the cycle after the last copy of an entry has been presented to tn_qm,
+  tn_mcr raises ``o_pend_done`` with the entry's ingress port, class, group
+  and lossless bit, and tn_adm returns the entry and decrements the
+  per-(ingress port, class) count that diverts unicast packets.
+  ``o_port_busy[p]`` is registered and set while any entry in tn_mcr still
+  owes a copy to egress port ``p``.
+
+Finished shared copies
+  tn_egr raises ``o_ref_upd[l]`` once for every copy with ``desc.copies``
+  above 1, when it has read or discarded the copy. The two lanes of one cycle
+  name tails in distinct banks. tn_mcr answers each update on
+  ``o_ref_ret[l]`` a fixed number of cycles later, in order, with ``last``
+  set for exactly one update per packet, the one that finishes its last
+  copy. tn_egr then releases the chain given in ``rel``. The count is of
+  copies finished and returns to zero at that point, so no count has to be
+  written when a packet is replicated.
+
+Watchdog and shaping
+--------------------
+
+tn_qm drives ``o_q_backlog[q]`` (registered), set while queue ``q`` holds a
+packet that has not been dequeued, including one whose head is being
+refetched. tn_wd takes ``i_pause``, ``o_q_backlog`` and its configuration
+and drives ``o_wd_fwd[q]`` (pause is ignored for the queue) and
+``o_wd_drop[q]`` (the queue is drained through the discard path, and new
+copies for it are dropped at admission as ``DROP_WATCHDOG``), both
+registered, and one event pulse per queue on entering and leaving the storm
+state for tn_csr. tn_sch treats a queue with ``o_wd_drop`` like a queue of a
+flushed port. tn_egr discards a packet whose queue has ``o_wd_drop`` set when
+the packet would begin.
+
 Registers and counters
 ----------------------
 
