@@ -100,6 +100,9 @@ module tn_mcr_pend
   logic [1:0] fetch_count_r;
   logic [1:0] fetch_count;
   logic fetch_bank_r;
+  logic [1:0] arrive_count_r;
+  logic arrive_bank_r;
+  entry_t [1:0] arrive_r;
   logic [STAGE_CNT_W:0] room;
   logic [1:0] bank_re;
   logic [1:0][HALF_ADDR_W-1:0] bank_raddr;
@@ -109,7 +112,7 @@ module tn_mcr_pend
   always_comb begin
     stored = wr_ptr_r - rd_ptr_r;
     room = (STAGE_CNT_W + 1)'(STAGE_DEPTH) - (STAGE_CNT_W + 1)'(stage_count_r)
-        - (STAGE_CNT_W + 1)'(fetch_count_r);
+        - (STAGE_CNT_W + 1)'(fetch_count_r) - (STAGE_CNT_W + 1)'(arrive_count_r);
     if (stored >= PTR_W'(2) && room >= (STAGE_CNT_W + 1)'(2)) fetch_count = 2'd2;
     else if (stored != '0 && room != '0) fetch_count = 2'd1;
     else fetch_count = 2'd0;
@@ -143,15 +146,19 @@ module tn_mcr_pend
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r      <= '0;
-      rd_ptr_r      <= '0;
-      fetch_count_r <= '0;
+      wr_ptr_r       <= '0;
+      rd_ptr_r       <= '0;
+      fetch_count_r  <= '0;
+      arrive_count_r <= '0;
     end else begin
-      wr_ptr_r      <= wr_ptr_nxt;
-      rd_ptr_r      <= rd_ptr_nxt;
-      fetch_count_r <= fetch_count;
+      wr_ptr_r       <= wr_ptr_nxt;
+      rd_ptr_r       <= rd_ptr_nxt;
+      fetch_count_r  <= fetch_count;
+      arrive_count_r <= fetch_count_r;
     end
-    fetch_bank_r <= rd_ptr_r[0];
+    fetch_bank_r  <= rd_ptr_r[0];
+    arrive_bank_r <= fetch_bank_r;
+    arrive_r      <= bank_rdata;
   end
 
   // staging ring
@@ -244,10 +251,10 @@ module tn_mcr_pend
     done_nxt[1].lossless = next.lossless;
 
     stage_head_nxt = stage_head_r + STAGE_IDX_W'(pops);
-    stage_count_nxt = stage_count_r + STAGE_CNT_W'(fetch_count_r) - STAGE_CNT_W'(pops);
+    stage_count_nxt = stage_count_r + STAGE_CNT_W'(arrive_count_r) - STAGE_CNT_W'(pops);
   end
 
-  // fetched entries arrive at the tail while copies leave at the head
+  // registered entries join the tail while copies leave at the head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_head_r  <= '0;
@@ -255,13 +262,13 @@ module tn_mcr_pend
       stage_count_r <= '0;
     end else begin
       stage_head_r  <= stage_head_nxt;
-      stage_tail_r  <= stage_tail_r + STAGE_IDX_W'(fetch_count_r);
+      stage_tail_r  <= stage_tail_r + STAGE_IDX_W'(arrive_count_r);
       stage_count_r <= stage_count_nxt;
     end
     for (int k = 0; k < 2; k++) begin
-      if (2'(k) < fetch_count_r) begin
-        stage_r[stage_tail_r+STAGE_IDX_W'(k)] <= bank_rdata[fetch_bank_r^1'(k)];
-        left_r[stage_tail_r+STAGE_IDX_W'(k)]  <= bank_rdata[fetch_bank_r^1'(k)].copies;
+      if (2'(k) < arrive_count_r) begin
+        stage_r[stage_tail_r+STAGE_IDX_W'(k)] <= arrive_r[arrive_bank_r^1'(k)];
+        left_r[stage_tail_r+STAGE_IDX_W'(k)]  <= arrive_r[arrive_bank_r^1'(k)].copies;
       end
     end
     if (emit_head && !head_done) left_r[stage_head_r] <= head_after;
@@ -314,7 +321,8 @@ module tn_mcr_pend
   // pending queue checks
   logic [PTR_W:0] held;
 
-  assign held = (PTR_W + 1)'(stored) + (PTR_W + 1)'(fetch_count_r) + (PTR_W + 1)'(stage_count_r);
+  assign held = (PTR_W + 1)'(stored) + (PTR_W + 1)'(fetch_count_r) + (PTR_W + 1)'(arrive_count_r)
+      + (PTR_W + 1)'(stage_count_r);
 
   for (genvar lane = 0; lane < 2; lane++) begin : gen_lane_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
