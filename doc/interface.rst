@@ -338,11 +338,17 @@ by every admitted packet from its decision until it is dequeued.
 Configuration
 ~~~~~~~~~~~~~
 
-Admission is configured per priority group (shared by every ingress port),
-per class (shared by every egress port), and globally. The register map is
-in `Registers`_.
+Admission thresholds are grouped in eight ingress profiles and eight egress
+profiles. Each (ingress port ``p``, priority group ``g``) uses the ingress
+profile ``pg_cfg[pg_profile[p][g]]``, and each queue ``q`` uses the egress
+profile ``q_cfg[q_profile[q]]``. After reset ``pg_profile[p][g] = g`` and
+``q_profile[q]`` is the class of ``q``, so every port starts with the same
+setting per group and per class. In the rules below ``pg_cfg`` stands for the
+ingress profile of the (port, group) in question and ``q_cfg`` for the egress
+profile of the queue in question. A few settings are global. The register map
+is in `Registers`_.
 
-.. list-table:: Priority group profile ``pg_cfg[g]``
+.. list-table:: Ingress profile ``pg_cfg[i]``
    :header-rows: 1
    :widths: 16 10 74
 
@@ -354,10 +360,10 @@ in `Registers`_.
      - the group is lossless and uses XOFF and headroom
    * - ``min``
      - 16
-     - cells in the group's own minimum, per ingress port
+     - cells in the group's own minimum
    * - ``headroom``
      - 16
-     - headroom cells, per ingress port, lossless only
+     - headroom cells, lossless only
    * - ``xoff``
      - 16
      - static XOFF threshold on the shared part, in cells
@@ -373,8 +379,14 @@ in `Registers`_.
    * - ``desc_xon``
      - 16
      - XON threshold on the group's descriptors
+   * - ``pend_xoff``
+     - 11
+     - XOFF threshold on the group's pending entries
+   * - ``pend_xon``
+     - 11
+     - XON threshold on the group's pending entries
 
-.. list-table:: Queue class profile ``q_cfg[c]``
+.. list-table:: Egress profile ``q_cfg[i]``
    :header-rows: 1
    :widths: 16 10 74
 
@@ -383,7 +395,7 @@ in `Registers`_.
      - meaning
    * - ``lossless``
      - 1
-     - the class is lossless and skips the queue checks
+     - the queue is lossless and skips the queue checks
    * - ``min``
      - 16
      - queue minimum, in cells
@@ -413,9 +425,13 @@ in `Registers`_.
    * - ``desc_reserve``
      - 16
      - descriptors that lossy packets can never take
+   * - ``pend_reserve``
+     - 11
+     - pending entries that lossy groups can never take
 
-Software keeps the sum of every minimum, every headroom, the shared pool and
-one maximum packet (72 cells) per port within ``NUM_CELLS``. The headroom
+Software keeps the sum of the minimum and the headroom of every (ingress
+port, priority group), taken from its profile, the shared pool and one
+maximum packet (72 cells) per port within ``NUM_CELLS``. The headroom
 cells are then reserved, because lossy traffic can never take them. If
 software oversubscribes the buffer, ingress waits for free cells and holds
 ``o_rx_tready`` low, and nothing is corrupted.
@@ -471,6 +487,18 @@ that every part is zero.
      - egress port, class
      - descriptors of the queued packets
      - ``Q_DESC[8 * p + c]``
+   * - ``Pused``
+     - global
+     - pending-queue entries in use
+     - ``PEND_USED``
+   * - ``Ppg[p][g]``
+     - ingress port, group
+     - pending entries of the group's packets
+     - not readable
+   * - ``Pcnt[p][c]``
+     - ingress port, class
+     - pending entries of the port's packets of class ``c``
+     - not readable
    * - free cells
      - global
      - cells not in use
@@ -507,7 +535,7 @@ Charging and returning cells
 Each cell is charged to the (ingress port ``p``, priority group ``g``) of its
 packet as it is written. The first case that applies is taken:
 
-1. ``Imin < pg_cfg[g].min``: ``Imin += 1``.
+1. ``Imin < pg_cfg.min``: ``Imin += 1``.
 2. Otherwise, if the group is lossless and ``XOFF[p][g]`` (the state that
    drives ``o_xoff``) is set:
    ``Ihdr += 1`` and ``H += 1``.
@@ -530,8 +558,8 @@ the doom condition:
 
 ::
 
-   lossy group:     Imin >= pg_cfg[g].min  and  Ishr >= alpha(pg_cfg[g].alpha, FSc)
-   lossless group:  XOFF[p][g]  and  Ihdr >= pg_cfg[g].headroom
+   lossy group:     Imin >= pg_cfg.min  and  Ishr >= alpha(pg_cfg.alpha, FSc)
+   lossless group:  XOFF[p][g]  and  Ihdr >= pg_cfg.headroom
 
 The condition is checked for each cell of the packet before the cell is
 written, at or after the acceptance of the cell's last beat. The check sees
@@ -555,17 +583,19 @@ groups only. For a lossy group it is always low. The set condition is
 
 ::
 
-   set = (Imin >= pg_cfg[g].min  and  Ishr >= min(pg_cfg[g].xoff, alpha(pg_cfg[g].alpha, FSc)))
-         or  Dpg >= pg_cfg[g].desc_xoff
+   set = (Imin >= pg_cfg.min  and  Ishr >= min(pg_cfg.xoff, alpha(pg_cfg.alpha, FSc)))
+         or  Dpg >= pg_cfg.desc_xoff
+         or  Ppg >= pg_cfg.pend_xoff
 
 ``XOFF[p][g]`` rises when ``set`` is true. Once set, it is held until all of
 the following are true at once:
 
 ::
 
-   Ishr < pg_cfg[g].xon
+   Ishr < pg_cfg.xon
    Ihdr == 0
-   Dpg  < pg_cfg[g].desc_xon
+   Dpg  < pg_cfg.desc_xon
+   Ppg  < pg_cfg.pend_xon
    set is false
 
 XOFF is held until the headroom is empty so that a second XOFF episode never
@@ -598,7 +628,7 @@ Packet checks, where the first rule that matches drops the whole packet:
 
 1. A reason known before the decision (error, oversize or doom): drop with
    that reason. ``DROP_INGRESS`` becomes ``DROP_HEADROOM`` when
-   ``pg_cfg[g].lossless`` is set.
+   ``pg_cfg.lossless`` is set in the ingress profile of (``p``, ``g``).
 2. Unicast with ``dest >= NUM_PORTS``, multicast with
    ``dest >= NUM_GROUPS``, or an empty ``D``: drop, ``DROP_BAD_DEST``.
 
@@ -616,18 +646,23 @@ and it is counted by its copies only. Otherwise the packet checks go on:
    packet that is diverted as described under `Ordering`_), and
    ``Pused >= PEND_DEPTH - glb.pend_reserve`` for a lossy group, or
    ``Pused >= PEND_DEPTH`` for a lossless group: drop, ``DROP_PENDING_FULL``.
-6. ``Dused + |D'| > DESC_CAP`` for a lossless class, or
-   ``Dused + |D'| > DESC_CAP - glb.desc_reserve`` for a lossy class: drop,
+6. ``Dused + |D'| > DESC_CAP`` when the egress profile of every queue
+   ``q(e)`` with ``e`` in ``D'`` is lossless, or
+   ``Dused + |D'| > DESC_CAP - glb.desc_reserve`` otherwise: drop,
    ``DROP_DESC_POOL``. The right side is signed, so a reserve above
-   ``DESC_CAP`` drops every lossy packet.
+   ``DESC_CAP`` drops every packet with a lossy copy.
+
+The limit of rule 5 is signed in the same way, so a ``pend_reserve`` above
+``PEND_DEPTH`` drops every lossy packet that needs an entry.
 
 Queue checks, for each port ``e`` of ``D'`` with ``q = q(e)``, where the first
 rule that matches drops the copy for ``e``:
 
-7. Lossless class (``q_cfg[c].lossless``): admit the copy.
-8. ``Qc[q] >= q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)``:
+7. Lossless queue (``q_cfg.lossless`` in the egress profile of ``q``): admit
+   the copy.
+8. ``Qc[q] >= q_cfg.min + alpha(q_cfg.alpha[color], FSc)``:
    ``DROP_QUEUE_CELLS``. Color 3 uses the red alpha.
-9. ``Qd[q] >= q_cfg[c].desc_min + alpha(q_cfg[c].desc_alpha, FDc)``:
+9. ``Qd[q] >= q_cfg.desc_min + alpha(q_cfg.desc_alpha, FDc)``:
    ``DROP_QUEUE_DESC``.
 10. Otherwise admit the copy.
 
@@ -640,20 +675,24 @@ On admission each copy gets its own mark, and the counts are updated:
 
 ::
 
-   mark(e)    = ecn and Qc[q(e)] >= q_cfg[c].mark      for e in A
+   mark(e)    = ecn and Qc[q(e)] >= q_cfg.mark      for e in A, with the profile of q(e)
    Qc[q(e)]  += cells                                   for e in A
    Qd[q(e)]  += 1                                       for e in A
    Dpg[p][g] += |A|
    Dused     += |A|
    Pused     += 1, Ppg[p][g] += 1, Pcnt[p][c] += 1      with a pending entry
 
-Each copy is appended to its queue and is sent with ``o_tx_tuser`` equal to
-its mark. A marked copy is counted in ``Q_MARK_COUNT`` of its queue.
+A packet that needs no pending entry is appended to its queue at once.
+Every other admitted packet takes one pending entry, and its copies are
+appended from there (see `Replication`_). Each copy is sent with
+``o_tx_tuser`` equal to its own mark. A marked copy is counted in ``Q_MARK_COUNT`` of its queue.
 
 A packet dropped by a packet check is counted once under its reason
 (``DROP_COUNT``), and also in ``Q_DROP_COUNT`` of queue ``q(dest)`` when it
 is unicast with ``dest < NUM_PORTS``. A copy dropped by a copy or queue check
 is counted once under its reason and once in ``Q_DROP_COUNT`` of its queue.
+This holds for unicast packets too, which have one copy. The copies dropped
+by rules 3 and 4 stay counted when rule 5 or 6 then drops the packet.
 A packet with no admitted copy has its written cells, if any, released, and
 they return to (``p``, ``g``) as they are freed. Released cells are freed at
 up to two per cycle, shared with the frees of egress, so a sustained stream
@@ -696,7 +735,10 @@ code reason                  cause
 ==== ======================= ===============================================
 
 A ``DROP_HEADROOM`` drop also sets the ``HEADROOM_DROP`` interrupt status,
-because it means the headroom was sized too small.
+because it means the headroom was sized too small. A ``DROP_PENDING_FULL``
+drop of a packet of a lossless group sets the ``PENDING_FULL`` interrupt
+status, because the pending reserve or the pending XOFF thresholds are too
+small.
 
 Configuration changes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -732,13 +774,24 @@ The factor 2/149 is the worst-case number of cells per wire byte, since a
 cells of the ingress port, the write pipeline, and the beats accepted during
 the XOFF latency).
 
-As an example, take 100 m of cable at 5 ns/m and a response of 3,840 bytes.
-The one-way delay of 500 ns is 1,563 bytes at 25 Gb/s, rounded up.
+Because the headroom is part of the ingress profile, ports with different
+cable lengths use different profiles. As an example, take lossless group 3,
+a response of 3,840 bytes and cable at 5 ns/m. Port 0 has 10 m of cable, so
+its one-way delay of 50 ns is 157 bytes at 25 Gb/s, rounded up. Port 1 has
+100 m, so its delay of 500 ns is 1,563 bytes.
 
 ::
 
-   W        = 2 * 1563 + 3840 + 2 * 9236 + 84 = 25522
-   headroom = ceil(51044 / 149) + 8 = 343 + 8 = 351 cells
+   port 0:  W = 2 * 157  + 3840 + 2 * 9236 + 84 = 22710
+            headroom = ceil(45420 / 149) + 8 = 305 + 8 = 313 cells
+   port 1:  W = 2 * 1563 + 3840 + 2 * 9236 + 84 = 25522
+            headroom = ceil(51044 / 149) + 8 = 343 + 8 = 351 cells
+
+Port 0 keeps its default ``pg_profile[0][3] = 3``, and ``pg_cfg[3]`` is
+programmed lossless with a headroom of 313. Profile 5, when group 5 is not
+used, is programmed as a copy of profile 3 with a headroom of 351, and
+``pg_profile[1][3] = 5`` moves port 1 onto it. The buffer then reserves 664
+headroom cells for group 3 of the two ports instead of 702.
 
 Ordering
 --------
@@ -921,7 +974,7 @@ The block guarantees the following at its ports:
 * Lossy traffic is dropped or marked only at the decision, never mid-packet.
 * At every decision of a lossy packet to queue ``q``, the queue after the
   decision holds at most
-  ``q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)`` cells plus the cells of
+  ``q_cfg.min + alpha(q_cfg.alpha[color], FSc)`` cells plus the cells of
   one packet.
 
 Performance
@@ -984,8 +1037,8 @@ copy has reached its queue.
 The last ``glb.pend_reserve`` entries can be taken only by packets of
 lossless priority groups. Each (ingress port, priority group) counts its
 entries in ``Ppg[p][g]``, and for a lossless group XOFF also rises when
-``Ppg[p][g] >= pg_cfg[g].pend_xoff`` and is released only when
-``Ppg[p][g] < pg_cfg[g].pend_xon`` as well as the other XON conditions (see
+``Ppg[p][g] >= pg_cfg.pend_xoff`` and is released only when
+``Ppg[p][g] < pg_cfg.pend_xon`` as well as the other XON conditions (see
 `XOFF`_). Lossy multicast can therefore never take the entries that a
 lossless port needs, and no packet ever waits in its ingress port for an
 entry: a lossy packet without an entry is dropped at its decision as
