@@ -212,7 +212,7 @@ module tn_ing_port
 
   always_comb begin
     head_doomed = head_valid && doom_r && doom_id_r == head.id;
-    if (head_valid && !head.marker && 32'(head.meta.pg) < NUM_CLASSES) begin
+    if (head_valid && 32'(head.meta.pg) < NUM_CLASSES) begin
       head_doomed = head_doomed || i_doom[head.meta.pg[$clog2(NUM_CLASSES)-1:0]];
     end
     skip         = head_doomed && !head.last;

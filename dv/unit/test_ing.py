@@ -80,6 +80,9 @@ class Bench:
         self.arb_ptr = [0, 0]
         self.reasons = {}
         self.cycle = 0
+        self.pkt_ready = None
+        self.extra_doom = 0
+        self.override = {}
 
     async def reset(self):
         dut = self.dut
@@ -119,6 +122,8 @@ class Bench:
 
     def expected(self, port, payload, error, meta):
         length = len(payload)
+        if meta in self.override:
+            return self.override[meta]
         if meta_pg(meta) == self.doomed_pg:
             return (DROP_INGRESS, 0)
         if length > MAX_PKT_BYTES:
@@ -244,7 +249,8 @@ class Bench:
         cells = sum(c << (CELL_W * i) for i, c in enumerate(offer))
         dut.i_alloc_ok.value = ok
         dut.i_alloc_cell.value = cells
-        dut.i_pkt_ready.value = int(self.rng.random() < 0.8)
+        ready = self.rng.random() < 0.8 if self.pkt_ready is None else self.pkt_ready
+        dut.i_pkt_ready.value = int(ready)
         if self.rng.random() < 0.05:
             port = self.rng.randrange(self.num_ports)
             self.flaky_doom[port] = not self.flaky_doom[port]
@@ -252,7 +258,7 @@ class Bench:
         for port in range(self.num_ports):
             bits = (1 << self.doomed_pg) | (int(self.flaky_doom[port]) << self.flaky_pg)
             doom |= bits << (port * self.num_classes)
-        dut.i_doom.value = doom
+        dut.i_doom.value = doom | self.extra_doom
         dut.i_gnt.value = 0
         await Timer(1, unit="ps")
         req_word = value(dut.o_arb_req)
@@ -357,6 +363,47 @@ async def empty_last_beat(dut):
     assert sum(bench.charges.values()) == len(bench.cells)
     cells = sum((8 * full_beats + CELL_BYTES - 1) // CELL_BYTES for _, full_beats, _ in cases)
     assert len(bench.cells) == cells + len(cases)
+
+
+@cocotb.test()
+async def marker_doom(dut):
+    """A group doomed after the last data cell and before the end marker drops the packet."""
+    rng = random.Random(4)
+    bench = Bench(dut, rng)
+    await bench.reset()
+    port, pg = 1, 0
+    bench.add_packet(port, 2 * CELL_BYTES, pg=pg, empty_tail=True)
+    bench.add_packet(port, 64, pg=pg + 1)
+    meta = bench.metas[port][0]
+    bench.override[meta] = (DROP_INGRESS, 2)
+
+    # data cells go in, the marker waits for the packet handshake
+    bench.pkt_ready = 0
+    for _ in range(500):
+        if bench.charges.get((port, pg), 0) == 2:
+            break
+        await bench.step()
+    assert bench.charges.get((port, pg), 0) == 2, "data cells not written"
+    for _ in range(4):
+        await bench.step()
+    assert len(bench.queue[port]) == 2, "marker sent before the handshake"
+
+    bench.extra_doom = 1 << (port * bench.num_classes + pg)
+    await bench.step()
+    bench.pkt_ready = 1
+    for _ in range(50):
+        if len(bench.queue[port]) < 2:
+            break
+        await bench.step()
+    bench.extra_doom = 0
+    bench.pkt_ready = None
+    for _ in range(500):
+        if not bench.busy():
+            break
+        await bench.step()
+    assert not bench.busy(), "packets left in the cellizers"
+    assert bench.reasons.get((DROP_INGRESS, True)) == 1
+    assert bench.reasons.get((DROP_NONE, True)) == 1
 
 
 PARAMS = {
