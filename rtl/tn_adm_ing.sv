@@ -4,19 +4,21 @@ module tn_adm_ing
     parameter int unsigned NUM_PORTS   = 16,
     parameter int unsigned NUM_CLASSES = 8
 ) (
-    input  logic                                                       i_clk,
-    input  logic                                                       i_rst_n,
-    input  tn_pg_cfg_t [NUM_CLASSES-1:0]                               i_pg_cfg,
-    input  logic       [    COUNT_W-1:0]                               i_shared_size,
-    input  tn_charge_t [            1:0]                               i_charge,
-    input  tn_free_t   [            1:0]                               i_free,
-    input  logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] i_desc,
-    output logic       [    COUNT_W-1:0]                               o_free_cells,
-    output logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              o_xoff,
-    output logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              o_doom,
-    output logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] o_cells,
-    output logic       [    COUNT_W-1:0]                               o_shared_used,
-    output logic       [    COUNT_W-1:0]                               o_headroom_used
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
+    input  tn_pg_cfg_t [NUM_PROFILES-1:0]                                  i_pg_cfg,
+    input  logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0][ PROFILE_W-1:0] i_pg_profile,
+    input  logic       [     COUNT_W-1:0]                                  i_shared_size,
+    input  tn_charge_t [             1:0]                                  i_charge,
+    input  tn_free_t   [             1:0]                                  i_free,
+    input  logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0][   COUNT_W-1:0] i_desc,
+    input  logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] i_pend,
+    output logic       [     COUNT_W-1:0]                                  o_free_cells,
+    output logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0]                 o_xoff,
+    output logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0]                 o_doom,
+    output logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0][   COUNT_W-1:0] o_cells,
+    output logic       [     COUNT_W-1:0]                                  o_shared_used,
+    output logic       [     COUNT_W-1:0]                                  o_headroom_used
 );
 
   localparam int unsigned NUM_LANES = 2;
@@ -35,6 +37,7 @@ module tn_adm_ing
     return sum > LANE_CNT_W'(NUM_LANES) ? LANE_CNT_W'(NUM_LANES) : sum;
   endfunction
 
+  tn_pg_cfg_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_cfg;
   tn_charge_t [NUM_LANES-1:0] charge_r;
   tn_free_t [NUM_LANES-1:0] free_r;
 
@@ -69,14 +72,22 @@ module tn_adm_ing
   // free count and group thresholds
   logic [COUNT_W-1:0] free_cells_r;
   logic [COUNT_W-1:0] free_cells_nxt;
-  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_alpha_r;
-  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_alpha_nxt;
-  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_r;
-  logic [NUM_CLASSES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_nxt;
+  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_alpha_r;
+  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_alpha_nxt;
+  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_r;
+  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_nxt;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_r;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_nxt;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] doom_r;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] doom_nxt;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int g = 0; g < NUM_CLASSES; g++) begin
+        pg_cfg[p][g] = i_pg_cfg[i_pg_profile[p][g]];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,7 +129,7 @@ module tn_adm_ing
         frees = LANE_CNT_W'($countones(free_hit));
 
         // charges
-        room = $signed((COUNT_W + 2)'(i_pg_cfg[g].min)) - $signed((COUNT_W + 2)'(imin_r[p][g]));
+        room = $signed((COUNT_W + 2)'(pg_cfg[p][g].min)) - $signed((COUNT_W + 2)'(imin_r[p][g]));
         if (room >= $signed((COUNT_W + 2)'(charges))) begin
           to_min = charges;
         end else if (room > 0) begin
@@ -126,7 +137,7 @@ module tn_adm_ing
         end else begin
           to_min = '0;
         end
-        if (i_pg_cfg[g].lossless && xoff_r[p][g]) begin
+        if (pg_cfg[p][g].lossless && xoff_r[p][g]) begin
           to_headroom = charges - to_min;
           to_shared   = '0;
         end else begin
@@ -224,19 +235,19 @@ module tn_adm_ing
     free_cells_nxt = cells_left < 0 ? '0 : COUNT_W'(cells_left);
   end
 
-  // group thresholds
-  for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_alpha
+  // profile thresholds
+  for (genvar i = 0; i < NUM_PROFILES; i++) begin : g_profile_alpha
     tn_adm_alpha u_alpha (
-        .i_code (i_pg_cfg[g].alpha),
+        .i_code (i_pg_cfg[i].alpha),
         .i_free (free_cells_r),
-        .o_value(pg_alpha_nxt[g])
+        .o_value(pg_alpha_nxt[i])
     );
   end
 
   always_comb begin
-    for (int g = 0; g < NUM_CLASSES; g++) begin
-      pg_xoff_thr_nxt[g] = ALPHA_VAL_W'(i_pg_cfg[g].xoff) < pg_alpha_nxt[g] ?
-          ALPHA_VAL_W'(i_pg_cfg[g].xoff) : pg_alpha_nxt[g];
+    for (int i = 0; i < NUM_PROFILES; i++) begin
+      pg_xoff_thr_nxt[i] = ALPHA_VAL_W'(i_pg_cfg[i].xoff) < pg_alpha_nxt[i] ?
+          ALPHA_VAL_W'(i_pg_cfg[i].xoff) : pg_alpha_nxt[i];
     end
   end
 
@@ -244,19 +255,26 @@ module tn_adm_ing
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int g = 0; g < NUM_CLASSES; g++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        // the alpha and xoff fields are read once per profile
+        tn_pg_cfg_t cfg;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic [PROFILE_W-1:0] profile;
         logic above_min;
         logic set_xoff;
         logic clear_xoff;
-        above_min = imin_r[p][g] >= i_pg_cfg[g].min;
-        set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[p][g]) >= pg_xoff_thr_r[g])
-                 || i_desc[p][g] >= i_pg_cfg[g].desc_xoff;
-        clear_xoff = ishr_r[p][g] < i_pg_cfg[g].xon && ihdr_r[p][g] == '0
-                   && i_desc[p][g] < i_pg_cfg[g].desc_xon;
-        xoff_nxt[p][g] = i_pg_cfg[g].lossless && (set_xoff || (xoff_r[p][g] && !clear_xoff));
-        if (i_pg_cfg[g].lossless) begin
-          doom_nxt[p][g] = xoff_r[p][g] && ihdr_r[p][g] >= i_pg_cfg[g].headroom;
+        cfg = pg_cfg[p][g];
+        profile = i_pg_profile[p][g];
+        above_min = imin_r[p][g] >= cfg.min;
+        set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[p][g]) >= pg_xoff_thr_r[profile])
+                 || i_desc[p][g] >= cfg.desc_xoff || i_pend[p][g] >= cfg.pend_xoff;
+        clear_xoff = ishr_r[p][g] < cfg.xon && ihdr_r[p][g] == '0
+                   && i_desc[p][g] < cfg.desc_xon && i_pend[p][g] < cfg.pend_xon;
+        xoff_nxt[p][g] = cfg.lossless && (set_xoff || (xoff_r[p][g] && !clear_xoff));
+        if (cfg.lossless) begin
+          doom_nxt[p][g] = xoff_r[p][g] && ihdr_r[p][g] >= cfg.headroom;
         end else begin
-          doom_nxt[p][g] = above_min && ALPHA_VAL_W'(ishr_r[p][g]) >= pg_alpha_r[g];
+          doom_nxt[p][g] = above_min && ALPHA_VAL_W'(ishr_r[p][g]) >= pg_alpha_r[profile];
         end
       end
     end
@@ -308,7 +326,7 @@ module tn_adm_ing
     for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_check
       a_min_bound :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        imin_nxt[p][g] <= imin_r[p][g] || imin_nxt[p][g] <= i_pg_cfg[g].min);
+        imin_nxt[p][g] <= imin_r[p][g] || imin_nxt[p][g] <= pg_cfg[p][g].min);
 
       a_parts_sum :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

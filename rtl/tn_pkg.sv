@@ -90,7 +90,6 @@ package tn_pkg;
     DROP_QUEUE_DESC   = 4'd6,
     DROP_DESC_POOL    = 4'd7,
     DROP_FLUSH        = 4'd8,
-    DROP_MCAST        = 4'd9,
     DROP_PENDING_FULL = 4'd10,
     DROP_BAD_DEST     = 4'd11,
     DROP_WATCHDOG     = 4'd12

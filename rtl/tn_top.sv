@@ -187,29 +187,69 @@ module tn_top
       .o_lnk_ret     (lnk_ret)
   );
 
+  // multicast, profile and watchdog hookups not yet wired in this build
+  tn_pg_cfg_t [NUM_PROFILES-1:0] adm_pg_cfg;
+  tn_q_cfg_t [NUM_PROFILES-1:0] adm_q_cfg;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PROFILE_W-1:0] pg_profile;
+  logic [NUM_QUEUES-1:0][PROFILE_W-1:0] q_profile;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read once the replicator and the copy counters are in the top
+  tn_grp_rd_t [1:0] grp_rd;
+  tn_pend_t [1:0] pend;
+  logic [COUNT_W-1:0] pend_used;
+  tn_copy_drop_t [1:0] copy_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // profile g serves group g and profile c serves class c, as after a register reset
+  always_comb begin
+    adm_pg_cfg = '0;
+    adm_q_cfg  = '0;
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      adm_pg_cfg[i] = pg_cfg[i];
+      adm_q_cfg[i]  = q_cfg[i];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int g = 0; g < NUM_CLASSES; g++) begin
+        pg_profile[p][g] = PROFILE_W'(g);
+        q_profile[p*NUM_CLASSES+g] = PROFILE_W'(g);
+      end
+    end
+  end
+
   tn_adm #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
-      .NUM_CLASSES(NUM_CLASSES)
+      .NUM_CLASSES(NUM_CLASSES),
+      .NUM_GROUPS (NUM_GROUPS)
   ) u_adm (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_pg_cfg       (pg_cfg),
-      .i_q_cfg        (q_cfg),
+      .i_pg_cfg       (adm_pg_cfg),
+      .i_q_cfg        (adm_q_cfg),
+      .i_pg_profile   (pg_profile),
+      .i_q_profile    (q_profile),
       .i_glb_cfg      (glb_cfg),
       .i_flush        (flush),
+      .i_wd_drop      ('0),
       .i_charge       (charge),
       .i_free         (cell_free),
       .i_pkt          (pkt),
       .o_pkt_ready    (pkt_ready),
+      .i_hold         (1'b0),
+      .o_grp_rd       (grp_rd),
+      .i_grp_ports    ('0),
       .o_doom         (doom),
       .o_enq          (adm_enq),
       .i_enq_ready    (enq_ready),
+      .o_pend         (pend),
+      .i_pend_done    ('0),
+      .o_pend_used    (pend_used),
       .o_rel          (rel),
       .i_rel_ready    (rel_ready),
       .i_deq          (deq_desc),
       .o_xoff         (o_xoff),
       .o_drop_evt     (drop_evt),
+      .o_copy_drop    (copy_drop),
       .o_mark_evt     (mark_evt),
       .o_port_busy    (port_busy),
       .o_ing_cells    (ing_cells),
