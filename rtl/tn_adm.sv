@@ -558,8 +558,8 @@ module tn_adm
       slack_pool_nxt[l] = pool_thr - pool_before -
           $signed(SLACK_W'(count_copies(look_info_r[l].copies)));
 
-      pcnt_now = $signed((PEND_CNT_W + 2)'(look_pcnt_r[l])) +
-          (PEND_CNT_W + 2)'(look_pcnt_delta_r[l]) + (PEND_CNT_W + 2)'(now_pcnt_delta[l]);
+      pcnt_now = $signed((PEND_CNT_W + 2)'(look_pcnt_r[l])) + (PEND_CNT_W + 2)
+          '($signed(look_pcnt_delta_r[l])) + (PEND_CNT_W + 2)'($signed(now_pcnt_delta[l]));
       slack_pcnt_nxt[l] = pcnt_now != '0;
     end
   end
@@ -627,7 +627,7 @@ module tn_adm
     entry[0] = slack_info_r[0].mcast || slack_pcnt_r[0] || same_source[0];
     first_pend_full = $signed(LIMIT_W'(pused)) + $signed(LIMIT_W'(pend_entries)) >=
         slack_info_r[0].pend_limit;
-    first_pool_full = slack_pool_r[0] < $signed(SLACK_W'(pend_pool));
+    first_pool_full = $signed(slack_pool_r[0]) < $signed(SLACK_W'(pend_pool));
     for (int e = 0; e < NUM_PORTS; e++) begin
       over_cells[0][e] = slack_r[0][e].cells <= $signed(SLACK_W'(pend[0][e].cells));
       over_desc[0][e] = slack_r[0][e].desc <= $signed(SLACK_W'(pend[0][e].desc));
@@ -646,7 +646,7 @@ module tn_adm
           slack_info_r[1].pend_limit;
       pend_full_with_first = $signed(LIMIT_W'(pused)) + $signed(LIMIT_W'(pend_entries)) + 1 >=
           slack_info_r[1].pend_limit;
-      pool_room = slack_pool_r[1] - $signed(SLACK_W'(pend_pool));
+      pool_room = $signed(slack_pool_r[1]) - $signed(SLACK_W'(pend_pool));
       for (int e = 0; e < NUM_PORTS; e++) begin
         logic [PEND_W-1:0] cells_with_first;
         over_cells[1][e] = slack_r[1][e].cells <= $signed(SLACK_W'(pend[1][e].cells));

@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 FREE_MARGIN = 16
 ALPHA_ONE = 7
 ALPHA_MAX = 10
-COUNT_MASK = 0xFFFF
+PEND_DEPTH = 1024
+NUM_PROFILES = 8
 
 DROP_NONE = 0
 DROP_ERROR = 1
@@ -16,11 +17,14 @@ DROP_QUEUE_CELLS = 5
 DROP_QUEUE_DESC = 6
 DROP_DESC_POOL = 7
 DROP_FLUSH = 8
-DROP_MCAST = 9
+DROP_PENDING_FULL = 10
 DROP_BAD_DEST = 11
+DROP_WATCHDOG = 12
 
 # cycles from a packet on i_pkt to its decision on the outputs
 DECISION_LATENCY = 5
+# cycles from a packet on i_pkt to its group mask on i_grp_ports
+GROUP_LATENCY = 2
 
 
 def alpha(code, free):
@@ -28,6 +32,10 @@ def alpha(code, free):
     if code >= ALPHA_ONE:
         return free << (code - ALPHA_ONE)
     return free >> (ALPHA_ONE - code)
+
+
+def bits(mask):
+    return [e for e in range(mask.bit_length()) if (mask >> e) & 1]
 
 
 @dataclass
@@ -40,6 +48,8 @@ class PgCfg:
     alpha: int = 7
     desc_xoff: int = 0xFFFF
     desc_xon: int = 0xFFFF
+    pend_xoff: int = 0x7FF
+    pend_xon: int = 0x7FF
 
 
 @dataclass
@@ -56,13 +66,23 @@ class QCfg:
 class GlbCfg:
     shared_size: int = 0
     desc_reserve: int = 0
+    pend_reserve: int = 0
 
 
 @dataclass
 class Cfg:
+    """Profiles and their selection; pg_profile[p][g] and q_profile[q] default to g and c."""
     pg: list
     q: list
     glb: GlbCfg
+    pg_profile: list = None
+    q_profile: list = None
+
+    def pg_of(self, port, group):
+        return self.pg[self.pg_profile[port][group]]
+
+    def q_of(self, qid):
+        return self.q[self.q_profile[qid]]
 
 
 @dataclass
@@ -79,22 +99,35 @@ class Pkt:
     bytes: int = 64
     cells: int = 1
     reason: int = DROP_NONE
+    # port mask of group dest, as the group table answers it
+    ports: int = 0
 
 
 @dataclass
 class Decision:
     pkt: Pkt
-    admit: bool
     reason: int
-    mark: bool
-    qid: int
-    queue_valid: bool
+    copies: int = 0
+    flush: int = 0
+    watchdog: int = 0
+    over_cells: int = 0
+    over_desc: int = 0
+    mark: int = 0
+    entry: bool = False
+    lossless: bool = False
+    queue_valid: bool = False
+    qid: int = 0
+
+    @property
+    def admit(self):
+        return self.reason == DROP_NONE and self.copies != 0
 
 
 class AdmModel:
-    def __init__(self, ports, cells, classes):
+    def __init__(self, ports, cells, classes, groups):
         self.ports = ports
         self.classes = classes
+        self.groups = groups
         self.queues = ports * classes
         self.desc_cap = cells - self.queues
         pgs = [(p, g) for p in range(ports) for g in range(classes)]
@@ -102,25 +135,30 @@ class AdmModel:
         self.ishr = {k: 0 for k in pgs}
         self.ihdr = {k: 0 for k in pgs}
         self.dpg = {k: 0 for k in pgs}
+        self.ppg = {k: 0 for k in pgs}
+        self.pcnt = {k: 0 for k in pgs}
         self.xoff = {k: 0 for k in pgs}
         self.doom = {k: 0 for k in pgs}
         self.qc = [0] * self.queues
         self.qd = [0] * self.queues
         self.dused = 0
+        self.pused = 0
         self.shared = 0
         self.headroom = 0
         self.part_moves = (0, 0)
         self.fsc = 0
         self.fdc = 0
-        self.pg_alpha = [0] * classes
-        self.pg_xthr = [0] * classes
+        self.pg_alpha = [0] * NUM_PROFILES
+        self.pg_xthr = [0] * NUM_PROFILES
         self.pkt_ready = 0
         self.port_busy = 0
         self.cycle = 0
-        # decision-time views of the egress counters
+        # decision-time views of the counters
         self.view_qc = [0] * self.queues
         self.view_qd = [0] * self.queues
         self.view_dused = 0
+        self.view_pused = 0
+        self.view_pcnt = {k: 0 for k in pgs}
         self.history = {}
         self.decisions = []
         self.last_decisions = []
@@ -128,12 +166,15 @@ class AdmModel:
     def icells(self, p, g):
         return self.imin[(p, g)] + self.ishr[(p, g)] + self.ihdr[(p, g)]
 
+    def qid(self, port, tc):
+        return port * self.classes + tc
+
     def _ingress(self, charges, frees, cfg):
         imin, ishr, ihdr = dict(self.imin), dict(self.ishr), dict(self.ihdr)
         shared = headroom = 0
         for port, group in charges:
             k = (port, group)
-            pg = cfg.pg[group]
+            pg = cfg.pg_of(port, group)
             if imin[k] < pg.min:
                 imin[k] += 1
             elif pg.lossless and self.xoff[k]:
@@ -155,126 +196,178 @@ class AdmModel:
                 imin[k] -= 1
         return imin, ishr, ihdr, (shared, headroom)
 
-    def _fixed_reason(self, pkt, cfg, flush):
-        if pkt.reason != DROP_NONE:
-            if pkt.reason == DROP_INGRESS and cfg.pg[pkt.pg].lossless:
-                return DROP_HEADROOM
-            return pkt.reason
-        if pkt.mcast:
-            return DROP_MCAST
-        if pkt.dest >= self.ports:
-            return DROP_BAD_DEST
-        if (flush >> pkt.dest) & 1:
-            return DROP_FLUSH
-        return DROP_NONE
+    def _stage(self, pkt, cfg):
+        """Packet checks 1 and 2 with the configuration of the packet's first stage."""
+        lossless = bool(cfg.pg_of(pkt.port, pkt.pg).lossless)
+        if pkt.reason == DROP_INGRESS and lossless:
+            reason = DROP_HEADROOM
+        elif pkt.reason != DROP_NONE:
+            reason = pkt.reason
+        elif (pkt.mcast and pkt.dest >= self.groups) or (not pkt.mcast
+                                                          and pkt.dest >= self.ports):
+            reason = DROP_BAD_DEST
+        else:
+            reason = DROP_NONE
+        return dict(pkt=pkt, cfg=cfg, reason=reason, lossless=lossless)
 
-    def _decide(self, entry):
-        pkt, cfg, reason, fsc, fdc = entry
+    def _look(self, staged, flush, wd_drop):
+        """Destination set and copy checks 3 and 4, one cycle after the first stage."""
+        pkt = staged["pkt"]
+        look = dict(staged, fsc=self.fsc, fdc=self.fdc, dests=0, flush=0, watchdog=0)
+        if look["reason"] != DROP_NONE:
+            return look
+        all_ports = (1 << self.ports) - 1
+        dests = (pkt.ports & all_ports) if pkt.mcast else 1 << pkt.dest
+        if not dests:
+            look["reason"] = DROP_BAD_DEST
+            return look
+        wd = sum(((wd_drop >> self.qid(e, pkt.tc)) & 1) << e for e in range(self.ports))
+        look["flush"] = dests & flush
+        look["watchdog"] = dests & ~flush & wd
+        look["dests"] = dests & ~flush & ~wd
+        return look
+
+    def _decide(self, look):
+        pkt, cfg = look["pkt"], look["cfg"]
         queue_valid = not pkt.mcast and pkt.dest < self.ports
-        qid = pkt.dest * self.classes + pkt.tc if queue_valid else 0
-        mark = False
-        if reason == DROP_NONE:
-            qcfg = cfg.q[pkt.tc]
-            if qcfg.lossless:
-                if self.view_dused >= self.desc_cap:
-                    reason = DROP_DESC_POOL
-            else:
-                color = min(pkt.color, 2)
-                if self.view_qc[qid] >= qcfg.min + alpha(qcfg.alpha[color], fsc):
-                    reason = DROP_QUEUE_CELLS
-                elif self.view_qd[qid] >= qcfg.desc_min + alpha(qcfg.desc_alpha, fdc):
-                    reason = DROP_QUEUE_DESC
-                elif self.view_dused >= self.desc_cap - cfg.glb.desc_reserve:
-                    reason = DROP_DESC_POOL
-        admit = reason == DROP_NONE
-        if admit:
-            mark = bool(pkt.ecn) and self.view_qc[qid] >= cfg.q[pkt.tc].mark
-            self.view_qc[qid] += pkt.cells
-            self.view_qd[qid] += 1
-            self.view_dused += 1
-        return Decision(pkt, admit, reason, mark, qid, queue_valid)
+        d = Decision(pkt, look["reason"], flush=look["flush"], watchdog=look["watchdog"],
+                     lossless=look["lossless"], queue_valid=queue_valid,
+                     qid=self.qid(pkt.dest, pkt.tc) if queue_valid else 0)
+        dests = look["dests"]
+        if d.reason != DROP_NONE or not dests:
+            return d
+        d.entry = bool(pkt.mcast) or self.view_pcnt[(pkt.port, pkt.tc)] != 0
+        pend_limit = PEND_DEPTH if d.lossless else PEND_DEPTH - cfg.glb.pend_reserve
+        lossless_all = all(cfg.q_of(self.qid(e, pkt.tc)).lossless for e in bits(dests))
+        pool_limit = self.desc_cap - (0 if lossless_all else cfg.glb.desc_reserve)
+        if d.entry and self.view_pused >= pend_limit:
+            d.reason = DROP_PENDING_FULL
+            return d
+        if self.view_dused + len(bits(dests)) > pool_limit:
+            d.reason = DROP_DESC_POOL
+            return d
+        for e in bits(dests):
+            q = self.qid(e, pkt.tc)
+            qcfg = cfg.q_of(q)
+            if not qcfg.lossless:
+                if self.view_qc[q] >= qcfg.min + alpha(qcfg.alpha[min(pkt.color, 2)],
+                                                        look["fsc"]):
+                    d.over_cells |= 1 << e
+                    continue
+                if self.view_qd[q] >= qcfg.desc_min + alpha(qcfg.desc_alpha, look["fdc"]):
+                    d.over_desc |= 1 << e
+                    continue
+            d.copies |= 1 << e
+            if pkt.ecn and self.view_qc[q] >= qcfg.mark:
+                d.mark |= 1 << e
+        if d.copies:
+            for e in bits(d.copies):
+                q = self.qid(e, pkt.tc)
+                self.view_qc[q] += pkt.cells
+                self.view_qd[q] += 1
+            self.view_dused += len(bits(d.copies))
+            if d.entry:
+                self.view_pused += 1
+                self.view_pcnt[(pkt.port, pkt.tc)] += 1
+        return d
 
-    def step(self, charges, frees, pkts, deqs, flush, cfg, enq_ready=1, rel_ready=1):
+    def step(self, charges, frees, pkts, deqs, flush, cfg, enq_ready=1, rel_ready=1, hold=0,
+             wd_drop=0, pend_done=()):
         """Inputs driven in this cycle; afterwards the state is what the outputs show next cycle.
 
         charges, frees: lists of (port, group); pkts: lane list of Pkt or None;
-        deqs: list of (qid, cells, port, group)."""
+        deqs: list of (qid, cells, port, group); pend_done: list of (port, tc, group)."""
         n = self.cycle
-        self.history[n] = dict(charges=charges, frees=frees, pkts=pkts, deqs=deqs)
-        prev = self.history.get(n - 1, dict(charges=[], frees=[], pkts=[None, None], deqs=[]))
-        older = self.history.get(n - 2, dict(deqs=[]))
+        self.history[n] = dict(charges=charges, frees=frees, pkts=pkts, deqs=deqs,
+                               pend_done=list(pend_done))
+        empty = dict(charges=[], frees=[], pkts=[None, None], deqs=[], pend_done=[],
+                     staged=[None, None], looked=[None, None])
+        prev = self.history.get(n - 1, empty)
+        older = self.history.get(n - 2, empty)
 
-        # packets of the previous cycle take their configuration now
-        staged = []
-        for pkt in prev["pkts"]:
-            if pkt is None:
-                staged.append(None)
-            else:
-                staged.append((pkt, cfg, self._fixed_reason(pkt, cfg, flush), self.fsc, self.fdc))
-        self.history[n]["staged"] = staged
+        # first stage, then the lookup of the packets staged last cycle
+        self.history[n]["staged"] = [None if p is None else self._stage(p, cfg)
+                                     for p in prev["pkts"]]
+        self.history[n]["looked"] = [None if s is None else self._look(s, flush, wd_drop)
+                                     for s in prev.get("staged", [None, None])]
 
-        # decision of the packets staged three cycles ago
+        # decision of the packets looked up two cycles ago
         for qid, cells, _, _ in older["deqs"]:
             self.view_qc[qid] -= cells
             self.view_qd[qid] -= 1
             self.view_dused -= 1
-        due = self.history.get(n - 3, {}).get("staged", [None, None])
+        for port, tc, _ in older["pend_done"]:
+            self.view_pused -= 1
+            self.view_pcnt[(port, tc)] -= 1
+        due = self.history.get(n - 2, {}).get("looked", [None, None])
         decisions = [None if e is None else self._decide(e) for e in due]
 
-        # egress and descriptor counters
-        dpg = dict(self.dpg)
-        qc, qd, dused = list(self.qc), list(self.qd), self.dused
+        # counters
+        dpg, ppg, pcnt = dict(self.dpg), dict(self.ppg), dict(self.pcnt)
+        qc, qd, dused, pused = list(self.qc), list(self.qd), self.dused, self.pused
         for d in self.last_decisions:
             if d is not None and d.admit:
-                qc[d.qid] += d.pkt.cells
-                qd[d.qid] += 1
-                dused += 1
-                dpg[(d.pkt.port, d.pkt.pg)] += 1
+                key = (d.pkt.port, d.pkt.pg)
+                for e in bits(d.copies):
+                    q = self.qid(e, d.pkt.tc)
+                    qc[q] += d.pkt.cells
+                    qd[q] += 1
+                dused += len(bits(d.copies))
+                dpg[key] += len(bits(d.copies))
+                if d.entry:
+                    pused += 1
+                    ppg[key] += 1
+                    pcnt[(d.pkt.port, d.pkt.tc)] += 1
         for qid, cells, port, group in prev["deqs"]:
             qc[qid] -= cells
             qd[qid] -= 1
             dused -= 1
             dpg[(port, group)] -= 1
+        for port, tc, group in prev["pend_done"]:
+            pused -= 1
+            ppg[(port, group)] -= 1
+            pcnt[(port, tc)] -= 1
+        assert pused <= PEND_DEPTH and min(ppg.values()) >= 0 and min(pcnt.values()) >= 0
 
         imin, ishr, ihdr, moves = self._ingress(prev["charges"], prev["frees"], cfg)
 
         # free counts, thresholds, xoff and doom from this cycle's registers
         fsc = max(0, cfg.glb.shared_size - self.shared - FREE_MARGIN)
         fdc = max(0, self.desc_cap - self.dused - FREE_MARGIN)
-        pg_alpha = [alpha(cfg.pg[g].alpha, self.fsc) for g in range(self.classes)]
-        pg_xthr = [min(cfg.pg[g].xoff, pg_alpha[g]) for g in range(self.classes)]
+        pg_alpha = [alpha(cfg.pg[i].alpha, self.fsc) for i in range(NUM_PROFILES)]
+        pg_xthr = [min(cfg.pg[i].xoff, pg_alpha[i]) for i in range(NUM_PROFILES)]
         xoff, doom = {}, {}
         for k in self.imin:
-            pg = cfg.pg[k[1]]
+            profile = cfg.pg_profile[k[0]][k[1]]
+            pg = cfg.pg[profile]
             above_min = self.imin[k] >= pg.min
-            set_xoff = ((above_min and self.ishr[k] >= self.pg_xthr[k[1]])
-                        or self.dpg[k] >= pg.desc_xoff)
-            clear = self.ishr[k] < pg.xon and self.ihdr[k] == 0 and self.dpg[k] < pg.desc_xon
+            set_xoff = ((above_min and self.ishr[k] >= self.pg_xthr[profile])
+                        or self.dpg[k] >= pg.desc_xoff or self.ppg[k] >= pg.pend_xoff)
+            clear = (self.ishr[k] < pg.xon and self.ihdr[k] == 0 and self.dpg[k] < pg.desc_xon
+                     and self.ppg[k] < pg.pend_xon)
             xoff[k] = int(bool(pg.lossless) and (set_xoff or (self.xoff[k] and not clear)))
             if pg.lossless:
                 doom[k] = int(bool(self.xoff[k]) and self.ihdr[k] >= pg.headroom)
             else:
-                doom[k] = int(above_min and self.ishr[k] >= self.pg_alpha[k[1]])
+                doom[k] = int(above_min and self.ishr[k] >= self.pg_alpha[profile])
 
-        # ports with a packet between the flush check and the enqueue
+        # ports with a copy between the flush check and the output
         busy = 0
         for age in (0, 1, 2):
-            for e in self.history.get(n - age, {}).get("staged", []):
-                if e is not None and e[2] == DROP_NONE:
-                    busy |= 1 << e[0].dest
-        for d in decisions:
-            if d is not None and d.admit:
-                busy |= 1 << d.pkt.dest
+            for e in self.history.get(n - age, {}).get("looked", []):
+                if e is not None and e["reason"] == DROP_NONE:
+                    busy |= e["dests"]
 
         self.shared += self.part_moves[0]
         self.headroom += self.part_moves[1]
         self.part_moves = moves
         self.imin, self.ishr, self.ihdr = imin, ishr, ihdr
         self.dpg, self.qc, self.qd, self.dused = dpg, qc, qd, dused
+        self.ppg, self.pcnt, self.pused = ppg, pcnt, pused
         self.fsc, self.fdc = fsc, fdc
         self.pg_alpha, self.pg_xthr = pg_alpha, pg_xthr
         self.xoff, self.doom = xoff, doom
-        self.pkt_ready = int(bool(enq_ready and rel_ready))
+        self.pkt_ready = int(bool(enq_ready and rel_ready and not hold))
         self.port_busy = busy
         self.last_decisions = decisions
         self.decisions = decisions
