@@ -58,9 +58,9 @@
 #define TN_DROP_QUEUE_DESC            6u
 #define TN_DROP_DESC_POOL             7u
 #define TN_DROP_FLUSH                 8u
-#define TN_DROP_MCAST                 9u
 #define TN_DROP_PENDING_FULL          10u
 #define TN_DROP_BAD_DEST              11u
+#define TN_DROP_WATCHDOG              12u
 
 /* priority group configuration */
 #define TN_PG_BASE                    0x0100u

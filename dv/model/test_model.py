@@ -129,13 +129,13 @@ def test_decision_order():
     assert model.admit(0, Meta(dest=9, mcast=True), 64, Drop.ERROR).reason == Drop.ERROR
     assert model.admit(0, Meta(dest=9, mcast=True), 20000).reason == Drop.OVERSIZE
     assert model.admit(0, Meta(dest=1), 20000, Drop.ERROR).reason == Drop.OVERSIZE
-    assert model.admit(0, Meta(dest=1, mcast=True), 64).reason == Drop.MCAST
+    assert model.admit(0, Meta(dest=1, mcast=True), 64).reason == Drop.BAD_DEST
     assert model.admit(0, Meta(dest=4), 64).reason == Drop.BAD_DEST
     model.set_flush(2, True)
     assert model.admit(0, Meta(dest=2), 64).reason == Drop.FLUSH
     model.set_flush(2, False)
     assert model.admit(0, Meta(dest=2), 64).admit
-    assert model.drop_count(Drop.BAD_DEST) == 1
+    assert model.drop_count(Drop.BAD_DEST) == 2
     assert model.q_drop_count(2 * 4) == 1
     assert model.free_count() == 4096 - 1
 

@@ -28,9 +28,9 @@ class Drop(IntEnum):
     QUEUE_DESC = 6
     DESC_POOL = 7
     FLUSH = 8
-    MCAST = 9
     PENDING_FULL = 10
     BAD_DEST = 11
+    WATCHDOG = 12
 
 
 class Color(IntEnum):
@@ -403,9 +403,8 @@ class TnModel:
             drop = Drop(reason)
             if drop == Drop.INGRESS and pcfg.lossless:
                 drop = Drop.HEADROOM
-        elif meta.mcast:
-            drop = Drop.MCAST
-        elif meta.dest >= self.num_ports:
+        # without a replicator the group table reads as empty
+        elif meta.mcast or meta.dest >= self.num_ports:
             drop = Drop.BAD_DEST
         elif self.flushing[meta.dest]:
             drop = Drop.FLUSH

@@ -79,9 +79,9 @@ DROP_REASONS = {
     "DROP_QUEUE_DESC": 6,
     "DROP_DESC_POOL": 7,
     "DROP_FLUSH": 8,
-    "DROP_MCAST": 9,
     "DROP_PENDING_FULL": 10,
     "DROP_BAD_DEST": 11,
+    "DROP_WATCHDOG": 12,
 }
 DROP_NAMES = {code: name for name, code in DROP_REASONS.items()}
 NUM_DROP_REASONS = 16

@@ -26,7 +26,7 @@ FULL = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8, "NUM_GROUPS": 409
 
 # drops that a test knows from the packet alone
 KNOWN_REASONS = (DROP_REASONS["DROP_ERROR"], DROP_REASONS["DROP_OVERSIZE"],
-                 DROP_REASONS["DROP_BAD_DEST"], DROP_REASONS["DROP_MCAST"])
+                 DROP_REASONS["DROP_BAD_DEST"])
 
 # lossy drops at admission that a random test may see under congestion
 CONGESTION_REASONS = (DROP_REASONS["DROP_INGRESS"], DROP_REASONS["DROP_QUEUE_CELLS"],
@@ -351,15 +351,15 @@ class Env:
     def make_multicast(self, port, group, copies, size, tc=0, pg=None, start=0):
         """A multicast packet to group, expected at the ports in copies.
 
-        This build has no replicator, so every multicast packet is dropped at
-        admission as DROP_MCAST.
+        This build has no replicator and its group table reads as empty, so
+        every multicast packet is dropped at admission as DROP_BAD_DEST.
         """
         pkt = self.make_packet(port, 0, size, tc=tc, pg=pg, start=start)
         pkt.mcast = True
         pkt.group = group
         pkt.copies = tuple(copies)
         if not pkt.expect_drop:
-            pkt.expect_drop = DROP_REASONS["DROP_MCAST"]
+            pkt.expect_drop = DROP_REASONS["DROP_BAD_DEST"]
         return pkt
 
     def send(self, pkt):
