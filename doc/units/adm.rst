@@ -1,63 +1,132 @@
 tn_adm
 ======
 
-tn_adm keeps the ingress and egress accounting in flops and decides two
-packets per cycle against the admission rules of the interface specification.
-It is built from three modules. ``tn_adm`` holds the decision pipeline and the
-queue and descriptor counters. ``tn_adm_ing`` holds the ingress counters (Imin,
-Ishr, Ihdr per port and priority group), the global S and H, the free shared
-count, XOFF and doom. ``tn_adm_alpha`` is the alpha shifter, a 16-way mux used
-for every alpha term.
+tn_adm keeps the ingress, egress and pending-queue accounting in flops and
+decides two packets per cycle against the admission rules of the interface
+specification. A packet is decided as a set of copies, one per egress port of
+its destination set, so unicast and multicast packets share one datapath. It
+is built from four modules:
+
+================ ================================================================
+module           contents
+================ ================================================================
+``tn_adm``       decision pipeline, per-port comparators, queue and descriptor
+                 counters
+``tn_adm_ing``   ingress counters (Imin, Ishr, Ihdr per port and group), S, H,
+                 the free shared count, XOFF and doom
+``tn_adm_pend``  pending-entry counters Pused, Ppg per (port, group) and Pcnt per
+                 (port, class)
+``tn_adm_alpha`` alpha shifter, a 16-way mux used for every alpha term
+================ ================================================================
 
 Decision pipeline
 -----------------
 
 The pipeline never stalls. A descriptor presented on ``i_pkt`` in cycle *c*
-leaves on ``o_enq``, ``o_rel``, ``o_drop_evt`` and ``o_mark_evt`` in cycle
-*c+5*, with lane order kept.
+leaves on the outputs in cycle *c+5*, with lane order kept.
 
 ========== ======= ==============================================================
 stage      cycle   work
 ========== ======= ==============================================================
-input      c+1     ``i_pkt`` registered
-config     c+1     class and group profile selected, fixed drop rules (error,
-                   multicast, bad destination, flush), alpha shifts of FSc and FDc
-lookup     c+2     Qc and Qd of the packet's queue and Dused registered (128-way
-                   mux), queue thresholds summed
-slack      c+3     room left under each limit computed with every update missed
-                   by the lookup
-decision   c+4     pending charges of the previous cycle applied, lane 1 picked
-                   between its two precomputed outcomes
+input      c       ``o_grp_rd`` driven for a multicast packet
+config     c+1     profiles selected, packet checks 1 and 2 (known reason,
+                   destination range), egress profile of every queue (e, tc)
+lookup     c+2     group mask taken from ``i_grp_ports``, copy checks 3 and 4
+                   (flush, watchdog), alpha terms and thresholds per port, Qc
+                   and Qd of every queue (e, tc), Pcnt of (port, tc)
+slack      c+3     room left under each limit, per port, with every update
+                   missed by the lookup, descriptor-pool room less ``|D'|``
+decision   c+4     packet checks 5 and 6, queue checks per port, marks, lane 1
+                   resolved against lane 0
 output     c+5     registered outputs, counters updated at the end of the cycle
 ========== ======= ==============================================================
 
-The configuration (``i_pg_cfg``, ``i_q_cfg``, ``i_glb_cfg``) and ``i_flush``
-are sampled once per packet in the config stage, so every packet sees one
-consistent set even when a commit lands while it is in the pipeline.
+The profiles, ``i_glb_cfg`` and the ingress lossless bit are sampled in the
+config stage, and ``i_flush``, ``i_wd_drop`` and the free counts in the lookup
+stage. A commit that lands while a packet is in the pipeline therefore never
+mixes two settings in one decision.
+
+Every lane carries one comparator set per egress port. For port *e* it holds
+the thresholds of queue (*e*, tc) taken from that queue's own egress profile,
+the slack of Qc against the cell threshold and the mark threshold, and the
+slack of Qd against the descriptor threshold. The copy mask of a packet
+selects which of them take effect. A unicast packet has a one-hot mask, so it
+uses the same comparators as a multicast packet.
 
 Forwarding
 ----------
 
 The counters are updated from the output registers and from the registered
-``i_deq``. A packet looks its queue up two cycles before its decision, so it
-misses the updates of two cycles plus the charges of the packets decided in
-the cycle just before its own. The slack stage adds the two missed updates
-(admissions and dequeues) to the looked-up values and subtracts them from the
-thresholds, which gives the room left under each limit. The decision stage
-then compares the room with the charges still pending from the previous
-cycle. The slack stage holds a small sum of the missed updates and one 22-bit
-three-input add per path, and the decision stage a small sum and one compare.
+``i_deq`` and ``i_pend_done``. A packet reads its counters two cycles before
+its decision. The lookup and slack stages each add the updates of their own
+cycle, and the decision stage adds the copies decided in the cycle before.
+For port *e* of lane *l* an update counts when its copy mask holds *e* and its
+class equals the lane's class.
 
-Lane 1 is compared twice, once with lane 0's charge and once without, and the
-result is picked when lane 0's outcome is known. The decision therefore
-matches the sequential rules exactly for Qc, Qd and Dused, including every
-earlier packet. A decision in cycle *c+4* sees every dequeue presented on
-``i_deq`` up to cycle *c+2*. Later dequeues are seen by later packets only,
-which can only make a decision stricter.
+Lane 1 sees lane 0 through a few late terms only: lane 0's admitted copy mask,
+its copy count, its cells and whether it took a pending entry. Each per-port
+compare of lane 1 is built both with and without lane 0's copy, and lane 0's
+mask picks one. The descriptor-pool check compares lane 1's room with lane 0's
+copy count. Two packets with overlapping copy sets in one cycle are therefore
+decided as if one followed the other.
 
-FSc and FDc come from registered counts. The FSc used by a packet was
-computed from S as it stood four cycles before the decision, within the 8
-cycles that ``FREE_MARGIN`` covers.
+A decision in cycle *c+4* sees every dequeue and every pending-entry release
+presented up to cycle *c+2*. Later ones are seen by later packets only, which
+can only make a decision stricter or divert a unicast packet that need not be.
+
+Pending entries and diversion
+-----------------------------
+
+Every admitted multicast packet takes one pending entry and leaves on
+``o_pend``. A unicast packet takes one when Pcnt of its (ingress port, class),
+with the entries of every packet still in the pipeline forwarded, is not zero.
+It then leaves on ``o_pend`` with a one-hot copy mask instead of ``o_enq``.
+Pused, Ppg and Pcnt rise when the entry leaves the output stage and fall on
+the registered ``i_pend_done``. Pused never passes ``PEND_DEPTH``, because
+packet check 5 compares it, with the pending entries forwarded, against
+``PEND_DEPTH`` or ``PEND_DEPTH - pend_reserve``.
+
+Ppg goes to ``tn_adm_ing`` and takes part in XOFF of lossless groups beside
+the descriptor count.
+
+Outputs
+-------
+
+================= ==============================================================
+output            valid for
+================= ==============================================================
+``o_enq``         admitted unicast packet without a pending entry, queue
+                  ``{dest, tc}``, ``desc.copies`` 1, ``desc.mark`` its mark
+``o_pend``        admitted packet with a pending entry, copy mask A and mark
+                  mask, ``desc.mark`` and ``desc.copies`` left zero
+``o_rel``         packet with no admitted copy and at least one written cell
+``o_drop_evt``    packet dropped by a packet check, ``queue_valid`` for a
+                  unicast packet with ``dest < NUM_PORTS``
+``o_copy_drop``   one port mask per copy reason (cells, desc, flush, watchdog),
+                  unicast packets included
+``o_mark_evt``    mark mask of an admitted packet
+================= ==============================================================
+
+The copy masks of flush and watchdog stay set when packet check 5 or 6 then
+drops the packet, as the specification counts them. ``DROP_HEADROOM`` and
+``DROP_PENDING_FULL`` of a lossless packet arrive on ``o_drop_evt`` with their
+reason, which is all that tn_csr needs for the interrupt status.
+
+``o_port_busy[e]`` is registered and set from the cycle after the lookup
+stage of a packet whose copy mask, after the flush check, holds *e* until the
+cycle its output is presented. From there tn_mcr covers a copy that waits in
+the pending queue.
+
+Profiles
+--------
+
+The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
+``tn_adm_ing`` the alpha term and the XOFF threshold ``min(xoff, alpha * FSc)``
+are held once per profile and selected per (port, group), and the remaining
+fields are read through an 8-way mux per (port, group). The egress profile of
+queue *q* is ``i_q_cfg[i_q_profile[q]]``. It is selected per lane and port in
+the config stage, where only the 8 queues of the packet's class are candidates,
+and registered.
 
 Counter timing
 --------------
@@ -65,7 +134,8 @@ Counter timing
 Up to two charges and two frees can hit one ingress counter in a cycle. They
 are merged in the order charges (lane 0, lane 1), then frees (lane 0, lane 1),
 each step following the rules from the result of the one before. The same
-holds for queue and descriptor counters, with admissions before dequeues.
+holds for queue, descriptor and pending counters, with admissions before
+dequeues and releases.
 
 =============================== =================================================
 input in cycle *t*              visible in cycle
@@ -74,23 +144,16 @@ input in cycle *t*              visible in cycle
                                 ``o_shared_used`` and ``o_headroom_used``
 ``i_deq``                       *t+2* on ``o_q_cells``, ``o_q_desc``,
                                 ``o_ing_desc``, ``o_desc_used``
-admitted packet on ``o_enq``    one cycle after ``o_enq``
+``i_pend_done``                 *t+2* on ``o_pend_used``
+decided packet on the outputs   one cycle later on every counter output
 =============================== =================================================
-
-``o_port_busy[p]`` is registered and set from the cycle after the config stage
-of a packet for port *p* that passed the fixed drop rules until the cycle its
-enqueue is presented. A packet that reaches the config stage while its port is
-under flush is dropped and never sets the bit.
 
 XOFF and doom
 -------------
 
-XOFF and doom are registered from the registered counters. The threshold
-``min(xoff, alpha * FSc)`` is held per priority group, because the group
-profile is shared by every port.
-
-The unit testbench measured the XOFF latency after the ingress counter
-(``o_ing_cells``) crosses the threshold:
+XOFF and doom are registered from the registered counters. The unit testbench
+measured the XOFF latency after the ingress counter (``o_ing_cells``) crosses
+the threshold, with ``test_xoff_hysteresis`` and ``test_xoff_latency_alpha``:
 
 =========================================== ========
 threshold that is crossed                   latency
@@ -99,42 +162,70 @@ static XOFF threshold or descriptor count   1 cycle
 alpha term through a falling free pool      3 cycles
 =========================================== ========
 
-Both are within the 8-cycle limit. The charge on ``i_charge`` reaches the
-counter two cycles after it is presented.
+Both are within the 8-cycle limit. A pending-entry crossing takes the same
+path as the descriptor count.
 
 Handshake
 ---------
 
-``o_pkt_ready`` is the registered AND of ``i_enq_ready`` and ``i_rel_ready``.
-Because the pipeline holds five cycles of packets and one more can arrive after
-a ready drops, at most 14 lane entries follow a drop, within ``PKT_SKID``. An
-assertion counts the entries sent while each ready is low.
+``o_pkt_ready`` is the registered AND of ``i_enq_ready``, ``i_rel_ready`` and
+the inverse of ``i_hold``. Because the pipeline holds five cycles of packets
+and one more can arrive after a ready drops, at most 14 lane entries follow a
+drop, within ``PKT_SKID``. ``o_pend`` has no ready, because tn_mcr holds
+``PEND_DEPTH`` entries and Pused never passes it.
 
 Assertions
 ----------
 
-* No ingress, queue, descriptor, S or H counter wraps in either direction.
+* No ingress, queue, descriptor, pending, S or H counter wraps in either
+  direction, and Pused stays within ``PEND_DEPTH``.
 * Imin is never raised above the group minimum.
 * The ingress parts add up to the ingress cell count.
 * No descriptor arrives after ``o_pkt_ready`` was low.
 * Entries sent while a receiver's ready is low stay within ``PKT_SKID``.
 * Every output lane carries the packet that arrived exactly five cycles
   earlier, which checks lane order.
+* An admitted copy is never in a drop mask, and only admitted copies are
+  marked.
 
 Verification
 ------------
 
 ``dv/unit/test_adm.py`` runs against ``dv/unit/adm_model.py``, a cycle model
-written from the rules. The model decides packets one at a time in lane
-order with running counts, so it contains no forwarding logic. Every output
-and counter is compared in every cycle. The tests run with
-``pytest dv/unit/test_adm.py`` at 4 ports, 4,096 cells and 4 classes and at
-16 ports, 32,768 cells and 8 classes.
+written from the rules. The model decides packets one at a time in lane order
+with running counts, so it contains no forwarding logic. The testbench plays
+the group table and tn_mcr (``i_grp_ports`` two cycles after the lookup,
+``i_pend_done`` for entries in order) and compares every output and counter in
+every cycle. Both parameter ends pass with
+``python3 -m pytest -q -n 2 dv/unit/test_adm.py``:
+
+=========================== =====================================================
+test                        what it covers
+=========================== =====================================================
+``test_last_cell_pair``     two packets to one queue with room for one
+``test_back_to_back``       one queue fed every cycle on either lane
+``test_alpha_codes``        every alpha code and color
+``test_mark``               unicast marks at the mark threshold
+``test_xoff_*``             XOFF hysteresis, headroom hold, latency
+``test_lossy_doom``         doom of a lossy group and recovery
+``test_descriptors``        queue descriptor limit, descriptor XOFF, reserve
+``test_desc_pool_lossless`` lossless packets use every descriptor
+``test_flush``              flushed copies
+``test_mcast_overlap``      two multicast packets on one queue in one cycle
+``test_mcast_marks``        marks per copy, lane 1 after lane 0
+``test_pending_full``       lossy reserve, lossless full depth, diverted unicast
+``test_pend_xoff``          XOFF on Ppg and release below ``pend_xon``
+``test_diversion``          Pcnt diversion, forwarding and release
+``test_profiles``           two ports and two queues with different profiles
+``test_watchdog``           watchdog copy drops beside flush
+``test_random``             random masks, profiles, flush, watchdog, holds,
+                            releases and backpressure for 6,000 cycles
+=========================== =====================================================
 
 Known limitations
 -----------------
 
-* The decision ignores dequeues of the last two cycles before it, as described
-  above.
-* The lookup and slack stages carry a 128-way mux and a four-input sum. They
-  have not been timed in the flow yet.
+* A decision ignores dequeues and pending-entry releases of the last two
+  cycles before it, as described above.
+* The per-port comparators of both lanes and the lane 1 resolution have not
+  been timed in the flow yet.
