@@ -667,9 +667,16 @@ rule that matches drops the copy for ``e``:
 10. Otherwise admit the copy.
 
 The admitted copies form the set ``A``. When ``A`` is empty the packet is
-dropped and counted by its copies only. ``Qc``, ``Qd``, ``Dused`` and
-``Pused`` are the values before the packet, every sum is computed wide enough
-not to overflow, and ``|X|`` is the number of ports in ``X``.
+dropped and counted by its copies only. ``Qc``, ``Qd``, ``Dused``, ``Pused``
+and ``Pcnt`` are the values before the packet, every sum is computed wide
+enough not to overflow, and ``|X|`` is the number of ports in ``X``. A
+dequeue or the release of a pending entry may reach these values up to two
+cycles late. This can only make a decision stricter, or divert a unicast
+packet whose ``Pcnt`` has just returned to zero.
+
+Two packets decided in one cycle may come from one ingress port and may have
+overlapping destination sets. Lane 1 then sees the copies, cells and pending
+entry of lane 0 exactly as if it had been decided in the next cycle.
 
 On admission each copy gets its own mark, and the counts are updated:
 
