@@ -159,17 +159,16 @@ module tn_adm
 
   // counters
   logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][    COUNT_W-1:0] dpg_r;
-  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][    COUNT_W-1:0] dpg_nxt;
   logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                  qcells_r;
-  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                  qcells_nxt;
   logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                  qdesc_r;
-  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                  qdesc_nxt;
   logic          [   COUNT_W-1:0]                                   dused_r;
-  logic          [   COUNT_W-1:0]                                   dused_nxt;
-  logic                                                             count_wrap;
   logic          [   COUNT_W-1:0]                                   free_cells;
   logic          [   COUNT_W-1:0]                                   free_desc_r;
-  logic          [   COUNT_W-1:0]                                   free_desc_nxt;
+  port_mask_t    [ NUM_LANES-1:0]                                   admit_copies;
+  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                  admit_tc;
+  logic          [ NUM_LANES-1:0][    NCELL_W-1:0]                  admit_cells;
+  logic          [ NUM_LANES-1:0][     PORT_W-1:0]                  admit_port;
+  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                  admit_pg;
   logic          [PEND_CNT_W-1:0]                                   pused;
   logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][ PEND_CNT_W-1:0] ppg;
   logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][ PEND_CNT_W-1:0] pcnt;
@@ -220,78 +219,35 @@ module tn_adm
 
   // descriptor and queue accounting
   always_comb begin
-    logic [ PORT_IDX_W-1:0] port;
-    logic [CLASS_IDX_W-1:0] group;
-    logic [QUEUE_IDX_W-1:0] queue;
-    logic [ COPY_CNT_W-1:0] copies;
-
-    dpg_nxt    = dpg_r;
-    qcells_nxt = qcells_r;
-    qdesc_nxt  = qdesc_r;
-    dused_nxt  = dused_r;
-    count_wrap = 1'b0;
-    queue      = '0;
     for (int k = 0; k < NUM_LANES; k++) begin
-      port   = out_info_r[k].desc.port[PORT_IDX_W-1:0];
-      group  = out_info_r[k].desc.pg[CLASS_IDX_W-1:0];
-      copies = count_copies(out_info_r[k].copies);
-      if (out_admit[k]) begin
-        count_wrap |= (COUNT_W + 1)'(dpg_nxt[port][group]) + (COUNT_W + 1)'(copies)
-            > (COUNT_W + 1)'({COUNT_W{1'b1}});
-        count_wrap |= (COUNT_W + 1)'(dused_nxt) + (COUNT_W + 1)'(copies)
-            > (COUNT_W + 1)'({COUNT_W{1'b1}});
-        dpg_nxt[port][group] += COUNT_W'(copies);
-        dused_nxt += COUNT_W'(copies);
-        for (int e = 0; e < NUM_PORTS; e++) begin
-          queue = QUEUE_IDX_W'({PORT_IDX_W'(e), out_info_r[k].tc});
-          if (out_info_r[k].copies[e]) begin
-            count_wrap |= qdesc_nxt[queue] == '1;
-            count_wrap |= {1'b0, qcells_nxt[queue]} + (COUNT_W + 1)'(out_info_r[k].desc.cells)
-                > (COUNT_W + 1)'({COUNT_W{1'b1}});
-            qcells_nxt[queue] += COUNT_W'(out_info_r[k].desc.cells);
-            qdesc_nxt[queue] += 1'b1;
-          end
-        end
-      end
-    end
-    for (int k = 0; k < NUM_LANES; k++) begin
-      port  = deq_r[k].desc.port[PORT_IDX_W-1:0];
-      group = deq_r[k].desc.pg[CLASS_IDX_W-1:0];
-      queue = deq_r[k].qid[QUEUE_IDX_W-1:0];
-      if (deq_r[k].valid) begin
-        count_wrap |= dpg_nxt[port][group] == '0 || qdesc_nxt[queue] == '0 || dused_nxt == '0;
-        count_wrap |= qcells_nxt[queue] < COUNT_W'(deq_r[k].desc.cells);
-        dpg_nxt[port][group] -= 1'b1;
-        qcells_nxt[queue] -= COUNT_W'(deq_r[k].desc.cells);
-        qdesc_nxt[queue] -= 1'b1;
-        dused_nxt -= 1'b1;
-      end
+      admit_copies[k] = out_info_r[k].copies;
+      admit_tc[k]     = CLASS_W'(out_info_r[k].tc);
+      admit_cells[k]  = out_info_r[k].desc.cells;
+      admit_port[k]   = out_info_r[k].desc.port;
+      admit_pg[k]     = out_info_r[k].desc.pg;
     end
   end
 
-  // free descriptor count less the margin
-  always_comb begin
-    logic signed [FREE_W-1:0] desc_left;
-    desc_left = $signed(FREE_W'(DESC_CAP)) - $signed(FREE_W'(dused_r)) -
-        $signed(FREE_W'(FREE_MARGIN));
-    free_desc_nxt = desc_left < 0 ? '0 : COUNT_W'(desc_left);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dpg_r       <= '0;
-      qcells_r    <= '0;
-      qdesc_r     <= '0;
-      dused_r     <= '0;
-      free_desc_r <= '0;
-    end else begin
-      dpg_r       <= dpg_nxt;
-      qcells_r    <= qcells_nxt;
-      qdesc_r     <= qdesc_nxt;
-      dused_r     <= dused_nxt;
-      free_desc_r <= free_desc_nxt;
-    end
-  end
+  tn_adm_queue #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_admit    (out_admit),
+      .i_copies   (admit_copies),
+      .i_tc       (admit_tc),
+      .i_cells    (admit_cells),
+      .i_port     (admit_port),
+      .i_pg       (admit_pg),
+      .i_deq      (deq_r),
+      .o_ing_desc (dpg_r),
+      .o_q_cells  (qcells_r),
+      .o_q_desc   (qdesc_r),
+      .o_desc_used(dused_r),
+      .o_free_desc(free_desc_r)
+  );
 
   // pending entries
   always_comb begin
@@ -876,9 +832,6 @@ module tn_adm
 
   a_rel_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_skid_r <= SKID_W'(PKT_SKID));
-
-  a_queue_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_wrap);
 
   a_pend_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pused) + 32'($countones(

@@ -212,7 +212,9 @@ module tn_ing_port
 
   always_comb begin
     head_doomed = head_valid && doom_r && doom_id_r == head.id;
-    if (head_valid && 32'(head.meta.pg) < NUM_CLASSES) begin
+    // an oversize marker keeps its reason, which was known before any later doom
+    if (head_valid && !(head.marker && head.reason == DROP_OVERSIZE)
+        && 32'(head.meta.pg) < NUM_CLASSES) begin
       head_doomed = head_doomed || i_doom[head.meta.pg[$clog2(NUM_CLASSES)-1:0]];
     end
     skip         = head_doomed && !head.last;

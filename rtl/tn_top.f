@@ -11,6 +11,7 @@ rtl/tn_ing.sv
 rtl/tn_adm_alpha.sv
 rtl/tn_adm_ing.sv
 rtl/tn_adm_pend.sv
+rtl/tn_adm_queue.sv
 rtl/tn_adm.sv
 rtl/tn_qm_fifo.sv
 rtl/tn_qm_bank.sv

@@ -405,6 +405,24 @@ async def marker_doom(dut):
     assert bench.reasons.get((DROP_INGRESS, True)) == 1
     assert bench.reasons.get((DROP_NONE, True)) == 1
 
+    # an oversize packet doomed after its last cell stays oversize
+    bench.add_packet(port, 9300, pg=pg)
+    bench.pkt_ready = 0
+    for _ in range(2000):
+        if bench.charges.get((port, pg), 0) == 2 + 72:
+            break
+        await bench.step()
+    bench.extra_doom = 1 << (port * bench.num_classes + pg)
+    await bench.step()
+    bench.pkt_ready = 1
+    for _ in range(500):
+        if not bench.busy():
+            break
+        await bench.step()
+    bench.extra_doom = 0
+    assert not bench.busy(), "packets left in the cellizers"
+    assert bench.reasons.get((DROP_OVERSIZE, True)) == 1
+
 
 PARAMS = {
     "full": {"NUM_PORTS": 16, "NUM_CLASSES": 8},
