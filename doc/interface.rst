@@ -692,7 +692,8 @@ On admission each copy gets its own mark, and the counts are updated:
 A packet that needs no pending entry is appended to its queue at once.
 Every other admitted packet takes one pending entry, and its copies are
 appended from there (see `Replication`_). Each copy is sent with
-``o_tx_tuser`` equal to its own mark. A marked copy is counted in ``Q_MARK_COUNT`` of its queue.
+``o_tx_tuser`` equal to its own mark. A marked copy is counted in
+``Q_MARK_COUNT`` of its queue.
 
 A packet dropped by a packet check is counted once under its reason
 (``DROP_COUNT``), and also in ``Q_DROP_COUNT`` of queue ``q(dest)`` when it
