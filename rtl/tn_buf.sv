@@ -13,6 +13,7 @@ module tn_buf
     input  logic        [NUM_PORTS-1:0][     CELL_W-1:0] i_rd_cell,
     output logic        [NUM_PORTS-1:0]                  o_rd_gnt,
     output tn_rd_ret_t  [          1:0]                  o_rd_ret,
+    output logic        [          1:0][     CELL_W-1:0] o_rd_skip,
     output logic        [          1:0][CELL_DATA_W-1:0] o_rd_data,
     input  tn_lnk_req_t [          1:0]                  i_lnk_req,
     output logic        [          1:0]                  o_lnk_gnt,
@@ -62,6 +63,9 @@ module tn_buf
 
   // link-only grants
   logic        [           1:0][     BANK_W-1:0] lnk_bank;
+  logic                                          lnk_tie;
+  logic                                          lnk_prio_r;
+  logic                                          lnk_prio_nxt;
 
   // read pipelines, stage 1 registers the grant
   read_stage_t [   RET_STAGE:1][            1:0] rd_pipe_r;
@@ -82,11 +86,22 @@ module tn_buf
   logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_wr_row;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata_r;
-  logic        [ NUM_BANKS-1:0]                  link_rd;
-  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] link_rd_row;
   logic        [ NUM_BANKS-1:0][            1:0] link_wr;
   logic        [           1:0][  ROW_IDX_W-1:0] link_wr_row;
   logic        [ NUM_BANKS-1:0][     CELL_W-1:0] link_next;
+  logic        [ NUM_BANKS-1:0]                  copy_rd;
+  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] copy_rd_row;
+  logic        [ NUM_BANKS-1:0][     CELL_W-1:0] copy_next;
+  logic        [ NUM_BANKS-1:0][            1:0] skip_wr;
+  logic        [           1:0][  ROW_IDX_W-1:0] skip_wr_row;
+  logic        [ NUM_BANKS-1:0][     CELL_W-1:0] skip_next;
+
+  // last two cells written by each ingress port, for the skip links
+  logic        [ NUM_PORTS-1:0][     CELL_W-1:0] last_cell_r;
+  logic        [ NUM_PORTS-1:0][     CELL_W-1:0] last_prev_r;
+  logic        [ NUM_PORTS-1:0]                  last_prev_ok_r;
+  logic        [           1:0]                  skip_valid;
+  logic        [           1:0][     CELL_W-1:0] skip_cell;
 
   // first grant: first requester at or after the pointer
   always_comb begin
@@ -151,12 +166,13 @@ module tn_buf
     end
   end
 
-  // link-only reads take link banks left over by the data reads
+  // link-only reads use their own copy of the links, so only a tie between the lanes delays one
   always_comb begin
     for (int lane = 0; lane < 2; lane++) lnk_bank[lane] = bank_of(i_lnk_req[lane].addr);
-    o_lnk_gnt[0] = i_lnk_req[0].valid && !rd_bank_busy[lnk_bank[0]];
-    o_lnk_gnt[1] = i_lnk_req[1].valid && !rd_bank_busy[lnk_bank[1]]
-                && !(o_lnk_gnt[0] && lnk_bank[0] == lnk_bank[1]);
+    lnk_tie = i_lnk_req[0].valid && i_lnk_req[1].valid && lnk_bank[0] == lnk_bank[1];
+    o_lnk_gnt[0] = i_lnk_req[0].valid && !(lnk_tie && lnk_prio_r);
+    o_lnk_gnt[1] = i_lnk_req[1].valid && !(lnk_tie && !lnk_prio_r);
+    lnk_prio_nxt = lnk_tie ? !lnk_prio_r : lnk_prio_r;
     for (int lane = 0; lane < 2; lane++) begin
       lnk_pipe_nxt[lane].valid = o_lnk_gnt[lane];
       lnk_pipe_nxt[lane].port  = '0;
@@ -164,9 +180,42 @@ module tn_buf
     end
   end
 
+  // skip links: a cell written with a link also gives the cell two back its skip
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [PORT_IDX_W-1:0] port;
+      port = wr_r[lane].port[PORT_IDX_W-1:0];
+      skip_valid[lane] = wr_r[lane].valid && wr_r[lane].link_valid && last_prev_ok_r[port]
+          && last_cell_r[port] == wr_r[lane].link_prev;
+      skip_cell[lane] = last_prev_r[port];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_prev_ok_r <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (wr_r[lane].valid) begin
+          last_prev_ok_r[wr_r[lane].port[PORT_IDX_W-1:0]] <= wr_r[lane].link_valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (wr_r[lane].valid) begin
+        last_cell_r[wr_r[lane].port[PORT_IDX_W-1:0]] <= wr_r[lane].addr;
+        last_prev_r[wr_r[lane].port[PORT_IDX_W-1:0]] <= wr_r[lane].link_prev;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_ptr_r       <= '0;
+      lnk_prio_r     <= 1'b0;
       wr_bank_free_r <= '1;
       rd_pipe_r      <= '0;
       lnk_pipe_r     <= '0;
@@ -174,6 +223,7 @@ module tn_buf
       bank_rd_r      <= '0;
     end else begin
       rr_ptr_r       <= rr_ptr_nxt;
+      lnk_prio_r     <= lnk_prio_nxt;
       wr_bank_free_r <= ~rd_bank_busy;
       rd_pipe_r      <= {rd_pipe_r[RET_STAGE-1:1], rd_pipe_nxt};
       lnk_pipe_r     <= {lnk_pipe_r[RET_STAGE-1:1], lnk_pipe_nxt};
@@ -197,9 +247,10 @@ module tn_buf
     bank_wr      = '0;
     bank_wr_lane = '0;
     bank_wr_row  = '0;
-    link_rd      = '0;
-    link_rd_row  = '0;
     link_wr      = '0;
+    copy_rd      = '0;
+    copy_rd_row  = '0;
+    skip_wr      = '0;
     for (int lane = 0; lane < 2; lane++) begin
       if (rd_pipe_r[RAM_STAGE][lane].valid) begin
         bank_rd[bank_of(rd_pipe_r[RAM_STAGE][lane].addr)] = 1'b1;
@@ -207,8 +258,8 @@ module tn_buf
             row_of(rd_pipe_r[RAM_STAGE][lane].addr);
       end
       if (lnk_pipe_r[RAM_STAGE][lane].valid) begin
-        link_rd[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] = 1'b1;
-        link_rd_row[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] =
+        copy_rd[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] = 1'b1;
+        copy_rd_row[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] =
             row_of(lnk_pipe_r[RAM_STAGE][lane].addr);
       end
       if (wr_r[lane].valid) begin
@@ -220,12 +271,10 @@ module tn_buf
         link_wr[bank_of(wr_r[lane].link_prev)][lane] = 1'b1;
       end
       link_wr_row[lane] = row_of(wr_r[lane].link_prev);
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_rd[b]) begin
-        link_rd[b]     = 1'b1;
-        link_rd_row[b] = bank_rd_row[b];
+      if (skip_valid[lane]) begin
+        skip_wr[bank_of(skip_cell[lane])][lane] = 1'b1;
       end
+      skip_wr_row[lane] = row_of(skip_cell[lane]);
     end
   end
 
@@ -250,9 +299,35 @@ module tn_buf
         .i_wr_valid(link_wr[b]),
         .i_wr_row  (link_wr_row),
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (link_rd[b]),
-        .i_rd_row  (link_rd_row[b]),
+        .i_rd_en   (bank_rd[b]),
+        .i_rd_row  (bank_rd_row[b]),
         .o_rd_next (link_next[b])
+    );
+
+    tn_buf_link #(
+        .ROWS(ROWS)
+    ) u_skip (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(skip_wr[b]),
+        .i_wr_row  (skip_wr_row),
+        .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
+        .i_rd_en   (bank_rd[b]),
+        .i_rd_row  (bank_rd_row[b]),
+        .o_rd_next (skip_next[b])
+    );
+
+    tn_buf_link #(
+        .ROWS(ROWS)
+    ) u_copy (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(link_wr[b]),
+        .i_wr_row  (link_wr_row),
+        .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
+        .i_rd_en   (copy_rd[b]),
+        .i_rd_row  (copy_rd_row[b]),
+        .o_rd_next (copy_next[b])
     );
 
     always_ff @(posedge i_clk) begin
@@ -267,10 +342,11 @@ module tn_buf
       o_rd_ret[lane].port   = PORT_W'(rd_pipe_r[RET_STAGE][lane].port);
       o_rd_ret[lane].addr   = rd_pipe_r[RET_STAGE][lane].addr;
       o_rd_ret[lane].next   = link_next[bank_of(rd_pipe_r[RET_STAGE][lane].addr)];
+      o_rd_skip[lane]       = skip_next[bank_of(rd_pipe_r[RET_STAGE][lane].addr)];
       o_rd_data[lane]       = bank_rdata_r[bank_of(rd_pipe_r[RET_STAGE][lane].addr)];
       o_lnk_ret[lane].valid = lnk_pipe_r[RET_STAGE][lane].valid;
       o_lnk_ret[lane].addr  = lnk_pipe_r[RET_STAGE][lane].addr;
-      o_lnk_ret[lane].next  = link_next[bank_of(lnk_pipe_r[RET_STAGE][lane].addr)];
+      o_lnk_ret[lane].next  = copy_next[bank_of(lnk_pipe_r[RET_STAGE][lane].addr)];
     end
   end
 
@@ -278,17 +354,24 @@ module tn_buf
   logic [NUM_PORTS-1:0][PORT_IDX_W:0] rd_wait_r;
   logic [ PORT_IDX_W:0]               gnt_count;
   logic [     BANK_W:0]               busy_count;
-  logic [     BANK_W:0]               link_rd_count;
+  logic [     BANK_W:0]               data_rd_count;
+  logic [     BANK_W:0]               copy_rd_count;
+  logic [            1:0][       1:0] lnk_wait_r;
   logic [     BANK_W:0]               bank_wr_count;
   logic [     BANK_W:0]               ram_stage_reads;
+  logic [     BANK_W:0]               ram_stage_links;
   logic [     BANK_W:0]               ram_stage_writes;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_wait_r <= '0;
+      rd_wait_r  <= '0;
+      lnk_wait_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         rd_wait_r[p] <= (i_rd_req[p] && !o_rd_gnt[p]) ? rd_wait_r[p] + 1'b1 : '0;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        lnk_wait_r[lane] <= (i_lnk_req[lane].valid && !o_lnk_gnt[lane]) ? lnk_wait_r[lane] + 1'b1 : '0;
       end
     end
   end
@@ -297,18 +380,21 @@ module tn_buf
     gnt_count = '0;
     for (int p = 0; p < NUM_PORTS; p++) gnt_count = gnt_count + (PORT_IDX_W + 1)'(o_rd_gnt[p]);
     busy_count    = '0;
-    link_rd_count = '0;
+    data_rd_count = '0;
+    copy_rd_count = '0;
     bank_wr_count = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       busy_count    = busy_count + (BANK_W + 1)'(rd_bank_busy[b]);
-      link_rd_count = link_rd_count + (BANK_W + 1)'(link_rd[b]);
+      data_rd_count = data_rd_count + (BANK_W + 1)'(bank_rd[b]);
+      copy_rd_count = copy_rd_count + (BANK_W + 1)'(copy_rd[b]);
       bank_wr_count = bank_wr_count + (BANK_W + 1)'(bank_wr[b]);
     end
     ram_stage_reads  = '0;
+    ram_stage_links  = '0;
     ram_stage_writes = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      ram_stage_reads = ram_stage_reads + (BANK_W + 1)'(rd_pipe_r[RAM_STAGE][lane].valid)
-                      + (BANK_W + 1)'(lnk_pipe_r[RAM_STAGE][lane].valid);
+      ram_stage_reads = ram_stage_reads + (BANK_W + 1)'(rd_pipe_r[RAM_STAGE][lane].valid);
+      ram_stage_links = ram_stage_links + (BANK_W + 1)'(lnk_pipe_r[RAM_STAGE][lane].valid);
       ram_stage_writes = ram_stage_writes + (BANK_W + 1)'(wr_r[lane].valid);
     end
   end
@@ -328,12 +414,16 @@ module tn_buf
   read_grants_distinct_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(busy_count) == 32'(gnt_count));
 
-  link_grant_free_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_lnk_gnt[1] || !rd_bank_busy[lnk_bank[1]]);
+  for (genvar lane = 0; lane < 2; lane++) begin : g_link_checks
+    link_grant_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lnk_wait_r[lane] < 2'd2);
+  end
+
+  data_reads_distinct_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_reads == data_rd_count);
 
   link_reads_distinct_banks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_reads == link_rd_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_links == copy_rd_count);
 
   write_never_meets_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_rd & bank_wr) == '0);

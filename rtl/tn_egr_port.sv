@@ -1,23 +1,30 @@
 module tn_egr_port
   import tn_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CLASSES = 8
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic         [            1:0] i_desc_valid,
     input  tn_enq_t      [            1:0] i_desc,
     output logic                           o_desc_taken,
     input  logic                           i_flush,
+    input  logic         [NUM_CLASSES-1:0] i_wd_drop,
     output logic                           o_idle,
     output logic                           o_rd_req,
     output logic         [     CELL_W-1:0] o_rd_cell,
     input  logic                           i_rd_gnt,
     input  logic                           i_ret_valid,
     input  logic         [     CELL_W-1:0] i_ret_next,
+    input  logic         [     CELL_W-1:0] i_ret_skip,
     input  logic         [CELL_DATA_W-1:0] i_ret_data,
     output logic         [     PORT_W-1:0] o_ret_port,
     output logic         [    CLASS_W-1:0] o_ret_pg,
+    output logic                           o_ret_shared,
     output tn_drop_evt_t                   o_disc,
-    input  logic                           i_disc_ack,
+    output tn_rel_t                        o_rel,
+    output tn_ref_upd_t                    o_upd,
+    input  logic                           i_fin_ack,
     output logic                           o_tx_tvalid,
     input  logic                           i_tx_tready,
     output logic         [     DATA_W-1:0] o_tx_tdata,
@@ -26,16 +33,17 @@ module tn_egr_port
     output logic                           o_tx_tuser
 );
 
+  localparam int unsigned CLASS_BITS = $clog2(NUM_CLASSES);
   localparam int unsigned NUM_CTX = SEL_DEPTH + 1;
   localparam int unsigned CTX_W = $clog2(NUM_CTX);
   localparam int unsigned NUM_SLOTS = 5;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
   localparam int unsigned CTX_CELLS = 3;
   localparam int unsigned HELD_W = $clog2(CTX_CELLS + 1);
-  localparam int unsigned FREE_W = $clog2(NUM_CTX * CTX_CELLS + 1);
   localparam int unsigned BEAT_W = BYTES_W - $clog2(KEEP_W);
   localparam int unsigned BEAT_IDX_W = $clog2(BEATS_PER_CELL);
   localparam int unsigned TAG_COUNT_W = 2;
+  localparam int unsigned BUSY_W = 2;
 
   typedef enum logic [1:0] {
     CTX_FREE    = 2'd0,
@@ -58,16 +66,28 @@ module tn_egr_port
   logic [NUM_CTX-1:0][NCELL_W-1:0] ctx_rd_left_nxt;
   logic [NUM_CTX-1:0][CELL_W-1:0] ctx_rd_addr_r;
   logic [NUM_CTX-1:0][CELL_W-1:0] ctx_rd_addr_nxt;
-  logic [NUM_CTX-1:0] ctx_rd_busy_r;
-  logic [NUM_CTX-1:0] ctx_rd_busy_nxt;
+  logic [NUM_CTX-1:0] ctx_addr_ok_r;
+  logic [NUM_CTX-1:0] ctx_addr_ok_nxt;
+  logic [NUM_CTX-1:0][CELL_W-1:0] ctx_rd_after_r;
+  logic [NUM_CTX-1:0][CELL_W-1:0] ctx_rd_after_nxt;
+  logic [NUM_CTX-1:0] ctx_after_ok_r;
+  logic [NUM_CTX-1:0] ctx_after_ok_nxt;
+  logic [NUM_CTX-1:0][BUSY_W-1:0] ctx_busy_r;
+  logic [NUM_CTX-1:0][BUSY_W-1:0] ctx_busy_nxt;
   logic [NUM_CTX-1:0][HELD_W-1:0] ctx_held_r;
   logic [NUM_CTX-1:0][HELD_W-1:0] ctx_held_nxt;
   logic [NUM_CTX-1:0][CTX_CELLS-1:0][SLOT_W-1:0] ctx_slot_r;
   logic [NUM_CTX-1:0][CTX_CELLS-1:0][SLOT_W-1:0] ctx_slot_nxt;
-  logic [NUM_CTX-1:0][NCELL_W-1:0] ctx_cons_left_r;
-  logic [NUM_CTX-1:0][NCELL_W-1:0] ctx_cons_left_nxt;
   logic [NUM_CTX-1:0][BEAT_W-1:0] ctx_last_beat_r;
   logic [NUM_CTX-1:0][BEAT_W-1:0] ctx_last_beat_nxt;
+
+  // finished copies waiting for the port's one record register
+  logic [NUM_CTX-1:0] ctx_owe_r;
+  logic [NUM_CTX-1:0] ctx_owe_nxt;
+  logic [NUM_CTX-1:0] ctx_upd_r;
+  logic [NUM_CTX-1:0] ctx_upd_nxt;
+  tn_drop_e [NUM_CTX-1:0] ctx_reason_r;
+  tn_drop_e [NUM_CTX-1:0] ctx_reason_nxt;
 
   // cell storage shared by the contexts
   logic [NUM_SLOTS-1:0] slot_busy_r;
@@ -109,6 +129,10 @@ module tn_egr_port
   logic idle_nxt;
   tn_drop_evt_t disc_r;
   tn_drop_evt_t disc_nxt;
+  tn_rel_t rel_r;
+  tn_rel_t rel_nxt;
+  tn_ref_upd_t upd_r;
+  tn_ref_upd_t upd_nxt;
 
   logic [CTX_W-1:0] ret_ctx;
   logic [SLOT_W-1:0] ret_slot;
@@ -116,20 +140,27 @@ module tn_egr_port
   logic [SLOT_W-1:0] send_slot;
   logic [CELL_DATA_W-1:0] send_cell;
   logic [$clog2(KEEP_W)-1:0] send_tail;
+  logic [NUM_CTX-1:0] shared;
+  logic other_owe;
+  logic drop_now;
   logic start_ready;
   logic beat_out;
   logic beat_last;
   logic cell_end;
   logic discard_step;
+  logic discard_end;
   logic consume;
-  logic finish;
+  logic fin_valid;
+  logic fin_load;
+  logic fin_found;
+  logic [CTX_W-1:0] fin_ctx;
   logic rd_load;
   logic issue;
+  logic blocked;
   logic [CTX_W-1:0] issue_ctx;
   logic [SLOT_W-1:0] issue_slot;
   logic slot_found;
-  logic [FREE_W-1:0] slots_free;
-  logic [FREE_W-1:0] slots_owed;
+  logic [BUSY_W-1:0] ret_order;
 
   function automatic logic [CTX_W-1:0] ctx_step(input logic [CTX_W-1:0] ctx);
     return ctx == CTX_W'(NUM_CTX - 1) ? '0 : ctx + 1'b1;
@@ -141,17 +172,32 @@ module tn_egr_port
   assign send_slot = ctx_slot_r[send_ctx][0];
   assign send_cell = cell_r[send_slot];
   assign send_tail = ctx_enq_r[send_ctx].desc.bytes[$clog2(KEEP_W)-1:0];
+  assign fin_valid = disc_r.valid || rel_r.valid || upd_r.valid;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) shared[c] = ctx_enq_r[c].desc.copies > REF_W'(1);
+    other_owe = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_owe_r[c] && CTX_W'(c) != send_ctx) other_owe = 1'b1;
+    end
+    drop_now = i_flush || i_wd_drop[ctx_enq_r[send_ctx].qid[CLASS_BITS-1:0]];
+  end
 
   always_comb begin
     ctx_state_nxt = ctx_state_r;
     ctx_enq_nxt = ctx_enq_r;
     ctx_rd_left_nxt = ctx_rd_left_r;
     ctx_rd_addr_nxt = ctx_rd_addr_r;
-    ctx_rd_busy_nxt = ctx_rd_busy_r;
+    ctx_addr_ok_nxt = ctx_addr_ok_r;
+    ctx_rd_after_nxt = ctx_rd_after_r;
+    ctx_after_ok_nxt = ctx_after_ok_r;
+    ctx_busy_nxt = ctx_busy_r;
     ctx_held_nxt = ctx_held_r;
     ctx_slot_nxt = ctx_slot_r;
-    ctx_cons_left_nxt = ctx_cons_left_r;
     ctx_last_beat_nxt = ctx_last_beat_r;
+    ctx_owe_nxt = ctx_owe_r;
+    ctx_upd_nxt = ctx_upd_r;
+    ctx_reason_nxt = ctx_reason_r;
     slot_busy_nxt = slot_busy_r;
     alloc_ptr_nxt = alloc_ptr_r;
     send_ptr_nxt = send_ptr_r;
@@ -167,9 +213,12 @@ module tn_egr_port
     tx_user_nxt = tx_user_r;
     desc_taken_nxt = 1'b0;
     disc_nxt = disc_r;
+    rel_nxt = rel_r;
+    upd_nxt = upd_r;
 
     // packet start and beats
-    start_ready = ctx_state_r[send_ctx] == CTX_LOADED && !i_flush
+    // a packet begins only after every other finished copy has left its record
+    start_ready = ctx_state_r[send_ctx] == CTX_LOADED && !drop_now && !other_owe
         && (ctx_held_r[send_ctx] >= HELD_W'(2)
             || (ctx_held_r[send_ctx] != '0 && ctx_enq_r[send_ctx].desc.cells == NCELL_W'(1)));
     beat_out = (!tx_valid_r || i_tx_tready)
@@ -194,85 +243,60 @@ module tn_egr_port
       end
     end
 
-    // discard under flush, one cell per cycle
-    discard_step = ctx_state_r[send_ctx] == CTX_DISCARD && ctx_held_r[send_ctx] != '0
-        && (ctx_cons_left_r[send_ctx] != NCELL_W'(1) || !disc_r.valid || i_disc_ack);
-    if (ctx_state_r[send_ctx] == CTX_LOADED && i_flush) begin
-      ctx_state_nxt[send_ctx] = CTX_DISCARD;
-      desc_taken_nxt = 1'b1;
+    // discard under flush or watchdog drop
+    if (ctx_state_r[send_ctx] == CTX_LOADED && drop_now && !other_owe) begin
+      ctx_state_nxt[send_ctx]  = CTX_DISCARD;
+      ctx_reason_nxt[send_ctx] = i_flush ? DROP_FLUSH : DROP_WATCHDOG;
+      desc_taken_nxt           = 1'b1;
     end
-    if (i_disc_ack) begin
-      disc_nxt.valid = 1'b0;
-    end
+    discard_step = ctx_state_r[send_ctx] == CTX_DISCARD && ctx_held_r[send_ctx] != '0;
+    discard_end = ctx_state_r[send_ctx] == CTX_DISCARD && ctx_held_r[send_ctx] == '0
+        && ctx_busy_r[send_ctx] == '0 && !ctx_owe_r[send_ctx];
 
     // cell consumed
     consume = (beat_out && cell_end) || discard_step;
-    finish  = (beat_out && beat_last) || (discard_step && ctx_cons_left_r[send_ctx] == NCELL_W'(1));
     if (consume) begin
       slot_busy_nxt[send_slot] = 1'b0;
       for (int k = 0; k < CTX_CELLS - 1; k++) begin
         ctx_slot_nxt[send_ctx][k] = ctx_slot_r[send_ctx][k+1];
       end
-      ctx_held_nxt[send_ctx]      = ctx_held_r[send_ctx] - 1'b1;
-      ctx_cons_left_nxt[send_ctx] = ctx_cons_left_r[send_ctx] - 1'b1;
+      ctx_held_nxt[send_ctx] = ctx_held_r[send_ctx] - 1'b1;
     end
-    if (finish) begin
+    if ((beat_out && beat_last) || discard_end) begin
       ctx_state_nxt[send_ctx] = CTX_FREE;
       send_ptr_nxt = ctx_step(send_ptr_r);
       beat_nxt = '0;
     end
-    if (discard_step && ctx_cons_left_r[send_ctx] == NCELL_W'(1)) begin
-      disc_nxt.valid       = 1'b1;
-      disc_nxt.reason      = DROP_FLUSH;
-      disc_nxt.queue_valid = 1'b1;
-      disc_nxt.qid         = ctx_enq_r[send_ctx].qid;
-      disc_nxt.port        = ctx_enq_r[send_ctx].desc.port;
-      disc_nxt.pg          = ctx_enq_r[send_ctx].desc.pg;
+    if (discard_end) begin
+      ctx_owe_nxt[send_ctx] = 1'b1;
     end
 
-    // read return, appended after any cell consumed above
-    if (i_ret_valid) begin
-      ctx_rd_busy_nxt[ret_ctx]                     = 1'b0;
-      ctx_rd_addr_nxt[ret_ctx]                     = i_ret_next;
-      ctx_slot_nxt[ret_ctx][ctx_held_nxt[ret_ctx]] = ret_slot;
-      ctx_held_nxt[ret_ctx]                        = ctx_held_nxt[ret_ctx] + 1'b1;
-      tag_nxt[0]                                   = tag_r[1];
-      tag_count_nxt                                = tag_count_nxt - 1'b1;
-    end
-
-    // read issue, oldest context first
-    // a younger context takes a slot only when the older ones can still fill up without it
+    // read issue, one request register and two reads per port in flight
+    // a younger context reads only once every older one has issued its last read
     slot_found = 1'b0;
     issue_slot = '0;
-    slots_free = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
       if (!slot_busy_r[s]) begin
         slot_found = 1'b1;
         issue_slot = SLOT_W'(s);
-        slots_free = slots_free + 1'b1;
       end
     end
-    rd_load    = !rd_req_r || i_rd_gnt;
-    issue      = 1'b0;
-    issue_ctx  = '0;
-    slots_owed = '0;
+    rd_load   = !rd_req_r || i_rd_gnt;
+    issue     = 1'b0;
+    blocked   = 1'b0;
+    issue_ctx = '0;
     for (int k = 0; k < NUM_CTX; k++) begin
       logic [CTX_W-1:0] c;
       c = send_ptr_r;
       for (int j = 0; j < k; j++) begin
         c = ctx_step(c);
       end
-      if (!issue && ctx_state_r[c] != CTX_FREE && ctx_rd_left_r[c] != '0 && !ctx_rd_busy_r[c]
-          && ctx_held_r[c] < HELD_W'(CTX_CELLS) && slots_free > slots_owed) begin
-        issue     = 1'b1;
+      if ((ctx_state_r[c] == CTX_LOADED || ctx_state_r[c] == CTX_SEND)
+          && ctx_rd_left_r[c] != '0 && !blocked) begin
+        blocked   = 1'b1;
         issue_ctx = c;
-      end
-      if (ctx_state_r[c] != CTX_FREE) begin
-        if (32'(ctx_rd_left_r[c]) + 32'(ctx_held_r[c]) + 32'(ctx_rd_busy_r[c]) >= CTX_CELLS) begin
-          slots_owed = slots_owed + FREE_W'(CTX_CELLS) - FREE_W'(ctx_held_r[c]) - FREE_W'(ctx_rd_busy_r[c]);
-        end else begin
-          slots_owed = slots_owed + FREE_W'(ctx_rd_left_r[c]);
-        end
+        issue = ctx_addr_ok_r[c] && ctx_busy_r[c] < BUSY_W'(2)
+            && 32'(ctx_held_r[c]) + 32'(ctx_busy_r[c]) < CTX_CELLS;
       end
     end
     issue = issue && rd_load && slot_found && (tag_count_r < TAG_COUNT_W'(2) || i_ret_valid);
@@ -280,12 +304,85 @@ module tn_egr_port
       rd_req_nxt = issue;
     end
     if (issue) begin
-      rd_cell_nxt                = ctx_rd_addr_r[issue_ctx];
-      ctx_rd_busy_nxt[issue_ctx] = 1'b1;
-      ctx_rd_left_nxt[issue_ctx] = ctx_rd_left_r[issue_ctx] - 1'b1;
-      slot_busy_nxt[issue_slot]  = 1'b1;
-      tag_nxt[tag_count_nxt[0]]  = '{ctx: issue_ctx, slot: issue_slot};
-      tag_count_nxt              = tag_count_nxt + 1'b1;
+      rd_cell_nxt                 = ctx_rd_addr_r[issue_ctx];
+      ctx_rd_addr_nxt[issue_ctx]  = ctx_rd_after_r[issue_ctx];
+      ctx_addr_ok_nxt[issue_ctx]  = ctx_after_ok_r[issue_ctx];
+      ctx_after_ok_nxt[issue_ctx] = 1'b0;
+      ctx_busy_nxt[issue_ctx]     = ctx_busy_r[issue_ctx] + 1'b1;
+      ctx_rd_left_nxt[issue_ctx]  = ctx_rd_left_r[issue_ctx] - 1'b1;
+      slot_busy_nxt[issue_slot]   = 1'b1;
+    end
+
+    // read return, appended after any cell consumed above
+    // the return carries the next two links; which one is needed depends on the reads still out
+    ret_order = ctx_busy_r[ret_ctx] + BUSY_W'(issue && issue_ctx == ret_ctx);
+    if (i_ret_valid) begin
+      ctx_busy_nxt[ret_ctx]                        = ctx_busy_nxt[ret_ctx] - 1'b1;
+      ctx_slot_nxt[ret_ctx][ctx_held_nxt[ret_ctx]] = ret_slot;
+      ctx_held_nxt[ret_ctx]                        = ctx_held_nxt[ret_ctx] + 1'b1;
+      if (ret_order == BUSY_W'(1)) begin
+        ctx_rd_addr_nxt[ret_ctx]  = i_ret_next;
+        ctx_rd_after_nxt[ret_ctx] = i_ret_skip;
+        ctx_addr_ok_nxt[ret_ctx]  = 1'b1;
+        ctx_after_ok_nxt[ret_ctx] = 1'b1;
+      end else begin
+        ctx_rd_addr_nxt[ret_ctx]  = i_ret_skip;
+        ctx_addr_ok_nxt[ret_ctx]  = 1'b1;
+        ctx_after_ok_nxt[ret_ctx] = 1'b0;
+      end
+      if (shared[ret_ctx] && ctx_rd_left_r[ret_ctx] == '0 && ctx_busy_r[ret_ctx] == BUSY_W'(1)
+          && ctx_state_r[ret_ctx] != CTX_DISCARD) begin
+        ctx_owe_nxt[ret_ctx] = 1'b1;
+      end
+      tag_nxt[0]    = tag_r[1];
+      tag_count_nxt = tag_count_nxt - 1'b1;
+    end
+    if (issue) begin
+      tag_nxt[tag_count_nxt[0]] = '{ctx: issue_ctx, slot: issue_slot};
+      tag_count_nxt             = tag_count_nxt + 1'b1;
+    end
+
+    // finished copy record, oldest context first
+    fin_found = 1'b0;
+    fin_ctx   = '0;
+    for (int k = NUM_CTX - 1; k >= 0; k--) begin
+      logic [CTX_W-1:0] c;
+      c = send_ptr_r;
+      for (int j = 0; j < k; j++) begin
+        c = ctx_step(c);
+      end
+      if (ctx_owe_r[c]) begin
+        fin_found = 1'b1;
+        fin_ctx   = c;
+      end
+    end
+    fin_load = !fin_valid || i_fin_ack;
+    if (fin_load) begin
+      disc_nxt             = '0;
+      rel_nxt              = '0;
+      upd_nxt              = '0;
+      disc_nxt.valid       = fin_found && ctx_reason_r[fin_ctx] != DROP_NONE;
+      disc_nxt.reason      = ctx_reason_r[fin_ctx];
+      disc_nxt.queue_valid = 1'b1;
+      disc_nxt.qid         = ctx_enq_r[fin_ctx].qid;
+      disc_nxt.port        = ctx_enq_r[fin_ctx].desc.port;
+      disc_nxt.pg          = ctx_enq_r[fin_ctx].desc.pg;
+      rel_nxt.valid        = fin_found && !shared[fin_ctx] && ctx_rd_left_r[fin_ctx] != '0;
+      rel_nxt.head         = ctx_rd_addr_r[fin_ctx];
+      rel_nxt.cells        = ctx_rd_left_r[fin_ctx];
+      rel_nxt.port         = ctx_enq_r[fin_ctx].desc.port;
+      rel_nxt.pg           = ctx_enq_r[fin_ctx].desc.pg;
+      upd_nxt.valid        = fin_found && shared[fin_ctx] && ctx_upd_r[fin_ctx];
+      upd_nxt.tail         = ctx_enq_r[fin_ctx].desc.tail;
+      upd_nxt.copies       = ctx_enq_r[fin_ctx].desc.copies;
+      upd_nxt.head         = ctx_enq_r[fin_ctx].desc.head;
+      upd_nxt.cells        = ctx_enq_r[fin_ctx].desc.cells;
+      upd_nxt.port         = ctx_enq_r[fin_ctx].desc.port;
+      upd_nxt.pg           = ctx_enq_r[fin_ctx].desc.pg;
+      if (fin_found) begin
+        ctx_owe_nxt[fin_ctx] = 1'b0;
+        ctx_upd_nxt[fin_ctx] = 1'b0;
+      end
     end
 
     // selected descriptors, lane order
@@ -295,49 +392,60 @@ module tn_egr_port
         ctx_enq_nxt[alloc_ptr_nxt] = i_desc[l];
         ctx_rd_left_nxt[alloc_ptr_nxt] = i_desc[l].desc.cells;
         ctx_rd_addr_nxt[alloc_ptr_nxt] = i_desc[l].desc.head;
-        ctx_rd_busy_nxt[alloc_ptr_nxt] = 1'b0;
+        ctx_addr_ok_nxt[alloc_ptr_nxt] = 1'b1;
+        ctx_rd_after_nxt[alloc_ptr_nxt] = i_desc[l].desc.tail;
+        ctx_after_ok_nxt[alloc_ptr_nxt] = i_desc[l].desc.cells == NCELL_W'(2);
+        ctx_busy_nxt[alloc_ptr_nxt] = '0;
         ctx_held_nxt[alloc_ptr_nxt] = '0;
-        ctx_cons_left_nxt[alloc_ptr_nxt] = i_desc[l].desc.cells;
+        ctx_upd_nxt[alloc_ptr_nxt] = 1'b1;
+        ctx_reason_nxt[alloc_ptr_nxt] = DROP_NONE;
         ctx_last_beat_nxt[alloc_ptr_nxt] = BEAT_W'((i_desc[l].desc.bytes - 1'b1) >> $clog2(KEEP_W));
         alloc_ptr_nxt = ctx_step(alloc_ptr_nxt);
       end
     end
 
-    idle_nxt = !tx_valid_nxt && !disc_nxt.valid;
+    idle_nxt = !tx_valid_nxt && !(disc_nxt.valid || rel_nxt.valid || upd_nxt.valid);
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (ctx_state_nxt[c] != CTX_FREE) idle_nxt = 1'b0;
+      if (ctx_state_nxt[c] != CTX_FREE || ctx_owe_nxt[c]) idle_nxt = 1'b0;
     end
   end
 
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_state_r   <= {NUM_CTX{CTX_FREE}};
-      ctx_rd_busy_r <= '0;
-      ctx_held_r    <= '0;
-      slot_busy_r   <= '0;
-      alloc_ptr_r   <= '0;
-      send_ptr_r    <= '0;
-      beat_r        <= '0;
-      tag_count_r   <= '0;
-      rd_req_r      <= 1'b0;
-      tx_valid_r    <= 1'b0;
-      desc_taken_r  <= 1'b0;
-      idle_r        <= 1'b1;
-      disc_r        <= '0;
+      ctx_state_r  <= {NUM_CTX{CTX_FREE}};
+      ctx_busy_r   <= '0;
+      ctx_held_r   <= '0;
+      ctx_owe_r    <= '0;
+      slot_busy_r  <= '0;
+      alloc_ptr_r  <= '0;
+      send_ptr_r   <= '0;
+      beat_r       <= '0;
+      tag_count_r  <= '0;
+      rd_req_r     <= 1'b0;
+      tx_valid_r   <= 1'b0;
+      desc_taken_r <= 1'b0;
+      idle_r       <= 1'b1;
+      disc_r       <= '0;
+      rel_r        <= '0;
+      upd_r        <= '0;
     end else begin
-      ctx_state_r   <= ctx_state_nxt;
-      ctx_rd_busy_r <= ctx_rd_busy_nxt;
-      ctx_held_r    <= ctx_held_nxt;
-      slot_busy_r   <= slot_busy_nxt;
-      alloc_ptr_r   <= alloc_ptr_nxt;
-      send_ptr_r    <= send_ptr_nxt;
-      beat_r        <= beat_nxt;
-      tag_count_r   <= tag_count_nxt;
-      rd_req_r      <= rd_req_nxt;
-      tx_valid_r    <= tx_valid_nxt;
-      desc_taken_r  <= desc_taken_nxt;
-      idle_r        <= idle_nxt;
-      disc_r        <= disc_nxt;
+      ctx_state_r  <= ctx_state_nxt;
+      ctx_busy_r   <= ctx_busy_nxt;
+      ctx_held_r   <= ctx_held_nxt;
+      ctx_owe_r    <= ctx_owe_nxt;
+      slot_busy_r  <= slot_busy_nxt;
+      alloc_ptr_r  <= alloc_ptr_nxt;
+      send_ptr_r   <= send_ptr_nxt;
+      beat_r       <= beat_nxt;
+      tag_count_r  <= tag_count_nxt;
+      rd_req_r     <= rd_req_nxt;
+      tx_valid_r   <= tx_valid_nxt;
+      desc_taken_r <= desc_taken_nxt;
+      idle_r       <= idle_nxt;
+      disc_r       <= disc_nxt;
+      rel_r        <= rel_nxt;
+      upd_r        <= upd_nxt;
     end
   end
 
@@ -346,9 +454,13 @@ module tn_egr_port
     ctx_enq_r       <= ctx_enq_nxt;
     ctx_rd_left_r   <= ctx_rd_left_nxt;
     ctx_rd_addr_r   <= ctx_rd_addr_nxt;
+    ctx_addr_ok_r   <= ctx_addr_ok_nxt;
+    ctx_rd_after_r  <= ctx_rd_after_nxt;
+    ctx_after_ok_r  <= ctx_after_ok_nxt;
     ctx_slot_r      <= ctx_slot_nxt;
-    ctx_cons_left_r <= ctx_cons_left_nxt;
     ctx_last_beat_r <= ctx_last_beat_nxt;
+    ctx_upd_r       <= ctx_upd_nxt;
+    ctx_reason_r    <= ctx_reason_nxt;
     tag_r           <= tag_nxt;
     rd_cell_r       <= rd_cell_nxt;
     tx_data_r       <= tx_data_nxt;
@@ -369,7 +481,10 @@ module tn_egr_port
   assign o_rd_cell    = rd_cell_r;
   assign o_ret_port   = ctx_enq_r[ret_ctx].desc.port;
   assign o_ret_pg     = ctx_enq_r[ret_ctx].desc.pg;
+  assign o_ret_shared = shared[ret_ctx];
   assign o_disc       = disc_r;
+  assign o_rel        = rel_r;
+  assign o_upd        = upd_r;
   assign o_tx_tvalid  = tx_valid_r;
   assign o_tx_tdata   = tx_data_r;
   assign o_tx_tkeep   = tx_keep_r;
@@ -378,13 +493,19 @@ module tn_egr_port
 
   // checks
   int unsigned held_total;
+  int unsigned busy_total;
   always_comb begin
     held_total = 0;
-    for (int c = 0; c < NUM_CTX; c++) held_total += 32'(ctx_held_r[c]);
+    busy_total = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held_total += 32'(ctx_held_r[c]);
+      busy_total += 32'(ctx_busy_r[c]);
+    end
   end
 
   a_reads_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_count_r <= TAG_COUNT_W'(2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_count_r <= TAG_COUNT_W'(2) && busy_total == 32'(tag_count_r));
 
   a_ret_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_valid |-> tag_count_r != '0);
@@ -397,7 +518,7 @@ module tn_egr_port
 
   a_ctx_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_desc_valid[0] |-> ctx_state_r[alloc_ptr_r] == CTX_FREE);
+    i_desc_valid[0] |-> ctx_state_r[alloc_ptr_r] == CTX_FREE && !ctx_owe_r[alloc_ptr_r]);
 
   a_ctx_room_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -406,11 +527,18 @@ module tn_egr_port
   ) : alloc_ptr_r] == CTX_FREE);
 
   a_slots_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
-      slot_busy_r
-  )) == 32'(ctx_held_r[0]) + 32'(ctx_held_r[1]) + 32'(ctx_held_r[2]) + 32'($countones(
-      ctx_rd_busy_r
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'($countones(slot_busy_r)) == held_total + busy_total);
+
+  a_fin_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fin_valid && !i_fin_ack |=> $stable(
+      o_disc
+  ) && $stable(
+      o_rel
+  ) && $stable(
+      o_upd
+  ));
 
   a_tx_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -435,11 +563,5 @@ module tn_egr_port
   a_tkeep_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_tvalid && o_tx_tlast |-> o_tx_tkeep[0] && (o_tx_tkeep & (o_tx_tkeep + 1'b1)) == '0);
-
-  a_disc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_disc.valid && !i_disc_ack |=> o_disc.valid && $stable(
-      o_disc
-  ));
 
 endmodule

@@ -9,6 +9,10 @@ module tn_egr_rel
     input  logic              i_rst_n,
     input  tn_rel_t     [1:0] i_rel,
     output logic              o_rel_ready,
+    input  tn_rel_t     [1:0] i_egr_rel,
+    input  logic        [1:0] i_upd,
+    input  tn_ref_ret_t [1:0] i_ref_ret,
+    output logic              o_egr_room,
     output tn_lnk_req_t [1:0] o_lnk_req,
     input  logic        [1:0] i_lnk_gnt,
     input  tn_lnk_ret_t [1:0] i_lnk_ret,
@@ -22,6 +26,13 @@ module tn_egr_rel
   // two lanes may arrive in the cycle ready falls, then PKT_SKID more
   localparam int unsigned READY_LIMIT = QUEUE_DEPTH - PKT_SKID - 4;
 
+  // egress chains and answers owed stop PKT_SKID entries short of the ready limit,
+  // so a flush never holds o_rel_ready low by itself
+  localparam int unsigned EGR_LIMIT = READY_LIMIT - PKT_SKID;
+
+  // picks of the cycle the room is seen and of the one before it are not counted yet
+  localparam int unsigned EGR_SLACK = 4;
+
   tn_rel_t [QUEUE_DEPTH-1:0] queue_r;
   tn_rel_t [QUEUE_DEPTH-1:0] queue_nxt;
   logic [QUEUE_IDX_W-1:0] queue_wr_r;
@@ -30,8 +41,14 @@ module tn_egr_rel
   logic [QUEUE_IDX_W-1:0] queue_rd_nxt;
   logic [QUEUE_COUNT_W-1:0] queue_count_r;
   logic [QUEUE_COUNT_W-1:0] queue_count_nxt;
+  logic [QUEUE_COUNT_W-1:0] owed_r;
+  logic [QUEUE_COUNT_W-1:0] owed_nxt;
+  logic [QUEUE_COUNT_W:0] total_nxt;
   logic ready_r;
   logic ready_nxt;
+  logic room_r;
+  logic room_nxt;
+  tn_rel_t [5:0] arrival;
 
   logic [1:0] lane_load;
   tn_rel_t [1:0] lane_rel;
@@ -42,6 +59,7 @@ module tn_egr_rel
     queue_wr_nxt    = queue_wr_r;
     queue_rd_nxt    = queue_rd_r;
     queue_count_nxt = queue_count_r;
+    owed_nxt        = owed_r;
 
     // dispatch up to two chains to lanes with a free walker
     lane_load[0]    = queue_count_r != '0 && lane_ready[0];
@@ -55,16 +73,32 @@ module tn_egr_rel
       end
     end
 
-    // arrivals, lane order
+    // arrivals: dropped packets, discarded copies, last copies of shared packets
+    arrival[0] = i_rel[0];
+    arrival[1] = i_rel[1];
+    arrival[2] = i_egr_rel[0];
+    arrival[3] = i_egr_rel[1];
     for (int l = 0; l < 2; l++) begin
-      if (i_rel[l].valid) begin
-        queue_nxt[queue_wr_nxt] = i_rel[l];
+      arrival[4+l]       = i_ref_ret[l].rel;
+      arrival[4+l].valid = i_ref_ret[l].valid && i_ref_ret[l].last;
+    end
+    for (int k = 0; k < 6; k++) begin
+      if (arrival[k].valid) begin
+        queue_nxt[queue_wr_nxt] = arrival[k];
         queue_wr_nxt            = queue_wr_nxt + 1'b1;
         queue_count_nxt         = queue_count_nxt + 1'b1;
       end
     end
 
-    ready_nxt = queue_count_nxt <= QUEUE_COUNT_W'(READY_LIMIT);
+    // every update in flight keeps an entry for the chain its answer may bring
+    for (int l = 0; l < 2; l++) begin
+      if (i_upd[l]) owed_nxt = owed_nxt + 1'b1;
+      if (i_ref_ret[l].valid) owed_nxt = owed_nxt - 1'b1;
+    end
+
+    total_nxt = (QUEUE_COUNT_W + 1)'(queue_count_nxt) + (QUEUE_COUNT_W + 1)'(owed_nxt);
+    ready_nxt = total_nxt <= (QUEUE_COUNT_W + 1)'(READY_LIMIT);
+    room_nxt  = total_nxt + (QUEUE_COUNT_W + 1)'(EGR_SLACK) <= (QUEUE_COUNT_W + 1)'(EGR_LIMIT);
   end
 
   always_ff @(posedge i_clk) begin
@@ -72,12 +106,16 @@ module tn_egr_rel
       queue_wr_r    <= '0;
       queue_rd_r    <= '0;
       queue_count_r <= '0;
+      owed_r        <= '0;
       ready_r       <= 1'b0;
+      room_r        <= 1'b0;
     end else begin
       queue_wr_r    <= queue_wr_nxt;
       queue_rd_r    <= queue_rd_nxt;
       queue_count_r <= queue_count_nxt;
+      owed_r        <= owed_nxt;
       ready_r       <= ready_nxt;
+      room_r        <= room_nxt;
     end
   end
 
@@ -104,11 +142,18 @@ module tn_egr_rel
   end
 
   assign o_rel_ready = ready_r;
+  assign o_egr_room  = room_r;
 
   // checks
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(queue_count_r) + 32'(i_rel[0].valid) + 32'(i_rel[1].valid) <= QUEUE_DEPTH);
+    32'(queue_count_r) + 32'(owed_r) + 32'(i_rel[0].valid) + 32'(i_rel[1].valid)
+    + 32'(i_egr_rel[0].valid) + 32'(i_egr_rel[1].valid) + 32'(i_upd[0]) + 32'(i_upd[1])
+    <= QUEUE_DEPTH);
+
+  a_answer_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(owed_r) + 32'(i_upd[0]) + 32'(i_upd[1]) >= 32'(i_ref_ret[0].valid) + 32'(i_ref_ret[1].valid));
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH);

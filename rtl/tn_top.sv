@@ -72,11 +72,16 @@ module tn_top
   logic         [  NUM_PORTS-1:0][     CELL_W-1:0]              rd_cell;
   logic         [  NUM_PORTS-1:0]                               rd_gnt;
   tn_rd_ret_t   [            1:0]                               rd_ret;
+  logic         [            1:0][     CELL_W-1:0]              rd_skip;
   logic         [            1:0][CELL_DATA_W-1:0]              rd_data;
   tn_lnk_req_t  [            1:0]                               lnk_req;
   logic         [            1:0]                               lnk_gnt;
   tn_lnk_ret_t  [            1:0]                               lnk_ret;
   tn_free_t     [            1:0]                               cell_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // finished shared copies have no receiver until multicast is built
+  tn_ref_upd_t  [            1:0]                               ref_upd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // admission and queues
   logic                                                         pkt_ready;
@@ -181,6 +186,7 @@ module tn_top
       .i_rd_cell     (rd_cell),
       .o_rd_gnt      (rd_gnt),
       .o_rd_ret      (rd_ret),
+      .o_rd_skip     (rd_skip),
       .o_rd_data     (rd_data),
       .i_lnk_req     (lnk_req),
       .o_lnk_gnt     (lnk_gnt),
@@ -266,11 +272,13 @@ module tn_top
       .i_deq_desc  (deq_desc),
       .o_desc_taken(desc_taken),
       .i_flush     (flush),
+      .i_wd_drop   ('0),
       .o_port_idle (port_idle),
       .o_rd_req    (rd_req),
       .o_rd_cell   (rd_cell),
       .i_rd_gnt    (rd_gnt),
       .i_rd_ret    (rd_ret),
+      .i_rd_skip   (rd_skip),
       .i_rd_data   (rd_data),
       .i_rel       (rel),
       .o_rel_ready (rel_ready),
@@ -279,6 +287,8 @@ module tn_top
       .i_lnk_ret   (lnk_ret),
       .o_free      (cell_free),
       .o_disc_evt  (disc_evt),
+      .o_ref_upd   (ref_upd),
+      .i_ref_ret   ('0),
       .o_tx_tvalid (o_tx_tvalid),
       .i_tx_tready (i_tx_tready),
       .o_tx_tdata  (o_tx_tdata),
