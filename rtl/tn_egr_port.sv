@@ -343,6 +343,7 @@ module tn_egr_port
     end
 
     // finished copy record, oldest context first
+    // a shared copy read in full before its discard ended leaves its update first and its event later
     fin_found = 1'b0;
     fin_ctx   = '0;
     for (int k = NUM_CTX - 1; k >= 0; k--) begin
@@ -361,7 +362,8 @@ module tn_egr_port
       disc_nxt             = '0;
       rel_nxt              = '0;
       upd_nxt              = '0;
-      disc_nxt.valid       = fin_found && ctx_reason_r[fin_ctx] != DROP_NONE;
+      disc_nxt.valid       = fin_found && ctx_reason_r[fin_ctx] != DROP_NONE
+          && ctx_state_r[fin_ctx] != CTX_DISCARD;
       disc_nxt.reason      = ctx_reason_r[fin_ctx];
       disc_nxt.queue_valid = 1'b1;
       disc_nxt.qid         = ctx_enq_r[fin_ctx].qid;

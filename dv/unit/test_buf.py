@@ -1,4 +1,4 @@
-"""Smoke test of tn_buf: data and link round trips, link write pairs, bank scheduling."""
+"""Smoke test of tn_buf: data, link and skip round trips, link write pairs, bank scheduling."""
 
 import os
 import random
@@ -54,6 +54,9 @@ class Bench:
         self.num_ports = len(dut.i_rd_req)
         self.data = {}
         self.link = {}
+        self.skip_checked = False
+        self.lnk_wait = [0, 0]
+        self.lnk_max_wait = 0
         self.cycle = 0
         self.rd_expect = []
         self.lnk_expect = deque()
@@ -90,7 +93,7 @@ class Bench:
             wr_data <<= CELL_BITS
             if entry is not None:
                 addr, prev, payload = entry
-                wr |= pack_wr(1, 0, addr, prev is not None, prev or 0)
+                wr |= pack_wr(1, lane, addr, prev is not None, prev or 0)
                 wr_data |= payload
         dut.i_wr.value = wr
         dut.i_wr_data.value = wr_data
@@ -134,6 +137,10 @@ class Bench:
             assert match, f"unexpected read return of cell {addr:#x} to port {port}"
             self.rd_expect.remove(match[0])
             _, _, _, exp_data, exp_next = match[0]
+            skip = field(value(dut.o_rd_skip), lane * CELL_W, CELL_W)
+            exp_skip = self.link.get(exp_next) if exp_next is not None else None
+            if self.skip_checked and exp_skip is not None:
+                assert skip == exp_skip, f"skip of {addr:#x}: {skip:#x}, expected {exp_skip:#x}"
             assert field(rd_data, lane * CELL_BITS, CELL_BITS) == exp_data, f"data of {addr:#x}"
             if exp_next is not None:
                 assert nxt == exp_next, f"link of {addr:#x}: {nxt:#x}, expected {exp_next:#x}"
@@ -179,12 +186,18 @@ class Bench:
                 self.wait[port] += 1
         assert len(granted_banks) <= 2 and len(set(granted_banks)) == len(granted_banks)
         lgnt = value(dut.o_lnk_gnt)
+        lnk_banks = []
         for lane in range(2):
             cell = self.lnk_lanes[lane]
             if cell is not None and lgnt >> lane & 1:
-                assert cell % NUM_BANKS not in granted_banks, "link read in a data-read bank"
+                lnk_banks.append(cell % NUM_BANKS)
                 self.lnk_expect.append((self.cycle + LINK_LATENCY, cell, self.link.get(cell)))
                 self.lnk_lanes[lane] = None
+                self.lnk_max_wait = max(self.lnk_max_wait, self.lnk_wait[lane] + 1)
+                self.lnk_wait[lane] = 0
+            elif cell is not None:
+                self.lnk_wait[lane] += 1
+        assert len(set(lnk_banks)) == len(lnk_banks), "two link reads in one bank"
         self.wr_lanes = [None, None]
         self.bank_free = value(dut.o_wr_bank_free)
 
@@ -206,8 +219,9 @@ async def start(dut):
 
 @cocotb.test()
 async def every_bank_round_trip(dut):
-    """Chains written through every bank read back with their data and links."""
+    """Chains written through every bank read back with their data, links and skips."""
     bench = await start(dut)
+    bench.skip_checked = True
     rng = random.Random(11)
     rows = rng.sample(range(int(os.environ["TN_BUF_CELLS"]) // NUM_BANKS), 64)
     prev = [None, None]
@@ -309,6 +323,36 @@ async def one_bank_grant_bound(dut):
     dut._log.info("longest read wait %d cycles with %d ports on one bank",
                   bench.max_wait, bench.num_ports)
     assert bench.max_wait <= bench.num_ports
+
+
+@cocotb.test()
+async def link_reads_beside_data(dut):
+    """Both link lanes read the bank that data reads use in every cycle, and wait one cycle at most."""
+    bench = await start(dut)
+    rng = random.Random(7)
+    for row in range(64):
+        bench.wr_lanes[0] = (cell_of(2, row), None, rng.getrandbits(CELL_BITS))
+        bench.wr_lanes[1] = (cell_of(3, row), cell_of(2, row), rng.getrandbits(CELL_BITS))
+        await bench.step()
+    for _ in range(4):
+        await bench.step()
+    for _ in range(400):
+        for p in range(bench.num_ports):
+            if bench.rd_req[p] is None:
+                bench.rd_req[p] = cell_of(2, rng.randrange(64))
+        for lane in range(2):
+            if bench.lnk_lanes[lane] is None:
+                bench.lnk_lanes[lane] = cell_of(2, rng.randrange(64))
+        await bench.step()
+    for p in range(bench.num_ports):
+        while bench.rd_req[p] is not None:
+            await bench.step()
+    while any(c is not None for c in bench.lnk_lanes):
+        await bench.step()
+    await bench.drain()
+    dut._log.info("longest link read wait %d cycles", bench.lnk_max_wait)
+    assert bench.lnk_returns > 300
+    assert bench.lnk_max_wait <= 2, f"link read waited {bench.lnk_max_wait} cycles"
 
 
 PARAMS = {

@@ -23,6 +23,8 @@ BEATS_PER_CELL = 16
 SEL_DEPTH = 2
 PKT_SKID = 16
 DROP_FLUSH = 8
+DROP_WATCHDOG = 12
+REF_LATENCY = 4
 RD_LATENCY = 5
 LNK_LATENCY = 5
 # the first packets of a port all wait for their reads at once
@@ -37,6 +39,9 @@ REL_FIELDS = [("valid", 1), ("head", CELL_W), ("cells", NCELL_W), ("port", PORT_
 LNK_REQ_FIELDS = [("valid", 1), ("addr", CELL_W)]
 LNK_RET_FIELDS = [("valid", 1), ("addr", CELL_W), ("next", CELL_W)]
 FREE_FIELDS = [("valid", 1), ("addr", CELL_W), ("port", PORT_W), ("pg", CLASS_W)]
+REF_UPD_FIELDS = [("valid", 1), ("tail", CELL_W), ("copies", 5), ("head", CELL_W),
+                  ("cells", NCELL_W), ("port", PORT_W), ("pg", CLASS_W)]
+REF_RET_FIELDS = [("valid", 1), ("last", 1), ("valid_rel", 1)] + REL_FIELDS[1:]
 DROP_FIELDS = [("valid", 1), ("reason", 4), ("queue_valid", 1), ("qid", QUEUE_W),
                ("port", PORT_W), ("pg", CLASS_W)]
 
@@ -56,8 +61,13 @@ class Memory:
         self.link = {}
         self.freed = {}
 
-    def chain(self, cells):
-        addrs = [self.unused.pop() for _ in range(cells)]
+    def chain(self, cells, bank=None):
+        if bank is None:
+            addrs = [self.unused.pop() for _ in range(cells)]
+        else:
+            addrs = [a for a in self.unused if a & 7 == bank][:cells]
+            for a in addrs:
+                self.unused.remove(a)
         for i, addr in enumerate(addrs):
             self.data[addr] = self.rng.getrandbits(CELL_BYTES * 8)
             self.link[addr] = addrs[i + 1] if i + 1 < cells else self.rng.getrandbits(CELL_W)
@@ -89,6 +99,18 @@ class Env:
         self.rd_pipe = deque([[] for _ in range(RD_LATENCY)])
         self.lnk_pipe = deque([[None, None] for _ in range(LNK_LATENCY)])
         self.outstanding = [0] * num_ports
+        self.shared = {}
+        self.shared_of_cell = {}
+        self.ref_pipe = deque([[{}, {}] for _ in range(REF_LATENCY)])
+        self.updates = 0
+        self.wd_drop = 0
+        # tn_buf's rotating-pointer scheduler in place of random grants
+        self.rr_mode = False
+        self.rr_ptr = 0
+        self.wait = {}
+        self.max_wait = 0
+        self.rel_low_run = 0
+        self.rel_low_max = 0
         self.errors = []
         self.tready_prob = 1.0
         self.grant_prob = 1.0
@@ -107,20 +129,40 @@ class Env:
         if len(self.errors) < 20:
             self.errors.append(f"cycle {self.cycle}: {text}")
 
-    def add_packet(self, port, length, cls=None):
+    def add_packet(self, port, length, cls=None, bank=None):
         cells = (length + CELL_BYTES - 1) // CELL_BYTES
-        addrs = self.mem.chain(cells)
+        addrs = self.mem.chain(cells, bank)
         cls = self.rng.randrange(self.num_classes) if cls is None else cls
         pkt = {
             "qid": port * self.num_classes + cls,
             "head": addrs[0], "tail": addrs[-1], "bytes": length, "cells": cells,
-            "mark": self.rng.randrange(2), "port": self.rng.randrange(16),
+            "mark": self.rng.randrange(2), "copies": 1, "port": self.rng.randrange(16),
             "pg": self.rng.randrange(8), "addrs": addrs,
             "payload": self.mem.payload(addrs, length),
         }
         for a in addrs:
             self.expect_free[a] = (pkt["port"], pkt["pg"])
         self.pending[port].append(pkt)
+
+    def add_shared(self, ports, length):
+        """One stored packet with a copy for each of the given ports."""
+        cells = (length + CELL_BYTES - 1) // CELL_BYTES
+        addrs = self.mem.chain(cells)
+        owner = (self.rng.randrange(16), self.rng.randrange(8))
+        entry = {"copies": len(ports), "done": 0, "head": addrs[0], "cells": cells,
+                 "port": owner[0], "pg": owner[1]}
+        self.shared[addrs[-1]] = entry
+        for a in addrs:
+            self.expect_free[a] = owner
+            self.shared_of_cell[a] = entry
+        for port in ports:
+            pkt = {
+                "qid": port * self.num_classes + self.rng.randrange(self.num_classes),
+                "head": addrs[0], "tail": addrs[-1], "bytes": length, "cells": cells,
+                "mark": self.rng.randrange(2), "copies": len(ports), "port": owner[0],
+                "pg": owner[1], "addrs": addrs, "payload": self.mem.payload(addrs, length),
+            }
+            self.pending[port].append(pkt)
 
     def add_chain(self, cells):
         addrs = self.mem.chain(cells)
@@ -131,14 +173,19 @@ class Env:
         self.rel_pending.append(rel)
 
     def outstanding_work(self):
-        return (any(self.pending) or any(self.in_flight) or self.rel_pending
-                or len(self.mem.freed) < len(self.expect_free))
+        finished = len(self.discards) + sum(len(r) for r in self.received)
+        selected = sum(len(f) for f in self.in_flight)
+        return (any(self.pending) or finished < selected or self.rel_pending
+                or len(self.mem.freed) < len(self.expect_free) or any(self.beats))
 
     async def reset(self):
         dut = self.dut
         dut.i_rst_n.value = 0
         dut.i_deq_desc.value = 0
         dut.i_flush.value = 0
+        dut.i_wd_drop.value = 0
+        dut.i_ref_ret.value = 0
+        dut.i_rd_skip.value = 0
         dut.i_rd_gnt.value = 0
         dut.i_rd_ret.value = 0
         dut.i_rd_data.value = 0
@@ -172,12 +219,52 @@ class Env:
                 self.error(f"cell {addr} freed twice")
             elif self.expect_free[addr] != (free["port"], free["pg"]):
                 self.error(f"cell {addr} freed to {free['port']},{free['pg']}")
+            elif addr in self.shared_of_cell and (
+                    self.shared_of_cell[addr]["done"] < self.shared_of_cell[addr]["copies"]):
+                self.error(f"shared cell {addr} freed before its last copy finished")
             self.mem.freed[addr] = self.cycle
 
         # discard events
         for evt in unpack_lanes(DROP_FIELDS, int(dut.o_disc_evt.value), 2):
             if evt["valid"]:
                 self.discards.append(evt)
+
+        # finished shared copies, answered in order a fixed time later
+        answers = []
+        banks = set()
+        for upd in unpack_lanes(REF_UPD_FIELDS, int(dut.o_ref_upd.value), 2):
+            if not upd["valid"]:
+                answers.append({})
+                continue
+            self.updates += 1
+            if upd["tail"] & 7 in banks:
+                self.error(f"two updates in bank {upd['tail'] & 7}")
+            banks.add(upd["tail"] & 7)
+            entry = self.shared.get(upd["tail"])
+            if entry is None:
+                self.error(f"update for unknown tail {upd['tail']}")
+                answers.append({})
+                continue
+            got = (upd["copies"], upd["head"], upd["cells"], upd["port"], upd["pg"])
+            if got != (entry["copies"], entry["head"], entry["cells"], entry["port"], entry["pg"]):
+                self.error(f"update {upd} does not match its packet")
+            entry["done"] += 1
+            if entry["done"] > entry["copies"]:
+                self.error(f"tail {upd['tail']} updated {entry['done']} times")
+            last = entry["done"] == entry["copies"]
+            answers.append({"valid": 1, "last": int(last), "head": entry["head"],
+                            "cells": entry["cells"], "port": entry["port"], "pg": entry["pg"],
+                            "valid_rel": 1})
+        self.ref_pipe.append(answers)
+        rets = []
+        for ans in self.ref_pipe.popleft():
+            if ans:
+                rets.append({"valid": 1, "last": ans["last"], "valid_rel": 1,
+                             "head": ans["head"], "cells": ans["cells"], "port": ans["port"],
+                             "pg": ans["pg"]})
+            else:
+                rets.append({})
+        dut.i_ref_ret.value = pack_lanes(REF_RET_FIELDS, rets)
 
         # egress streams
         tvalid = int(dut.o_tx_tvalid.value)
@@ -218,6 +305,24 @@ class Env:
         gnt = 0
         granted = []
         banks = set()
+        if self.rr_mode:
+            order = [(self.rr_ptr + k) % n for k in range(n) if req >> ((self.rr_ptr + k) % n) & 1]
+            for p in order:
+                addr = field(cells, p, CELL_W)
+                if len(granted) < 2 and addr & 7 not in banks:
+                    banks.add(addr & 7)
+                    gnt |= 1 << p
+                    granted.append((p, addr))
+                    self.outstanding[p] += 1
+            if granted:
+                self.rr_ptr = (granted[0][0] + 1) % n
+            for p in range(n):
+                if req >> p & 1 and not gnt >> p & 1:
+                    self.wait[p] = self.wait.get(p, 0) + 1
+                    self.max_wait = max(self.max_wait, self.wait[p])
+                else:
+                    self.wait[p] = 0
+            order = []
         for p in order:
             addr = field(cells, p, CELL_W)
             if p not in self.req_hold:
@@ -239,18 +344,22 @@ class Env:
         self.rd_pipe.append(granted)
         returning = self.rd_pipe.popleft()
         rets = []
+        skips = []
         datas = []
         for p, addr in returning:
             if addr in self.mem.freed:
                 self.error(f"cell {addr} read after its free")
             self.outstanding[p] -= 1
-            rets.append({"valid": 1, "port": p, "addr": addr,
-                         "next": self.mem.link.get(addr, 0)})
+            nxt = self.mem.link.get(addr, 0)
+            rets.append({"valid": 1, "port": p, "addr": addr, "next": nxt})
+            skips.append(self.mem.link.get(nxt, 0))
             datas.append(self.mem.data.get(addr, 0))
         while len(rets) < 2:
             rets.append({})
+            skips.append(0)
             datas.append(0)
         dut.i_rd_ret.value = pack_lanes(RD_RET_FIELDS, rets)
+        dut.i_rd_skip.value = skips[0] | (skips[1] << CELL_W)
         dut.i_rd_data.value = datas[0] | (datas[1] << (CELL_BYTES * 8))
 
         # link-only reads, lane by lane
@@ -276,8 +385,11 @@ class Env:
         # released chains, with the skid after ready falls
         if int(dut.o_rel_ready.value):
             self.rel_budget = PKT_SKID + 2
+            self.rel_low_run = 0
         else:
             self.rel_stalls += 1
+            self.rel_low_run += 1
+            self.rel_low_max = max(self.rel_low_max, self.rel_low_run)
         rel = []
         for _ in range(2):
             if self.rel_pending and self.rel_budget > 0 and self.rng.random() < 0.7:
@@ -303,6 +415,7 @@ class Env:
             lanes.append({})
         dut.i_deq_desc.value = pack_lanes(ENQ_FIELDS, lanes)
         dut.i_flush.value = self.flush
+        dut.i_wd_drop.value = self.wd_drop
 
     async def run(self, limit):
         for _ in range(limit):
@@ -318,7 +431,7 @@ class Env:
         errors = list(self.errors)
         disc_by_port = [[] for _ in range(self.num_ports)]
         for evt in self.discards:
-            if evt["reason"] != DROP_FLUSH or not evt["queue_valid"]:
+            if evt["reason"] not in (DROP_FLUSH, DROP_WATCHDOG) or not evt["queue_valid"]:
                 errors.append(f"bad discard event {evt}")
             disc_by_port[evt["qid"] // self.num_classes].append(evt)
         for p in range(self.num_ports):
@@ -488,6 +601,105 @@ async def flush_port(dut):
     await env.run(60000)
     env.check()
     assert env.discards, "no packet was discarded"
+
+
+@cocotb.test()
+async def shared_copies(dut):
+    """Copies of one stored packet on several ports, some flushed, free their cells once."""
+    env = await start(dut, 17, 61000)
+    env.tready_prob = 0.8
+    env.grant_prob = 0.8
+    n = env.num_ports
+    for _ in range(12 * n):
+        ports = env.rng.sample(range(n), env.rng.randint(2, n))
+        env.add_shared(ports, random_length(env.rng))
+        if env.rng.random() < 0.3:
+            env.add_packet(env.rng.randrange(n), random_length(env.rng))
+    for _ in range(1500):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.flush = 1
+    for _ in range(1500):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.flush = 0
+    await env.run(60000)
+    env.check()
+    copies = sum(e["copies"] for e in env.shared.values())
+    assert env.updates == copies, f"{env.updates} updates for {copies} copies"
+    assert env.discards, "no shared copy was discarded"
+
+
+@cocotb.test()
+async def watchdog_drop(dut):
+    """Queues under watchdog drop discard whole packets, and the other queues send."""
+    env = await start(dut, 18, 61000)
+    env.tready_prob = 0.7
+    n = env.num_ports
+    for p in range(n):
+        for _ in range(16):
+            env.add_packet(p, random_length(env.rng))
+    for _ in range(10):
+        env.add_shared(env.rng.sample(range(n), 2), random_length(env.rng))
+    # class 1 of every port and every class of port 0
+    drop = (1 << env.num_classes) - 1
+    for p in range(n):
+        drop |= 1 << (p * env.num_classes + 1)
+    for _ in range(200):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.wd_drop = drop
+    for _ in range(4000):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.wd_drop = 0
+    await env.run(60000)
+    env.check()
+    reasons = {e["reason"] for e in env.discards}
+    assert reasons == {DROP_WATCHDOG}, f"discard reasons {reasons}"
+    for e in env.discards:
+        assert drop >> e["qid"] & 1, f"discard from queue {e['qid']} without watchdog drop"
+
+
+@cocotb.test()
+async def same_bank_reads(dut):
+    """Every port reads bank 0 with the rotating grant, and no packet has a gap."""
+    env = await start(dut, 19, 61000)
+    env.rr_mode = True
+    for p in range(env.num_ports):
+        for _ in range(3):
+            env.add_packet(p, env.rng.choice([9216, 1518, 65, 257]), bank=0)
+    await env.run(60000)
+    env.check()
+    dut._log.info("longest read-grant wait %d cycles", env.max_wait)
+    assert env.max_wait >= env.num_ports - 2, f"longest wait only {env.max_wait} cycles"
+
+
+@cocotb.test()
+async def flush_isolation(dut):
+    """A port discarding at full rate leaves release ready and progressing for the others."""
+    env = await start(dut, 20, 61000)
+    env.gap_beats = 3
+    n = env.num_ports
+    for p in range(n):
+        for _ in range(60 if p == 0 else 12):
+            env.add_packet(p, env.rng.choice([64, 65, 129, 1518]) if p else 64)
+    env.flush = 1
+    released = []
+    for cycle in range(3000):
+        if cycle % 6 == 0:
+            env.add_chain(env.rng.choice([1, 2, 3]))
+        await FallingEdge(dut.i_clk)
+        env.step()
+        released.append(len(env.mem.freed))
+    env.flush = 0
+    await env.run(60000)
+    env.check()
+    dut._log.info("release ready low for at most %d cycles in a row", env.rel_low_max)
+    assert len([d for d in env.discards if d["qid"] // env.num_classes == 0]) > 20
+    assert env.rel_low_max <= PKT_SKID, f"release ready low for {env.rel_low_max} cycles"
+    for k in range(500, len(released), 500):
+        assert released[k] > released[k - 500], f"no free in cycles {k - 500} to {k}"
 
 
 PARAMS = {
