@@ -309,6 +309,16 @@ the egress port. From the first beat to the beat with ``o_tx_tlast``,
 ``i_tx_tready`` may be low at any time and for any number of cycles. Between
 packets ``o_tx_tvalid`` may be low.
 
+The egress stream can run at the bus rate, one 8-byte beat per cycle while
+``i_tx_tready`` is high, so a full cell lasts 16 cycles. No gap inside a
+packet is possible because every cell read of the buffer is granted within
+16 cycles of its request (``NUM_PORTS`` cycles, proven for up to 16 ports),
+which is no longer than one cell lasts. A port keeps two reads of its
+current packet in flight, holds up to three of its cells, and issues the
+read of a cell while the cell three places earlier is sent. Each read then
+has 32 cycles from issue to use, and it needs at most 22 (the grant bound,
+the buffer's return latency of 5 cycles and one cycle on each side).
+
 While packets are queued for a port that is not paused and ``i_tx_tready``
 is high, the port sends at no less than 25GbE line rate, counting 20 bytes of
 preamble and gap per packet.
@@ -818,6 +828,17 @@ register. While the bit is set:
   its queue, and their cells are freed,
 * new packets for port ``p`` are dropped at admission as ``DROP_FLUSH``,
 * egress port ``p`` emits nothing for a discarded packet.
+
+A queue that the PFC watchdog drops (see `PFC watchdog`_) is drained in the
+same way, while the other queues of its port keep sending. A packet of that queue
+that has not begun when it reaches the front of its egress port is discarded
+whole and counted as ``DROP_WATCHDOG``, and a packet that has begun is sent
+whole.
+
+Discarded packets are freed through the release path that also frees dropped
+packets. A flush never stops admission on the other ports, because
+discarded packets may fill at most the part of the release path that
+admission does not need.
 
 A packet whose first beat has been presented is completed before the flush
 takes the port. A packet that was selected but has not begun is either sent

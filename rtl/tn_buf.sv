@@ -304,8 +304,10 @@ module tn_buf
         .o_rd_next (link_next[b])
     );
 
+    // a bank can owe a skip to the last two cells of every port, so its queue is twice as deep
     tn_buf_link #(
-        .ROWS(ROWS)
+        .ROWS       (ROWS),
+        .QUEUE_DEPTH(2 * MAX_PORTS)
     ) u_skip (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),

@@ -2,12 +2,13 @@ tn_egr
 ======
 
 tn_egr turns selected descriptors into egress streams, frees the cells it has
-read and walks the chains of dropped packets for tn_adm. It is built from four
-modules. ``tn_egr_port`` is the engine of one egress port and is instantiated
+read, reports finished copies of multicast packets to tn_mcr and walks the
+chains of dropped and discarded packets. It is built from four modules. ``tn_egr_port`` is the engine of one egress port and is instantiated
 ``NUM_PORTS`` times. ``tn_egr_rel`` is the release engine with its input
 queue, and ``tn_egr_rel_lane`` is one of its two walker lanes. ``tn_egr``
 steers descriptors and read returns to the ports and arbitrates the two free
-lanes and the two discard event lanes.
+lanes and the finished-copy lanes (discard events, reference updates and
+discarded chains).
 
 Port engine
 -----------
@@ -18,19 +19,23 @@ in lane order. Each port has three packet contexts, used in selection order.
 The scheduler's credits allow ``SEL_DEPTH`` packets that have not started, and
 the third context holds the packet being sent or discarded.
 
-Cells are read in chain order. The first read of a packet uses ``desc.head``,
-and every later read uses the ``next`` field of the previous return, so a
-context has at most one read in flight. A read request is registered on
-``o_rd_req`` and ``o_rd_cell`` and held until ``i_rd_gnt``. The contexts
-share one request register, with the oldest context served first, and the
-port never has more than two reads between request and return. Returns are
-matched to their context and slot through a two-entry tag FIFO, because
-tn_buf returns a port's reads in grant order.
+Cells are read in chain order. Every read return carries two links of the
+chain: ``next`` (the following cell) and ``i_rd_skip`` (the cell after
+that, from tn_buf's skip links). A context keeps the next two addresses it
+may read, so it can have two reads in flight. The first read uses
+``desc.head``, and a two-cell packet reads ``desc.tail`` right behind it.
+When a read returns with no other read of the context in flight, its
+``next`` and skip become the next two addresses. When one is still in
+flight, the skip is the next address and the one after it comes with the
+later return.
 
-A context walking a chain issues one read every *L* + 2 cycles, where *L* is
-tn_buf's return latency counted from the grant. With the five-cycle latency
-of tn_buf a cell read takes seven cycles, against sixteen cycles to send a
-full cell.
+A read request is registered on ``o_rd_req`` and ``o_rd_cell`` and held
+until ``i_rd_gnt``. The contexts share one request register and two tags, so
+the port never has more than two reads between request and return. Only the
+oldest context that still has cells to read may issue, so the reads of the
+packet being sent are never queued behind those of a later packet. Returns
+are matched to their context and slot through the two-entry tag FIFO,
+because tn_buf returns a port's reads in grant order.
 
 Cell storage
 ------------
@@ -44,11 +49,20 @@ left over still cover what the older contexts need to reach three cells (or
 the rest of their packet), so the packet being sent never waits for a slot
 taken by a later one.
 
-With three cells, the next read of a long packet is issued as soon as the
-previous one returns and a slot is free, and it then has two cell times (32
-cycles) to come back. At tn_buf's latency this covers a grant wait of up to
-25 cycles for a single read, and two consecutive reads that each wait the
-16-cycle grant bound.
+Gap bound
+~~~~~~~~~
+
+The read of cell *j* of a packet is issued no later than the cycle in which
+cell *j* - 3 has been sent, because by then the slot is free, the address has
+come with the return of cell *j* - 2, and the request register has passed the
+read of cell *j* - 1. The request register passes one read per grant wait,
+at most 16 cycles at the read-grant bound, which is the time of one full cell
+at the bus rate. From issue to use a read takes at most 22 cycles: one cycle
+into the request register, up to 15 waiting, the return latency *L* = 5 and
+one cycle to load the slot. Cell *j* is therefore held at least 10 cycles
+before its first beat is due, and a packet cannot have a gap as long as the
+read-grant bound does not exceed 16 cycles. At the start the packet holds
+two cells, which covers the first read issued after it.
 
 With two short packets buffered behind the one being sent, the next packet's
 cells are normally read before the current packet ends. The unit testbench
@@ -77,43 +91,89 @@ output              value
 Frees
 -----
 
-Every cell of a packet is freed when its read returns, since its data is then
-held in a slot. The free carries the return's address and the ingress port
-and group of the descriptor that owns the read. The two return lanes map onto
-the two free lanes, so inline frees never exceed the free slots and need no
-FIFO. Copies with ``desc.shared`` set are treated as single copies in this
-build, which is correct only while multicast is not built.
+Every cell of a unicast packet (``desc.copies`` of 1) is freed when its read
+returns, since its data is then held in a slot. The free carries the
+return's address and the ingress port and group of the descriptor that owns
+the read. The two return lanes map onto the two free lanes, so inline frees
+never exceed the free slots and need no FIFO. Cells of a shared copy
+(``desc.copies`` above 1) are read but never freed inline.
 
 ``o_free`` is registered. Inline frees are placed first, in return lane
 order, and the release engine fills the lanes left over, alternating which of
-its lanes goes first.
+its lanes goes first. Inline frees come only from cells that are sent,
+because discarded packets are freed by the release engine. At line rate the
+sent cells of 16 ports use at most 1.4 free slots per cycle (64-byte
+packets), which leaves the release engine at least 0.6.
+
+Shared copies
+-------------
+
+A context of a shared copy owes one reference update. It is owed when the
+last read of the copy returns, or when a discard of the copy ends, and the
+update names the descriptor's ``tail``, ``copies``, ``head``, ``cells``,
+``port`` and ``pg``. A discarded shared copy needs no walk, because its
+descriptor already holds the tail.
+
+Each port has one record register that carries at most one finished copy:
+a discard event, a discarded chain, a reference update, or an event together
+with its chain or update. A context that owes a record keeps its
+descriptor until the record is taken, and no context of the port starts or
+begins a discard while another context owes one. This keeps the contexts in
+use at three, and it keeps the discard events of a port in selection order.
+
+tn_egr takes up to two records per cycle, from the lowest and the highest
+waiting port, onto ``o_disc_evt``, ``o_ref_upd`` and the release queue, all
+registered. A record with a chain or an update is taken only while the
+release engine shows room (below). When both records carry updates whose
+tails lie in one bank, only the lower port is taken, and the other waits for
+a later cycle.
+
+Each answer on ``i_ref_ret`` with ``last`` set enters the release queue as a
+chain. Answers come a fixed number of cycles after their update, without
+backpressure, so the room for the chain is taken when the update is issued.
 
 Flush
 -----
 
-While ``i_flush[p]`` is set, a context that reaches the send pointer before
-it has started is discarded instead of sent. ``o_desc_taken`` pulses as for a
-start, the chain is read with ordinary data reads, and each cell is dropped
-from its slot, at most one per cycle, after it has been freed at its return.
-When the last cell has been dropped the port raises one ``DROP_FLUSH`` event
-with ``queue_valid``, the queue, and the ingress port and group of the
-descriptor. A packet whose first beat has been presented is completed
-normally.
-
-Each port holds one pending event. ``tn_egr`` forwards up to two per cycle on
-``o_disc_evt``, the lowest and the highest waiting port, and a port whose
-event is still pending holds back the end of its next discard.
+While ``i_flush[p]`` is set, or the bit of the packet's queue in
+``i_wd_drop`` is set, a context that reaches the send pointer before it has
+started is discarded instead of sent. ``o_desc_taken`` pulses as for a start.
+The context issues no further reads. Cells already held are dropped from
+their slots, one per cycle, and reads in flight are awaited (a unicast cell
+that returns is freed inline as usual). The discard then ends and the
+context owes a record with a ``DROP_FLUSH`` event (``DROP_WATCHDOG`` when
+only the queue's watchdog bit was set), with ``queue_valid``, the queue and
+the ingress port and group. A unicast copy adds the rest of its chain (the
+next address to read and the cells not yet read) for the release engine,
+and a shared copy adds its reference update unless it was already sent. A
+packet whose first beat has been presented is completed normally.
 
 ``o_port_idle[p]`` is registered and set when port *p* has no context in use,
-no beat in its output register and no pending discard event.
+no beat in its output register and no record waiting.
 
 Release engine
 --------------
 
-Chains from ``i_rel`` enter a 64-entry queue in flops, two per cycle in lane
-order. ``o_rel_ready`` is registered and falls once the queue holds more than
-44 entries, which leaves room for the two entries of the cycle it falls and
-``PKT_SKID`` entries after, with two to spare.
+Chains enter a 64-entry queue in flops, up to six per cycle: two from
+``i_rel``, two discarded chains and two answers with ``last`` set. The
+engine counts the queue entries plus the updates whose answer has not come
+(the total below).
+
+================ ========== ====================================================
+limit            total      effect
+================ ========== ====================================================
+ready            44         ``o_rel_ready`` (registered) is high while the total
+                            is at most 44, which leaves room for the two entries
+                            of the cycle it falls and ``PKT_SKID`` after, with
+                            two to spare
+egress room      24         records with a chain or an update are taken while
+                            the total is at most 24, which allows for the picks
+                            of two cycles that the registered room has not seen
+================ ========== ====================================================
+
+Discarded packets therefore never use the 16 entries between the egress
+limit and the ready limit, and a flush cannot hold ``o_rel_ready`` low while
+the engine drains faster than admission drops.
 
 Up to two chains per cycle leave the queue for the two lanes, each lane with
 eight walkers. A walker holds the current cell of its chain, the cells left,
@@ -144,10 +204,15 @@ frees per cycle for chains of one to 20 cells with every free slot available.
 Assertions
 ----------
 
-* A port has at most two reads between request and return, and a return
-  arrives only with a read outstanding.
+* A port has at most two reads between request and return, the reads in
+  flight of its contexts add up to its tags, and a return arrives only with a
+  read outstanding.
+* A port's record is held until it is taken, and the two update lanes of a
+  cycle name tails in distinct banks.
+* The release queue never overflows counting the answers owed, and no answer
+  arrives without an update in flight.
 * Read and link requests are held until granted.
-* Every descriptor finds a free context.
+* Every descriptor finds a free context that owes no record.
 * The slots in use equal the cells held plus the reads in flight.
 * ``o_tx_tvalid`` never drops inside a packet, and a beat is held while
   ``i_tx_tready`` is low.

@@ -87,11 +87,24 @@ is hidden from the comparison when a newer one arrives. A link read issued in
 *s+1* or later therefore returns the value written with the lane presented
 in *s+1*.
 
-The queue cannot overflow. Only the last written cell of each ingress port
-can still receive a link write, so at most ``NUM_PORTS`` such cells lie in
-one bank when the queue starts to fill. While the queue is not empty it
-drains one entry per cycle, and at most one new cell per cycle is written
-into the bank. The occupancy therefore stays at or below ``NUM_PORTS``.
+Each bank holds two more link RAMs of the same shape, each behind its own
+write queue. The skip bank holds, for every cell, the cell two places later
+in its packet. tn_buf keeps the last two cells written by each ingress port,
+and a lane that links cell *p* to the new cell also writes ``skip[c] = addr``
+for the cell *c* before *p*, when *p* itself was written with a link to *c*.
+The skip is read with the link by every data read and returned on
+``o_rd_skip``, which lets tn_egr keep two reads of one packet in flight. The
+link copy receives the same writes as the link bank and serves only the
+link-only reads of the release engine.
+
+The queues cannot overflow. Only the last written cell of each ingress port
+can still receive a link write, and a cell can be written into a bank at
+most once per cycle, while the queue drains one entry per cycle whenever it
+is not empty. The sum of the queue occupancy and the number of ports whose
+last cell lies in the bank therefore never exceeds ``NUM_PORTS`` + 1, and
+the occupancy never exceeds ``NUM_PORTS``. A skip write goes to the cell
+before a port's last cell, so up to two cells per port can still receive
+one, and the skip queue holds ``2 * MAX_PORTS`` (32) entries.
 
 Read scheduler
 ~~~~~~~~~~~~~~
@@ -100,9 +113,9 @@ The scheduler grants up to two of the ports' requests per cycle, in distinct
 banks. The first grant goes to the first requesting port at or after a
 rotating pointer. The second grant goes to the first requesting port, in the
 same rotation, whose cell lies in another bank. The pointer then moves to
-the port after the first grant. Link-only reads take the link banks that no
-data read of the same cycle uses, lane 0 first, and two link-only reads are
-never granted in one bank.
+the port after the first grant. Link-only reads use the link copy, which no
+data read touches. Both lanes are granted unless they ask for one bank. Such
+a tie is won by the lane that lost the previous one.
 
 A read granted in cycle *g* uses its banks in RAM cycle *g+3*.
 ``o_wr_bank_free`` in cycle *g+1* is the complement of the banks granted in
@@ -125,8 +138,22 @@ SymbiYosys proves it without a depth limit, using abc pdr, at 4 and 16 ports
 with 16 cells and idle write lanes in ``tn_buf_grant_n4.sby`` and
 ``tn_buf_grant_n16.sby``.
 
-Link-only reads have no bound of their own. A release lane whose link bank
-is read by a data read in every cycle waits until that stream of reads ends.
+A link-only request is granted in the cycle it is presented or in the next
+one. This is checked by the assertion ``link_grant_bound`` and proven with
+the read-grant bound in the same two proofs.
+
+Write queue bound
+~~~~~~~~~~~~~~~~~
+
+SymbiYosys proves that neither the link queue (``NUM_PORTS`` entries) nor
+the skip queue (``2 * NUM_PORTS`` entries) of one bank overflows, at 4 and
+16 ports, in ``tn_buf_link_n4.sby`` and ``tn_buf_link_n16.sby``. The
+testbench drives one bank from an abstract ingress: each cycle two lanes of
+distinct ports each write a new cell, at most one of them into this bank,
+and a lane that continues a packet writes the link of its port's last cell
+and the skip of the cell before it when those cells lie in the bank. Rows,
+link values and reads are tied off, because they do not affect the
+occupancy.
 
 Latencies
 ---------
@@ -148,6 +175,8 @@ Latencies
      - 5
    * - link-only read grant to ``o_lnk_ret``
      - 5
+   * - link-only request to grant
+     - at most 1
    * - read grant to ``o_wr_bank_free``
      - 1
 

@@ -12,6 +12,7 @@ module tn_buf_grant_formal
     input  logic        [NUM_PORTS-1:0][     CELL_W-1:0] i_rd_cell,
     output logic        [NUM_PORTS-1:0]                  o_rd_gnt,
     output tn_rd_ret_t  [          1:0]                  o_rd_ret,
+    output logic        [          1:0][     CELL_W-1:0] o_rd_skip,
     output logic        [          1:0][CELL_DATA_W-1:0] o_rd_data,
     input  tn_lnk_req_t [          1:0]                  i_lnk_req,
     output logic        [          1:0]                  o_lnk_gnt,
@@ -33,6 +34,7 @@ module tn_buf_grant_formal
       .i_rd_cell     (i_rd_cell),
       .o_rd_gnt      (o_rd_gnt),
       .o_rd_ret      (o_rd_ret),
+      .o_rd_skip     (o_rd_skip),
       .o_rd_data     (o_rd_data),
       .i_lnk_req     (i_lnk_req),
       .o_lnk_gnt     (o_lnk_gnt),
@@ -62,10 +64,27 @@ module tn_buf_grant_formal
     end
   end
 
-  // read-grant bound
+  // cycles each link-only request has waited
+  logic [1:0][1:0] lnk_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!i_rst_n) lnk_wait_r[lane] <= '0;
+      else if (i_lnk_req[lane].valid && !o_lnk_gnt[lane]) lnk_wait_r[lane] <= lnk_wait_r[lane] + 1'b1;
+      else lnk_wait_r[lane] <= '0;
+    end
+  end
+
+  // read-grant bounds
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_bound
     always_comb begin
       if (started_r && i_rst_n) assert (wait_r[p] < WAIT_W'(NUM_PORTS));
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_link_bound
+    always_comb begin
+      if (started_r && i_rst_n) assert (lnk_wait_r[lane] < 2'd2);
     end
   end
 
