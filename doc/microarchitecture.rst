@@ -138,12 +138,12 @@ tn_egr presents registered read requests ``o_rd_req[p]`` with
 with ``o_rd_gnt`` (combinational). A granted request is consumed at the end
 of the cycle. Each read returns on ``o_rd_ret`` and ``o_rd_data`` a fixed
 number of cycles later, with the port, the address, the cell's data and
-its link (``next``). A port has at most two reads outstanding, and returns
-come in grant order.
+its link (``next``), and on ``o_rd_skip`` the link after that one. A port has
+at most two reads outstanding, and returns come in grant order.
 
 Link-only reads for the release engine use ``i_lnk_req``, ``o_lnk_gnt`` and
-``o_lnk_ret`` in the same way, lane by lane. They use link banks that no
-data read uses in that cycle.
+``o_lnk_ret`` in the same way, lane by lane. They read a copy of the links
+that data reads do not use, and each is granted within one cycle.
 
 Frees
 -----

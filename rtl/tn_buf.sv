@@ -180,7 +180,7 @@ module tn_buf
     end
   end
 
-  // skip links: a cell written with a link also gives the cell two back its skip
+  // skip writes
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [PORT_IDX_W-1:0] port;
@@ -358,7 +358,7 @@ module tn_buf
   logic [     BANK_W:0]               busy_count;
   logic [     BANK_W:0]               data_rd_count;
   logic [     BANK_W:0]               copy_rd_count;
-  logic [            1:0][       1:0] lnk_wait_r;
+  logic [          1:0][         1:0] lnk_wait_r;
   logic [     BANK_W:0]               bank_wr_count;
   logic [     BANK_W:0]               ram_stage_reads;
   logic [     BANK_W:0]               ram_stage_links;
@@ -395,8 +395,8 @@ module tn_buf
     ram_stage_links  = '0;
     ram_stage_writes = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      ram_stage_reads = ram_stage_reads + (BANK_W + 1)'(rd_pipe_r[RAM_STAGE][lane].valid);
-      ram_stage_links = ram_stage_links + (BANK_W + 1)'(lnk_pipe_r[RAM_STAGE][lane].valid);
+      ram_stage_reads  = ram_stage_reads + (BANK_W + 1)'(rd_pipe_r[RAM_STAGE][lane].valid);
+      ram_stage_links  = ram_stage_links + (BANK_W + 1)'(lnk_pipe_r[RAM_STAGE][lane].valid);
       ram_stage_writes = ram_stage_writes + (BANK_W + 1)'(wr_r[lane].valid);
     end
   end

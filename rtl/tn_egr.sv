@@ -5,34 +5,34 @@ module tn_egr
     parameter int unsigned NUM_CELLS   = 32768,
     parameter int unsigned NUM_CLASSES = 8
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  tn_enq_t      [          1:0]                  i_deq_desc,
-    output logic         [NUM_PORTS-1:0]                  o_desc_taken,
-    input  logic         [NUM_PORTS-1:0]                  i_flush,
-    input  logic         [NUM_PORTS*NUM_CLASSES-1:0]      i_wd_drop,
-    output logic         [NUM_PORTS-1:0]                  o_port_idle,
-    output logic         [NUM_PORTS-1:0]                  o_rd_req,
-    output logic         [NUM_PORTS-1:0][     CELL_W-1:0] o_rd_cell,
-    input  logic         [NUM_PORTS-1:0]                  i_rd_gnt,
-    input  tn_rd_ret_t   [          1:0]                  i_rd_ret,
-    input  logic         [          1:0][     CELL_W-1:0] i_rd_skip,
-    input  logic         [          1:0][CELL_DATA_W-1:0] i_rd_data,
-    input  tn_rel_t      [          1:0]                  i_rel,
-    output logic                                          o_rel_ready,
-    output tn_lnk_req_t  [          1:0]                  o_lnk_req,
-    input  logic         [          1:0]                  i_lnk_gnt,
-    input  tn_lnk_ret_t  [          1:0]                  i_lnk_ret,
-    output tn_free_t     [          1:0]                  o_free,
-    output tn_drop_evt_t [          1:0]                  o_disc_evt,
-    output tn_ref_upd_t  [          1:0]                  o_ref_upd,
-    input  tn_ref_ret_t  [          1:0]                  i_ref_ret,
-    output logic         [NUM_PORTS-1:0]                  o_tx_tvalid,
-    input  logic         [NUM_PORTS-1:0]                  i_tx_tready,
-    output logic         [NUM_PORTS-1:0][     DATA_W-1:0] o_tx_tdata,
-    output logic         [NUM_PORTS-1:0][     KEEP_W-1:0] o_tx_tkeep,
-    output logic         [NUM_PORTS-1:0]                  o_tx_tlast,
-    output logic         [NUM_PORTS-1:0]                  o_tx_tuser
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
+    input  tn_enq_t      [                      1:0]                  i_deq_desc,
+    output logic         [            NUM_PORTS-1:0]                  o_desc_taken,
+    input  logic         [            NUM_PORTS-1:0]                  i_flush,
+    input  logic         [NUM_PORTS*NUM_CLASSES-1:0]                  i_wd_drop,
+    output logic         [            NUM_PORTS-1:0]                  o_port_idle,
+    output logic         [            NUM_PORTS-1:0]                  o_rd_req,
+    output logic         [            NUM_PORTS-1:0][     CELL_W-1:0] o_rd_cell,
+    input  logic         [            NUM_PORTS-1:0]                  i_rd_gnt,
+    input  tn_rd_ret_t   [                      1:0]                  i_rd_ret,
+    input  logic         [                      1:0][     CELL_W-1:0] i_rd_skip,
+    input  logic         [                      1:0][CELL_DATA_W-1:0] i_rd_data,
+    input  tn_rel_t      [                      1:0]                  i_rel,
+    output logic                                                      o_rel_ready,
+    output tn_lnk_req_t  [                      1:0]                  o_lnk_req,
+    input  logic         [                      1:0]                  i_lnk_gnt,
+    input  tn_lnk_ret_t  [                      1:0]                  i_lnk_ret,
+    output tn_free_t     [                      1:0]                  o_free,
+    output tn_drop_evt_t [                      1:0]                  o_disc_evt,
+    output tn_ref_upd_t  [                      1:0]                  o_ref_upd,
+    input  tn_ref_ret_t  [                      1:0]                  i_ref_ret,
+    output logic         [            NUM_PORTS-1:0]                  o_tx_tvalid,
+    input  logic         [            NUM_PORTS-1:0]                  i_tx_tready,
+    output logic         [            NUM_PORTS-1:0][     DATA_W-1:0] o_tx_tdata,
+    output logic         [            NUM_PORTS-1:0][     KEEP_W-1:0] o_tx_tkeep,
+    output logic         [            NUM_PORTS-1:0]                  o_tx_tlast,
+    output logic         [            NUM_PORTS-1:0]                  o_tx_tuser
 );
 
   localparam int unsigned CLASS_BITS = $clog2(NUM_CLASSES);
@@ -174,7 +174,7 @@ module tn_egr
   end
 
   // finished copies, lowest and highest waiting port
-  // chains and updates need room in the release queue, and two updates need tails in distinct banks
+  // two updates whose tails share a bank are split over two cycles
   always_comb begin
     logic                  low_found;
     logic                  high_found;
@@ -206,10 +206,10 @@ module tn_egr
         && !(port_upd[low].valid && port_upd[high].valid
              && port_upd[low].tail[BANK_W-1:0] == port_upd[high].tail[BANK_W-1:0]);
 
-    fin_ack     = '0;
-    disc_nxt    = '0;
+    fin_ack = '0;
+    disc_nxt = '0;
     egr_rel_nxt = '0;
-    upd_nxt     = '0;
+    upd_nxt = '0;
     if (low_found) begin
       fin_ack[low]   = 1'b1;
       disc_nxt[0]    = port_disc[low];

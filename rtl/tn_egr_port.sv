@@ -271,7 +271,7 @@ module tn_egr_port
       ctx_owe_nxt[send_ctx] = 1'b1;
     end
 
-    // read issue, one request register and two reads per port in flight
+    // read issue
     // a younger context reads only once every older one has issued its last read
     slot_found = 1'b0;
     issue_slot = '0;
@@ -293,7 +293,7 @@ module tn_egr_port
       end
       if ((ctx_state_r[c] == CTX_LOADED || ctx_state_r[c] == CTX_SEND)
           && ctx_rd_left_r[c] != '0 && !blocked) begin
-        blocked   = 1'b1;
+        blocked = 1'b1;
         issue_ctx = c;
         issue = ctx_addr_ok_r[c] && ctx_busy_r[c] < BUSY_W'(2)
             && 32'(ctx_held_r[c]) + 32'(ctx_busy_r[c]) < CTX_CELLS;
@@ -314,7 +314,7 @@ module tn_egr_port
     end
 
     // read return, appended after any cell consumed above
-    // the return carries the next two links; which one is needed depends on the reads still out
+    // with another read of the context still out, the skip is the next address
     ret_order = ctx_busy_r[ret_ctx] + BUSY_W'(issue && issue_ctx == ret_ctx);
     if (i_ret_valid) begin
       ctx_busy_nxt[ret_ctx]                        = ctx_busy_nxt[ret_ctx] - 1'b1;
@@ -343,7 +343,7 @@ module tn_egr_port
     end
 
     // finished copy record, oldest context first
-    // a shared copy read in full before its discard ended leaves its update first and its event later
+    // a shared copy read in full before its discard ends sends its update first and its event later
     fin_found = 1'b0;
     fin_ctx   = '0;
     for (int k = NUM_CTX - 1; k >= 0; k--) begin
@@ -359,28 +359,28 @@ module tn_egr_port
     end
     fin_load = !fin_valid || i_fin_ack;
     if (fin_load) begin
-      disc_nxt             = '0;
-      rel_nxt              = '0;
-      upd_nxt              = '0;
+      disc_nxt = '0;
+      rel_nxt = '0;
+      upd_nxt = '0;
       disc_nxt.valid       = fin_found && ctx_reason_r[fin_ctx] != DROP_NONE
           && ctx_state_r[fin_ctx] != CTX_DISCARD;
-      disc_nxt.reason      = ctx_reason_r[fin_ctx];
+      disc_nxt.reason = ctx_reason_r[fin_ctx];
       disc_nxt.queue_valid = 1'b1;
-      disc_nxt.qid         = ctx_enq_r[fin_ctx].qid;
-      disc_nxt.port        = ctx_enq_r[fin_ctx].desc.port;
-      disc_nxt.pg          = ctx_enq_r[fin_ctx].desc.pg;
-      rel_nxt.valid        = fin_found && !shared[fin_ctx] && ctx_rd_left_r[fin_ctx] != '0;
-      rel_nxt.head         = ctx_rd_addr_r[fin_ctx];
-      rel_nxt.cells        = ctx_rd_left_r[fin_ctx];
-      rel_nxt.port         = ctx_enq_r[fin_ctx].desc.port;
-      rel_nxt.pg           = ctx_enq_r[fin_ctx].desc.pg;
-      upd_nxt.valid        = fin_found && shared[fin_ctx] && ctx_upd_r[fin_ctx];
-      upd_nxt.tail         = ctx_enq_r[fin_ctx].desc.tail;
-      upd_nxt.copies       = ctx_enq_r[fin_ctx].desc.copies;
-      upd_nxt.head         = ctx_enq_r[fin_ctx].desc.head;
-      upd_nxt.cells        = ctx_enq_r[fin_ctx].desc.cells;
-      upd_nxt.port         = ctx_enq_r[fin_ctx].desc.port;
-      upd_nxt.pg           = ctx_enq_r[fin_ctx].desc.pg;
+      disc_nxt.qid = ctx_enq_r[fin_ctx].qid;
+      disc_nxt.port = ctx_enq_r[fin_ctx].desc.port;
+      disc_nxt.pg = ctx_enq_r[fin_ctx].desc.pg;
+      rel_nxt.valid = fin_found && !shared[fin_ctx] && ctx_rd_left_r[fin_ctx] != '0;
+      rel_nxt.head = ctx_rd_addr_r[fin_ctx];
+      rel_nxt.cells = ctx_rd_left_r[fin_ctx];
+      rel_nxt.port = ctx_enq_r[fin_ctx].desc.port;
+      rel_nxt.pg = ctx_enq_r[fin_ctx].desc.pg;
+      upd_nxt.valid = fin_found && shared[fin_ctx] && ctx_upd_r[fin_ctx];
+      upd_nxt.tail = ctx_enq_r[fin_ctx].desc.tail;
+      upd_nxt.copies = ctx_enq_r[fin_ctx].desc.copies;
+      upd_nxt.head = ctx_enq_r[fin_ctx].desc.head;
+      upd_nxt.cells = ctx_enq_r[fin_ctx].desc.cells;
+      upd_nxt.port = ctx_enq_r[fin_ctx].desc.port;
+      upd_nxt.pg = ctx_enq_r[fin_ctx].desc.pg;
       if (fin_found) begin
         ctx_owe_nxt[fin_ctx] = 1'b0;
         ctx_upd_nxt[fin_ctx] = 1'b0;
@@ -529,12 +529,12 @@ module tn_egr_port
   ) : alloc_ptr_r] == CTX_FREE);
 
   a_slots_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'($countones(slot_busy_r)) == held_total + busy_total);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+      slot_busy_r
+  )) == held_total + busy_total);
 
   a_fin_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fin_valid && !i_fin_ack |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin_valid && !i_fin_ack |=> $stable(
       o_disc
   ) && $stable(
       o_rel

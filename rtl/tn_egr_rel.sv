@@ -73,7 +73,7 @@ module tn_egr_rel
       end
     end
 
-    // arrivals: dropped packets, discarded copies, last copies of shared packets
+    // dropped packets, discarded copies and last copies of shared packets
     arrival[0] = i_rel[0];
     arrival[1] = i_rel[1];
     arrival[2] = i_egr_rel[0];

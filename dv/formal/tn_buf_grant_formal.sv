@@ -70,7 +70,8 @@ module tn_buf_grant_formal
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (!i_rst_n) lnk_wait_r[lane] <= '0;
-      else if (i_lnk_req[lane].valid && !o_lnk_gnt[lane]) lnk_wait_r[lane] <= lnk_wait_r[lane] + 1'b1;
+      else if (i_lnk_req[lane].valid && !o_lnk_gnt[lane])
+        lnk_wait_r[lane] <= lnk_wait_r[lane] + 1'b1;
       else lnk_wait_r[lane] <= '0;
     end
   end

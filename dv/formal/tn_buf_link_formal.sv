@@ -7,18 +7,15 @@ module tn_buf_link_formal
     localparam int unsigned LINK_DEPTH = NUM_PORTS,
     localparam int unsigned SKIP_DEPTH = 2 * NUM_PORTS
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic [          1:0]                 i_lane_valid,
-    input logic [          1:0][PORT_IDX_W-1:0] i_lane_port,
-    input logic [          1:0]                 i_lane_link,
-    input logic [          1:0]                 i_lane_here
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic [1:0]                 i_lane_valid,
+    input logic [1:0][PORT_IDX_W-1:0] i_lane_port,
+    input logic [1:0]                 i_lane_link,
+    input logic [1:0]                 i_lane_here
 );
 
-  // One bank seen from the ingress ports. A lane writes the next cell of its port, which may lie
-  // in this bank, and when it continues a packet it writes the link of the port's previous cell
-  // and the skip of the cell before that. Rows, link values and reads do not change the queue
-  // counts, so they are tied off to keep the state small.
+  // rows, link values and reads do not change the queue counts, so they are tied off
 
   // start in reset
   // the solver takes its first state from this initial value
@@ -38,11 +35,11 @@ module tn_buf_link_formal
     assume (!(i_lane_valid[0] && i_lane_valid[1] && i_lane_here[0] && i_lane_here[1]));
   end
 
-  // last cell of each port in this bank, and cell before it in this bank within the same packet
+  // cells of each port that can still take a link or a skip in this bank
   logic [NUM_PORTS-1:0] last_here_r;
   logic [NUM_PORTS-1:0] prev_here_r;
-  logic [        1:0] link_wr;
-  logic [        1:0] skip_wr;
+  logic [          1:0] link_wr;
+  logic [          1:0] skip_wr;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
