@@ -43,11 +43,10 @@ Cell storage
 Each port holds five 1,024-bit cell slots in flops. A slot is taken when a
 read is issued and given back when the last beat of its cell has been loaded
 into the output register. A context may hold at most three cells, counting
-the one in flight, which is enough for the packet being sent and the first
-two cells of the next one. A younger context takes a slot only if the slots
-left over still cover what the older contexts need to reach three cells (or
-the rest of their packet), so the packet being sent never waits for a slot
-taken by a later one.
+those in flight. Because a younger context reads only after every older one
+has issued its last read, the packet being sent never waits for a slot or a
+tag taken by a later one, and its three cells and the first two of the next
+packet fit in the five slots.
 
 Gap bound
 ~~~~~~~~~
@@ -227,27 +226,60 @@ Verification
 ------------
 
 ``dv/unit/test_egr.py`` drives tn_egr with a model of tn_buf (fixed-latency
-data and link reads of a filled memory, two grants per cycle in distinct
-banks, and in one test a 16-cycle wait on at most one read in three), a
-scheduler model that keeps ``SEL_DEPTH`` credits per port, and a
-release sender that uses the full ``PKT_SKID`` allowance. It checks every
-packet's bytes, ``tkeep`` and ``tuser``, the discard events, and that every
-cell is freed exactly once to its ingress port and group and never before its
-data or link was read. It runs with ``pytest dv/unit/test_egr.py`` at 4 ports,
-4,096 cells and 4 classes and at 16 ports, 32,768 cells and 8 classes.
+data and link reads of a filled memory with ``next`` and skip links, two
+grants per cycle in distinct banks), a scheduler model that keeps
+``SEL_DEPTH`` credits per port, a release sender that uses the full
+``PKT_SKID`` allowance, and a model of tn_mcr that counts the updates of each
+stored packet and answers them four cycles later. It checks every packet's
+bytes, ``tkeep`` and ``tuser``, the discard events and their reasons, and
+that every cell is freed exactly once to its ingress port and group, never
+before its data or link was read and, for a shared packet, never before its
+last copy has finished. A case ends as soon as every packet has been sent or
+discarded and every cell freed. It runs with ``pytest dv/unit/test_egr.py``
+at 4 ports, 4,096 cells and 4 classes and at 16 ports, 32,768 cells and 8
+classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - result at 16 ports
+   * - ``mixed_traffic``, ``back_to_back``, ``long_read_waits``, ``flush_port``
+     - random unicast traffic, line rate, 16-cycle read waits, flush
+     - pass, no idle cycle between queued packets at line rate
+   * - ``release_rate``
+     - 400 chains of 1 to 20 cells, every free slot available
+     - 1.88 frees per cycle
+   * - ``shared_copies``
+     - packets with 2 to ``NUM_PORTS`` copies, port 0 flushed for 1,500
+       cycles
+     - pass, one update per copy, every chain released once
+   * - ``watchdog_drop``
+     - watchdog drop on class 1 of every port and all of port 0
+     - pass, every discard is ``DROP_WATCHDOG`` from a dropped queue
+   * - ``same_bank_reads``
+     - every cell in bank 0, tn_buf's rotating grant, 9,216-byte packets,
+       ``i_tx_tready`` always high
+     - pass, no gap, longest grant wait 15 cycles
+   * - ``flush_isolation``
+     - port 0 flushed with 64-byte packets, the others at line rate, a chain
+       every 6 cycles
+     - pass, ``o_rel_ready`` low for at most 1 cycle in a row
 
 Known limitations
 -----------------
 
-* The chain allows one read in flight per packet, so a long packet stays
-  gapless only while its reads are granted within about nine cycles on
-  average. A run of three or more reads that each wait the full grant bound
-  underruns the packet.
+* The release engine has no reserved free slot. It uses the slots that
+  inline frees of sent cells leave, which is at least 0.6 per cycle at line
+  rate but can fall to none while every port sends back-to-back 64-byte
+  packets with ``i_tx_tready`` held high.
 * The first packets after a port has been idle wait for their reads together,
   so a two-cell packet right behind a short first packet can start a few
   cycles late.
-* Discarded packets are read with data reads, which takes read bandwidth from
-  other ports during a flush.
-* Discard events are forwarded lowest and highest port first. A port in the
-  middle waits while both ends keep raising events, though each of them needs
-  several cycles per packet.
+* A port whose record (discard event, chain or update) waits holds back the
+  start of its next packet, so a multicast copy can start a few cycles later
+  than a unicast packet would.
+* Records are taken lowest and highest port first. A port in the middle waits
+  while both ends keep raising records, though each of them needs several
+  cycles per packet.

@@ -148,12 +148,22 @@ Write queue bound
 SymbiYosys proves that neither the link queue (``NUM_PORTS`` entries) nor
 the skip queue (``2 * NUM_PORTS`` entries) of one bank overflows, at 4 and
 16 ports, in ``tn_buf_link_n4.sby`` and ``tn_buf_link_n16.sby``. The
-testbench drives one bank from an abstract ingress: each cycle two lanes of
-distinct ports each write a new cell, at most one of them into this bank,
-and a lane that continues a packet writes the link of its port's last cell
-and the skip of the cell before it when those cells lie in the bank. Rows,
-link values and reads are tied off, because they do not affect the
-occupancy.
+testbench drives one bank from an abstract ingress that counts ports rather
+than naming them: ports whose last cell lies in the bank, and ports whose
+cell before the last lies there and is linked to it. In every cycle two
+lanes of two ports each write a new cell, at most one of them into the bank,
+and a lane that continues a packet writes the link of a counted last cell or
+the skip of a counted earlier cell. Rows, link values and reads are tied
+off, because they do not affect the occupancy, and the queue's own
+assertions are left to simulation.
+
+The proof is by induction (smtbmc, depth 3) with these invariants: the
+queue entries form one run from the head, the link queue occupancy plus the
+counted last cells is at most ``NUM_PORTS`` + 1, and the skip queue
+occupancy plus both counts is at most ``2 * NUM_PORTS`` + 1. It takes 15
+seconds at 16 ports (``make formal``). The link queue does reach
+``NUM_PORTS`` entries, and a skip queue of only ``NUM_PORTS`` entries fails
+the proof.
 
 Latencies
 ---------
