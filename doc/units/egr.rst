@@ -3,7 +3,8 @@ tn_egr
 
 tn_egr turns selected descriptors into egress streams, frees the cells it has
 read, reports finished copies of multicast packets to tn_mcr and walks the
-chains of dropped and discarded packets. It is built from four modules. ``tn_egr_port`` is the engine of one egress port and is instantiated
+chains of dropped and discarded packets. It is built from four modules.
+``tn_egr_port`` is the engine of one egress port and is instantiated
 ``NUM_PORTS`` times. ``tn_egr_rel`` is the release engine with its input
 queue, and ``tn_egr_rel_lane`` is one of its two walker lanes. ``tn_egr``
 steers descriptors and read returns to the ports and arbitrates the two free
@@ -99,10 +100,10 @@ never exceed the free slots and need no FIFO. Cells of a shared copy
 
 ``o_free`` is registered. Inline frees are placed first, in return lane
 order, and the release engine fills the lanes left over, alternating which of
-its lanes goes first. Inline frees come only from cells that are sent,
-because discarded packets are freed by the release engine. At line rate the
-sent cells of 16 ports use at most 1.4 free slots per cycle (64-byte
-packets), which leaves the release engine at least 0.6.
+its lanes goes first. Discarded packets are freed by the release engine, so
+apart from reads already in flight when a discard begins, inline frees come
+only from cells that are sent. A flush therefore takes no free slot from the
+release engine.
 
 Shared copies
 -------------
@@ -271,9 +272,8 @@ Known limitations
 -----------------
 
 * The release engine has no reserved free slot. It uses the slots that
-  inline frees of sent cells leave, which is at least 0.6 per cycle at line
-  rate but can fall to none while every port sends back-to-back 64-byte
-  packets with ``i_tx_tready`` held high.
+  inline frees of sent cells leave, which can fall to none while the ports
+  together read two cells in every cycle.
 * The first packets after a port has been idle wait for their reads together,
   so a two-cell packet right behind a short first packet can start a few
   cycles late.

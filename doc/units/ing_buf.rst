@@ -161,9 +161,9 @@ The proof is by induction (smtbmc, depth 3) with these invariants: the
 queue entries form one run from the head, the link queue occupancy plus the
 counted last cells is at most ``NUM_PORTS`` + 1, and the skip queue
 occupancy plus both counts is at most ``2 * NUM_PORTS`` + 1. It takes 15
-seconds at 16 ports (``make formal``). The link queue does reach
-``NUM_PORTS`` entries, and a skip queue of only ``NUM_PORTS`` entries fails
-the proof.
+seconds at 16 ports (``make formal``). At 4 ports the bound was also
+checked to be tight: the link queue reaches ``NUM_PORTS`` entries, and a skip
+queue of only ``NUM_PORTS`` entries fails the proof.
 
 Latencies
 ---------
