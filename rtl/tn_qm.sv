@@ -12,13 +12,12 @@ module tn_qm
     input  tn_enq_t [           3:0] i_enq,
     output logic                     o_enq_ready,
     output logic    [NUM_QUEUES-1:0] o_q_ready,
+    output logic    [NUM_QUEUES-1:0] o_q_backlog,
     input  tn_deq_t [           1:0] i_deq,
     output tn_enq_t [           1:0] o_deq_desc,
     output logic    [ NUM_PORTS-1:0] o_port_empty
 );
   localparam int unsigned Q_W = $clog2(NUM_QUEUES);
-  localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
-  localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned SLOT_W = $clog2(NUM_CELLS);
   localparam int unsigned LEN_W = SLOT_W;
   localparam int unsigned DESC_CAP = NUM_CELLS - NUM_QUEUES;
@@ -32,7 +31,7 @@ module tn_qm
   localparam int unsigned WRITE_DEPTH = 16;
   localparam int unsigned WRITE_CNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned SEQ_W = 6;
-  localparam int unsigned HELD_W = 7;
+  localparam int unsigned HELD_W = $clog2(IN_DEPTH + 4 + 1);
 
   // bank write queues keep room for the rows already past the pop decision
   localparam int unsigned WRITE_ROOM = WRITE_DEPTH - 12;
@@ -122,8 +121,10 @@ module tn_qm
   logic     [NUM_QUEUES-1:0][      SEQ_W-1:0] wait_seq_nxt;
   logic     [      SLOT_W:0]                  desc_count_r;
   logic     [      SLOT_W:0]                  desc_count_nxt;
-  logic     [ NUM_PORTS-1:0][     HELD_W-1:0] held_r;
-  logic     [ NUM_PORTS-1:0][     HELD_W-1:0] held_nxt;
+  logic     [NUM_QUEUES-1:0][     HELD_W-1:0] held_r;
+  logic     [NUM_QUEUES-1:0][     HELD_W-1:0] held_nxt;
+  logic     [NUM_QUEUES-1:0]                  backlog_r;
+  logic     [NUM_QUEUES-1:0]                  backlog_nxt;
   logic     [ NUM_PORTS-1:0]                  port_empty_r;
   logic     [ NUM_PORTS-1:0]                  port_empty_nxt;
   tn_enq_t  [           1:0]                  deq_desc_r;
@@ -344,31 +345,27 @@ module tn_qm
     end
   end
 
-  // occupancy
+  // occupancy, counted from the enqueue lanes so that nothing held inside is missed
   always_comb begin
-    logic [PORT_IDX_W-1:0] port;
-    port = '0;
     desc_count_nxt = desc_count_r;
     held_nxt = held_r;
     for (int k = 0; k < 4; k++) begin
       if (append_valid_r[k]) begin
         desc_count_nxt = desc_count_nxt + (SLOT_W + 1)'(1);
-        port = append_qid_r[k][Q_W-1:CLASS_SH];
-        held_nxt[port] = held_nxt[port] - HELD_W'(1);
+        held_nxt[append_qid_r[k]] = held_nxt[append_qid_r[k]] - HELD_W'(1);
       end
-      if (i_enq[k].valid) begin
-        port = i_enq[k].qid[Q_W-1:CLASS_SH];
-        held_nxt[port] = held_nxt[port] + HELD_W'(1);
-      end
+      if (i_enq[k].valid)
+        held_nxt[i_enq[k].qid[Q_W-1:0]] = held_nxt[i_enq[k].qid[Q_W-1:0]] + HELD_W'(1);
     end
     for (int k = 0; k < 2; k++) begin
       if (i_deq[k].valid) desc_count_nxt = desc_count_nxt - (SLOT_W + 1)'(1);
     end
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      backlog_nxt[q] = (held_nxt[q] != '0) || (len_nxt[q] != '0);
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_empty_nxt[p] = (held_nxt[p] == '0);
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (len_nxt[p*NUM_CLASSES+c] != '0) port_empty_nxt[p] = 1'b0;
-      end
+      port_empty_nxt[p] = (backlog_nxt[p*NUM_CLASSES+:NUM_CLASSES] == '0);
     end
   end
 
@@ -401,6 +398,7 @@ module tn_qm
       written_r      <= '0;
       desc_count_r   <= '0;
       held_r         <= '0;
+      backlog_r      <= '0;
       port_empty_r   <= '1;
       deq_desc_r     <= '0;
       len_r          <= '0;
@@ -421,6 +419,7 @@ module tn_qm
       written_r      <= written_nxt;
       desc_count_r   <= desc_count_nxt;
       held_r         <= held_nxt;
+      backlog_r      <= backlog_nxt;
       port_empty_r   <= port_empty_nxt;
       deq_desc_r     <= deq_desc_nxt;
       len_r          <= len_nxt;
@@ -432,6 +431,7 @@ module tn_qm
   assign o_init_done  = init_done;
   assign o_enq_ready  = enq_ready_r;
   assign o_q_ready    = cached_r;
+  assign o_q_backlog  = backlog_r;
   assign o_deq_desc   = deq_desc_r;
   assign o_port_empty = port_empty_r;
 
@@ -460,6 +460,12 @@ module tn_qm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done || (in_push == '0));
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
+    a_ready_is_backlog :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !cached_r[q] || backlog_r[q]);
+
+    a_held_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(held_r[q]) <= IN_DEPTH + 4);
+
     a_cached_not_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !cached_r[q] || (len_r[q] != '0));
 

@@ -87,6 +87,10 @@ module tn_top
   tn_rel_t      [            1:0]                               rel;
   logic                                                         rel_ready;
   logic         [ NUM_QUEUES-1:0]                               q_ready;
+  // read by the scheduler and the watchdog once they take it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ NUM_QUEUES-1:0]                               q_backlog;
+  /* verilator lint_on UNUSEDSIGNAL */
   tn_deq_t      [            1:0]                               deq;
   tn_enq_t      [            1:0]                               deq_desc;
   logic         [  NUM_PORTS-1:0]                               desc_taken;
@@ -236,6 +240,7 @@ module tn_top
       .i_enq       (qm_enq),
       .o_enq_ready (enq_ready),
       .o_q_ready   (q_ready),
+      .o_q_backlog (q_backlog),
       .i_deq       (deq),
       .o_deq_desc  (deq_desc),
       .o_port_empty(port_empty)

@@ -105,8 +105,26 @@ is formed as ``4r + s`` instead of being read from the memory, and a free
 writes a row only after that pass has read it. ``o_init_done`` rises in the
 first cycle after reset.
 
-``o_port_empty[p]`` is computed from the next-state lengths and from a count
-per port of enqueues held in the input queue and the take stage.
+Occupancy
+~~~~~~~~~
+
+Every queue also has ``held_r``, the number of its enqueues that are in the
+input queue or the take stage and not yet in ``len_r``. ``o_q_backlog[q]`` is
+registered from the next-state values and is set when either count of queue
+``q`` is nonzero. It therefore rises in the cycle after the first ``i_enq``
+of the queue and falls in the cycle after the dequeue of its last
+descriptor, and it stays set while a head refetch is outstanding.
+``o_port_empty[p]`` is set when no queue of port ``p`` is backlogged.
+
+============================================== ===========================
+path                                           latency
+============================================== ===========================
+``i_enq`` to ``o_q_backlog`` set               1 cycle
+``i_deq`` of the last descriptor to clear      1 cycle
+============================================== ===========================
+
+The unit test compares ``o_q_backlog`` and ``o_port_empty`` with the
+reference FIFOs of the testbench in every cycle.
 
 Scheduler
 ---------
@@ -177,7 +195,8 @@ Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
    python3 -m pytest -q dv/unit/test_qm.py dv/unit/test_sch.py
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
-against a FIFO model per queue, and checks ``o_port_empty`` in every cycle.
+against a FIFO model per queue, and checks ``o_q_backlog`` and
+``o_port_empty`` in every cycle.
 The ``tn_sch`` testbench models ``tn_qm`` as backlogged queues whose ready bit
 drops for a random time after each dequeue, and the egress as one packet at a
 time per port that returns a credit when it takes a descriptor.
@@ -195,8 +214,12 @@ test                             check
                                  limit, drained, and filled again
 ``random_traffic``               random lanes and dequeue rates, order per
                                  queue
-``bank_conflicts``               every write of a cycle in one bank, which
-                                 drops ``o_enq_ready`` and uses the skid
+``bank_conflicts``               four enqueues per cycle to one queue and
+                                 one bank, which drops ``o_enq_ready``; at
+                                 least one stall is followed by the whole
+                                 skid of 16 entries on four lanes
+``sparse_lanes``                 every subset of lanes, copy lanes 2 and 3
+                                 alone for 200-cycle spans, order per queue
 ``dwrr_shares``                  share error at most 0.02 over every 256 KB
                                  window of every port, packets of 64 to 1,518
                                  bytes

@@ -44,6 +44,7 @@ class Bench:
         self.sent = 0
         self.returned = 0
         self.stalls = 0
+        self.full_skids = 0
         self.cycle = 0
 
     async def reset(self, budget):
@@ -69,8 +70,8 @@ class Bench:
             return 4
         return min(4, self.skid)
 
-    async def step(self, enq, deq_pick):
-        """One cycle: check outputs, then drive enq (list of (qid, desc)) and dequeues."""
+    async def step(self, enq, deq_pick, lanes=(0, 1, 2, 3)):
+        """One cycle: check outputs, then drive enq (list of (qid, desc)) on lanes and dequeues."""
         dut = self.dut
         await FallingEdge(dut.i_clk)
         self.cycle += 1
@@ -79,12 +80,13 @@ class Bench:
         q_ready = value(dut.o_q_ready)
         self.stalls += not ready
 
-        allowed = self.may_send(ready)
+        allowed = min(self.may_send(ready), len(lanes))
         enq = enq[:allowed]
         if not ready:
             self.skid -= len(enq)
+            self.full_skids += bool(enq) and self.skid == 0
         word = 0
-        for lane, (qid, desc) in enumerate(enq):
+        for lane, (qid, desc) in zip(lanes, enq):
             self.model[qid].append(desc)
             self.outstanding[qid // self.num_classes] += 1
             word |= ((1 << (ENQ_W - 1)) | (qid << DESC_W) | desc) << (lane * ENQ_W)
@@ -116,6 +118,11 @@ class Bench:
                 got.append(((entry >> DESC_W) & ((1 << QUEUE_W) - 1), entry & ((1 << DESC_W) - 1)))
         assert got == self.expect, f"cycle {self.cycle}: dequeued {got}, expected {self.expect}"
         self.returned += len(got)
+        backlog = value(dut.o_q_backlog)
+        for qid in range(self.num_queues):
+            assert ((backlog >> qid) & 1) == bool(self.model[qid]), (
+                f"cycle {self.cycle}: queue {qid} backlog flag {(backlog >> qid) & 1}, "
+                f"{len(self.model[qid])} descriptors in the model")
         empty = value(dut.o_port_empty)
         for port in range(self.num_ports):
             want = self.outstanding[port] == 0
@@ -124,7 +131,8 @@ class Bench:
                 f"{self.outstanding[port]} descriptors outstanding")
 
     async def drain(self, limit=None):
-        self.dut._log.info("o_enq_ready was low in %d cycles", self.stalls)
+        self.dut._log.info("o_enq_ready was low in %d cycles, the whole skid was used %d times",
+                           self.stalls, self.full_skids)
         limit = limit or 8 * self.num_cells
         for _ in range(limit):
             if not any(self.model) and not self.expect:
@@ -229,7 +237,11 @@ async def random_traffic(dut):
 
 @cocotb.test()
 async def bank_conflicts(dut):
-    """Crowd the free list with slots of one pool bank, then write only into that bank."""
+    """Crowd the free list with slots of one pool bank, then write only into that bank.
+
+    Four enqueues per cycle go to one queue and one bank, so the bank write queue fills and
+    every stall is followed by the whole skid.
+    """
     bench = await start(dut, 16, 4000, 3)
     # with no dequeue since reset, slots are handed out in order above the queues' own tail
     # slots, so queue 0 is given every enqueue whose new slot falls in bank 0
@@ -254,6 +266,25 @@ async def bank_conflicts(dut):
         enq = [(0, bench.desc()) for _ in range(min(4, freed - sent))]
         sent += await bench.step(enq, lambda ready: [])
     assert bench.stalls > 0, "o_enq_ready never dropped, so the skid path was not exercised"
+    assert bench.full_skids > 0, "no stall was followed by the whole skid on four lanes"
+    await bench.drain()
+
+
+@cocotb.test()
+async def sparse_lanes(dut):
+    """Enqueue on every lane subset, copy lanes 2 and 3 alone included, into a few queues."""
+    bench = await start(dut, 17, 12000)
+    hot = random.sample(range(bench.num_queues), 4)
+    for cycle in range(3000):
+        lanes = sorted(random.sample(range(4), random.randint(0, 4)))
+        if (cycle // 200) % 2:
+            lanes = [2, 3]
+        enq = [(random.choice(hot), bench.desc()) for _ in lanes]
+
+        def pick(ready):
+            random.shuffle(ready)
+            return ready[:2]
+        await bench.step(enq, pick, lanes)
     await bench.drain()
 
 
