@@ -11,6 +11,8 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = Path(__file__).resolve().parent.parent
 # the mutation runner points this at a faulted copy of rtl/
 RTL = Path(os.environ.get("TN_RTL_DIR", ROOT / "rtl"))
+# simulation-only checker, bound into tn_fl by its own file
+CELL_OWNER_CHECK = ROOT / "dv" / "check" / "tn_cell_owner_check.sv"
 
 
 def file_list(name="tn_top.f"):
@@ -39,6 +41,8 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     build_dir = Path(os.environ.get("TN_BUILD_DIR", ROOT / "build")) / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
     parameters = parameters or {}
+    if any(Path(source).name == "tn_fl.sv" for source in sources):
+        sources = [*sources, CELL_OWNER_CHECK]
     build_args = [
         "--assert",
         "-Wno-fatal",

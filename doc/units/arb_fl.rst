@@ -148,8 +148,8 @@ adversarial requests at 16 by 2, 4 by 2 and 7 by 3.
 ``test_fl.py`` runs at full rate at 32, 64, 4,096 and 32,768 cells. It checks
 the init time, that no cell is offered twice, that every cell comes back,
 the exact free count, one allocation per cycle with a single free bank,
-two frees per cycle into one bank, and reuse of freed cells in nearly
-empty lists.
+two frees per cycle into one bank, reuse of freed cells in nearly
+empty lists, and that the ownership checker counts an injected double free.
 
 The proofs are unbounded. They use k-induction in SymbiYosys (smtbmc), with
 the default depth for tn_arb and a depth of 2 with bitwuzla for tn_fl.
@@ -186,9 +186,37 @@ Commands, from the repository root::
    sby -f -d build/arbfl/tn_arb_n16 dv/formal/tn_arb_n16.sby
    sby -f -d build/arbfl/tn_fl dv/formal/tn_fl.sby
 
+Cell ownership checker
+----------------------
+
+``dv/check/tn_cell_owner_check.sv`` keeps one bit per cell, set while the
+cell is allocated, and follows the allocation and free ports of ``tn_fl``.
+Every cell counts as free after reset. An allocation is a lane with both
+``o_alloc_ok`` and ``i_alloc_take`` set. The checker fails the simulation
+in these cases:
+
+* a lane allocates a cell that is already allocated, or both lanes
+  allocate one cell;
+* a lane frees a cell that is free, or both lanes free one cell;
+* a cell index is at or above ``NUM_CELLS``.
+
+The file also holds the ``bind`` statement that places the checker in every
+``tn_fl`` instance as ``u_cell_owner``. ``dv/tn_runner.py`` adds the file to
+every build whose sources include ``tn_fl.sv``, which covers ``test_fl.py``
+and every top-level test. The checker is not in ``rtl/tn_top.f`` and is not
+synthesized.
+
+A testbench that injects a fault on purpose clears ``stop_on_error`` and
+reads the counts ``double_frees`` and ``double_allocs`` instead. The test
+``owner_check_catches_double_free`` of ``test_fl.py`` frees one cell twice
+and then takes every offered cell. It expects one counted double free, the
+cell offered twice, and one counted double allocation. Enabled, the same
+fault stops the simulation at the second free.
+
 Limits
 ------
 
-tn_fl does not detect a double free. A cell freed twice is queued twice
-and will be offered twice, and the per-bank count assertions fire only
+tn_fl itself does not detect a double free. A cell freed twice is queued
+twice and will be offered twice. The ownership checker catches this in
+simulation only, and the per-bank count assertions of ``tn_fl`` fire only
 when a list overflows.

@@ -264,6 +264,46 @@ async def nearly_empty(dut):
     assert bench.count == bench.num_cells
 
 
+@cocotb.test()
+async def owner_check_catches_double_free(dut):
+    """A double free, and the double allocation that follows from it, are counted by the checker."""
+    bench = Bench(dut)
+    await bench.reset(2 * bench.num_cells + 3000, watch=0)
+    for _ in range(8):
+        await bench.step()
+    checker = dut.u_fl.u_cell_owner
+    checker.stop_on_error.value = 0
+    cell = next(c for c in bench.out_order if c != 0)
+    await bench.step(frees=[cell], want=0)
+    assert int(checker.double_frees.value) == 0
+
+    # second free of the same cell, past the testbench model
+    dut.i_free.value = bench.free_word([cell])
+    await FallingEdge(dut.i_clk)
+    dut.i_free.value = 0
+    await ClockCycles(dut.i_clk, REUSE_LATENCY)
+    assert int(checker.double_frees.value) == 1, "double free not counted"
+    assert int(checker.double_allocs.value) == 0
+
+    # the list now holds the cell twice, so taking every offer allocates it twice
+    offered = []
+    idle = 0
+    while idle < 16:
+        await FallingEdge(dut.i_clk)
+        await Timer(1, unit="ns")
+        ok = int(dut.o_alloc_ok.value)
+        word = int(dut.o_alloc_cell.value)
+        offered += [(word >> (lane * CELL_W)) & ((1 << CELL_W) - 1)
+                    for lane in range(2) if (ok >> lane) & 1]
+        dut.i_alloc_take.value = ok
+        idle = 0 if ok else idle + 1
+    dut.i_alloc_take.value = 0
+    await ClockCycles(dut.i_clk, 2)
+    assert offered.count(cell) == 2, f"cell {cell} offered {offered.count(cell)} times"
+    assert int(checker.double_allocs.value) == 1, "double allocation not counted"
+    checker.stop_on_error.value = 1
+
+
 SIZES = [32, 64, 4096, 32768]
 
 
