@@ -61,6 +61,15 @@ bank write queue would hold more than four entries, which covers the two rows
 already past it. Every lane stalls together, so order between packets is
 kept.
 
+The input queue and the bank write queues are instances of ``tn_qm_fifo``.
+It deals its entries round robin over four single-push rings, one per lane,
+of a quarter of the depth each. Every valid push goes to the ring after the
+one that took the entry before it, and head *k* is read from the *k*-th ring
+after the one holding the oldest entry. Each ring therefore
+takes at most one write per cycle, and only the four ring inputs need a
+multiplexer over the push lanes. Order is the same as that of a single
+FIFO.
+
 Dequeue and head refetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -288,8 +288,68 @@ async def sparse_lanes(dut):
     await bench.drain()
 
 
+QM_TESTS = ["all_lanes_one_queue", "enqueue_and_dequeue_together", "empty_queue_then_dequeue",
+            "pool_full", "random_traffic", "bank_conflicts", "sparse_lanes"]
 SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8}
+
+
+@cocotb.test()
+async def fifo_random(dut):
+    """tn_qm_fifo alone against a deque: random push masks and pop counts, full and empty."""
+    random.seed(19)
+    width = len(dut.i_push_data) // len(dut.i_push)
+    push_n = len(dut.i_push)
+    pop_n = len(dut.o_head) // width
+    depth = int(os.environ["TN_FIFO_DEPTH"])
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    dut.i_rst_n.value = 0
+    dut.i_push.value = 0
+    dut.i_pop_cnt.value = 0
+    await ClockCycles(dut.i_clk, 3)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    model = deque()
+    full_seen = 0
+    for cycle in range(20000):
+        await FallingEdge(dut.i_clk)
+        assert value(dut.o_count) == len(model), f"cycle {cycle}: count"
+        heads = value(dut.o_head)
+        for k in range(min(pop_n, len(model))):
+            got = (heads >> (k * width)) & ((1 << width) - 1)
+            assert got == model[k], f"cycle {cycle}: head {k} is {got:#x}, expected {model[k]:#x}"
+        full_seen += len(model) == depth
+
+        # fill and drain in turns so that both ends are reached
+        fill = (cycle // 300) % 2 == 0
+        pops = random.randint(0, min(pop_n, len(model)))
+        if fill:
+            pops = min(pops, random.randint(0, 1))
+        mask = random.getrandbits(push_n) if fill or random.random() < 0.3 else 0
+        while bin(mask).count("1") > depth - len(model) + pops:
+            mask &= mask - 1
+        data = 0
+        for lane in range(push_n):
+            item = random.getrandbits(width)
+            data |= item << (lane * width)
+        dut.i_push.value = mask
+        dut.i_push_data.value = data
+        dut.i_pop_cnt.value = pops
+        for _ in range(pops):
+            model.popleft()
+        for lane in range(push_n):
+            if (mask >> lane) & 1:
+                model.append((data >> (lane * width)) & ((1 << width) - 1))
+    assert full_seen > 10, "the FIFO was never full"
+
+
+@pytest.mark.parametrize("depth,pop_n", [(16, 1), (32, 4), (8, 2)])
+def test_qm_fifo(depth, pop_n, monkeypatch):
+    monkeypatch.setenv("TN_FIFO_DEPTH", str(depth))
+    tn_runner.run("tn_qm_fifo", [tn_runner.RTL / "tn_qm_fifo.sv"], "test_qm",
+                  f"qmsch/qm_fifo_{depth}_{pop_n}",
+                  parameters={"WIDTH": 13, "DEPTH": depth, "PUSH_N": 4, "POP_N": pop_n},
+                  testcase="fifo_random", test_dirs=[tn_runner.ROOT / "dv" / "unit"])
 
 
 @pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
@@ -299,4 +359,5 @@ def test_qm(name, params, monkeypatch):
         "tn_pkg.sv", "tn_ram_1r1w.sv", "tn_qm_fifo.sv", "tn_qm_bank.sv",
         "tn_qm_free.sv", "tn_qm.sv")]
     tn_runner.run("tn_qm", sources, "test_qm", f"qmsch/qm_{name}",
-                  parameters=params, test_dirs=[tn_runner.ROOT / "dv" / "unit"])
+                  parameters=params, testcase=QM_TESTS,
+                  test_dirs=[tn_runner.ROOT / "dv" / "unit"])
