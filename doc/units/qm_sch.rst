@@ -229,6 +229,9 @@ test                             check
                                  skid of 16 entries on four lanes
 ``sparse_lanes``                 every subset of lanes, copy lanes 2 and 3
                                  alone for 200-cycle spans, order per queue
+``fifo_random``                  ``tn_qm_fifo`` alone against a deque at 16,
+                                 32 and 8 entries with one, four and two
+                                 pops, random push masks, full and empty
 ``dwrr_shares``                  share error at most 0.02 over every 256 KB
                                  window of every port, packets of 64 to 1,518
                                  bytes
