@@ -13,10 +13,20 @@ GLOBAL = {
     "FLUSH_DONE": 0x001C,
     "SHARED_SIZE": 0x0020,
     "DESC_RESERVE": 0x0024,
+    "PEND_RESERVE": 0x0028,
+    "PEND_USED": 0x002C,
     "FREE_COUNT": 0x0030,
     "SHARED_USED": 0x0034,
     "HEADROOM_USED": 0x0038,
     "DESC_USED": 0x003C,
+    "PEND_WATERMARK": 0x0080,
+    "GRP_INDEX": 0x0084,
+    "GRP_PORTS": 0x0088,
+    "GRP_CMD": 0x008C,
+    "GRP_RD_DATA": 0x0090,
+    "WD_PRESCALE": 0x0094,
+    "WD_STORM_COUNT": 0x0098,
+    "ERROR_STATUS": 0x009C,
 }
 
 DROP_COUNT_BASE = 0x0040
@@ -54,6 +64,46 @@ SCH_FIELDS = {
     "GROUP": 0x04,
 }
 
+# ingress profile k at PG_BASE + PG_STRIDE * k, egress profile k at Q_BASE + Q_STRIDE * k
+NUM_PROFILES = 8
+
+PG_EXTRA_FIELDS = {
+    "PEND_XOFF": 0x200,
+    "PEND_XON": 0x204,
+}
+
+# queue shapers, indexed like the scheduler entries
+SHP_BASE = 0x3000
+SHP_STRIDE = 0x10
+SHP_FIELDS = {
+    "MIN_RATE": 0x00,
+    "MIN_BURST": 0x04,
+    "MAX_RATE": 0x08,
+    "MAX_BURST": 0x0C,
+}
+
+PORT_SHP_BASE = 0x0C80
+PORT_SHP_STRIDE = 0x08
+PORT_SHP_FIELDS = {
+    "PORT_RATE": 0x00,
+    "PORT_BURST": 0x04,
+}
+
+WD_BASE = 0x0C00
+WD_STRIDE = 0x10
+WD_FIELDS = {
+    "WD_CTRL": 0x00,
+    "WD_TIME": 0x04,
+    "WD_RECOVERY": 0x08,
+}
+WD_STATE_BASE = 0x00C0
+
+# per (port, group or class) configuration arrays
+CONFIG_ARRAYS = {
+    "PG_PROFILE": 0x0800,
+    "Q_PROFILE": 0x0A00,
+}
+
 # per (port, group or class) arrays, eight entries per port in every build
 PORT_ARRAYS = {
     "ING_CELLS": 0x1000,
@@ -69,6 +119,36 @@ ENTRIES_PER_PORT = 8
 STATUS_INIT_DONE = 1 << 0
 CTRL_COMMIT = 1 << 0
 
+IRQ_BITS = {
+    "INIT_DONE": 1 << 0,
+    "FLUSH_DONE": 1 << 1,
+    "HEADROOM_DROP": 1 << 2,
+    "PENDING_FULL": 1 << 3,
+    "WD_STORM": 1 << 4,
+    "WD_RESTORE": 1 << 5,
+    "COUNTER_SAT": 1 << 6,
+    "ERROR": 1 << 7,
+}
+
+ERROR_BITS = {
+    "ERR_ADM_COUNT": 1 << 0,
+    "ERR_FL": 1 << 1,
+    "ERR_BUF_LINK": 1 << 2,
+    "ERR_QM": 1 << 3,
+    "ERR_MCR": 1 << 4,
+    "ERR_EGR": 1 << 5,
+}
+
+GRP_CMD_WRITE = 1
+GRP_CMD_READ = 2
+GRP_RD_DATA_VALID = 1 << 31
+WD_CTRL_ENABLE = 1 << 0
+WD_CTRL_DROP = 1 << 1
+
+COUNTER_MAX = 0xFFFFFFFF
+RATE_FRAC_W = 16
+CLOCK_HZ = 425e6
+
 DROP_REASONS = {
     "DROP_NONE": 0,
     "DROP_ERROR": 1,
@@ -82,6 +162,7 @@ DROP_REASONS = {
     "DROP_MCAST": 9,
     "DROP_PENDING_FULL": 10,
     "DROP_BAD_DEST": 11,
+    "DROP_WATCHDOG": 12,
 }
 DROP_NAMES = {code: name for name, code in DROP_REASONS.items()}
 NUM_DROP_REASONS = 16
@@ -91,8 +172,11 @@ def address(name, index=None, port=None, entry=None):
     """Byte address of a register by name.
 
     Global registers take no index. DROP_COUNT takes the reason code. PG_*
-    take the priority group, Q_* configuration the class, QUANTUM and GROUP
-    the (port, class) pair, and the counter arrays (port, group or class).
+    and PEND_X* take the ingress profile, Q_* configuration the egress
+    profile, WD_CTRL, WD_TIME and WD_RECOVERY the class, WD_STATE and the
+    port shaper the port. QUANTUM, GROUP and the queue shapers take the
+    (port, class) pair, and PG_PROFILE, Q_PROFILE and the counter arrays
+    (port, group or class).
     """
     if name in GLOBAL:
         return GLOBAL[name]
@@ -100,22 +184,50 @@ def address(name, index=None, port=None, entry=None):
         assert 0 <= index < NUM_DROP_REASONS
         return DROP_COUNT_BASE + 4 * index
     if name in PG_FIELDS:
-        assert 0 <= index < 8
+        assert 0 <= index < NUM_PROFILES
         return PG_BASE + PG_STRIDE * index + PG_FIELDS[name]
+    if name in PG_EXTRA_FIELDS:
+        assert 0 <= index < NUM_PROFILES
+        return PG_BASE + PG_STRIDE * index + PG_EXTRA_FIELDS[name]
     if name in Q_FIELDS:
-        assert 0 <= index < 8
+        assert 0 <= index < NUM_PROFILES
         return Q_BASE + Q_STRIDE * index + Q_FIELDS[name]
+    if name in WD_FIELDS:
+        assert 0 <= index < 8
+        return WD_BASE + WD_STRIDE * index + WD_FIELDS[name]
+    if name == "WD_STATE":
+        assert 0 <= index < 16
+        return WD_STATE_BASE + 4 * index
+    if name in PORT_SHP_FIELDS:
+        assert 0 <= index < 16
+        return PORT_SHP_BASE + PORT_SHP_STRIDE * index + PORT_SHP_FIELDS[name]
     if name in SCH_FIELDS:
         assert 0 <= entry < ENTRIES_PER_PORT
         return SCH_BASE + SCH_STRIDE * (ENTRIES_PER_PORT * port + entry) + SCH_FIELDS[name]
+    if name in SHP_FIELDS:
+        assert 0 <= entry < ENTRIES_PER_PORT
+        return SHP_BASE + SHP_STRIDE * (ENTRIES_PER_PORT * port + entry) + SHP_FIELDS[name]
     if name in PORT_ARRAYS:
         assert 0 <= entry < ENTRIES_PER_PORT
         return PORT_ARRAYS[name] + 4 * (ENTRIES_PER_PORT * port + entry)
+    if name in CONFIG_ARRAYS:
+        assert 0 <= entry < ENTRIES_PER_PORT
+        return CONFIG_ARRAYS[name] + 4 * (ENTRIES_PER_PORT * port + entry)
     raise KeyError(name)
 
 
 def default_shared_size(num_ports, num_cells, num_classes):
     return num_cells - 16 * num_ports * num_classes - 72 * num_ports
+
+
+def rate_code(bits_per_second, clock_hz=CLOCK_HZ):
+    """Shaper rate field for a rate in wire bits per second, rounded to nearest."""
+    return round(bits_per_second / 8 / clock_hz * (1 << RATE_FRAC_W))
+
+
+def rate_of(code, clock_hz=CLOCK_HZ):
+    """Wire bits per second of a shaper rate field."""
+    return code * 8 * clock_hz / (1 << RATE_FRAC_W)
 
 
 class Registers:
@@ -150,4 +262,19 @@ class Registers:
 
     async def drop_counts(self):
         return [await self.read("DROP_COUNT", code) for code in range(NUM_DROP_REASONS)]
+
+    async def write_group(self, group, ports):
+        """Replace one group table entry; the write takes effect without a commit."""
+        await self.write("GRP_INDEX", group)
+        await self.write("GRP_PORTS", ports)
+        await self.write("GRP_CMD", GRP_CMD_WRITE)
+
+    async def read_group(self, group, max_reads=1000):
+        await self.write("GRP_INDEX", group)
+        await self.write("GRP_CMD", GRP_CMD_READ)
+        for _ in range(max_reads):
+            value = await self.read("GRP_RD_DATA")
+            if value & GRP_RD_DATA_VALID:
+                return value & 0xFFFF
+        raise AssertionError(f"GRP_RD_DATA.VALID not set after {max_reads} reads")
 
