@@ -98,6 +98,17 @@ package tn_pkg;
 
   localparam int unsigned NUM_DROP_REASONS = 16;
 
+  // error pulses to tn_csr, bit positions in i_error
+  localparam int unsigned ERROR_W = 16;
+  typedef enum logic [3:0] {
+    ERR_ADM_COUNT = 4'd0,
+    ERR_FL        = 4'd1,
+    ERR_BUF_LINK  = 4'd2,
+    ERR_QM        = 4'd3,
+    ERR_MCR       = 4'd4,
+    ERR_EGR       = 4'd5
+  } tn_error_e;
+
   // cell write lane, tn_ing to tn_buf (data travels beside it)
   typedef struct packed {
     logic              valid;

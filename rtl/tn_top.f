@@ -21,6 +21,7 @@ rtl/tn_egr_rel_lane.sv
 rtl/tn_egr_rel.sv
 rtl/tn_egr.sv
 rtl/tn_csr_cfg.sv
+rtl/tn_csr_sch.sv
 rtl/tn_csr_cnt.sv
 rtl/tn_csr.sv
 rtl/tn_top.sv

@@ -287,46 +287,74 @@ module tn_top
       .o_tx_tuser  (o_tx_tuser)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // profiles from NUM_CLASSES up have no user until the selects reach tn_adm
+  tn_pg_cfg_t [NUM_PROFILES-1:0] pg_profile_cfg;
+  tn_q_cfg_t  [NUM_PROFILES-1:0] q_profile_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tn_csr #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
       .NUM_CLASSES(NUM_CLASSES),
       .NUM_GROUPS (NUM_GROUPS)
   ) u_csr (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .i_pprot        (i_pprot),
-      .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
-      .o_irq          (o_irq),
-      .i_init_done    (init_done),
-      .o_pg_cfg       (pg_cfg),
-      .o_q_cfg        (q_cfg),
-      .o_glb_cfg      (glb_cfg),
-      .o_sch_cfg      (sch_cfg),
-      .o_flush        (flush),
-      .i_port_empty   (port_empty),
-      .i_port_idle    (port_idle),
-      .i_port_busy    (port_busy),
-      .i_drop_evt     (drop_evt),
-      .i_disc_evt     (disc_evt),
-      .i_mark_evt     (mark_evt),
-      .i_ing_cells    (ing_cells),
-      .i_ing_desc     (ing_desc),
-      .i_q_cells      (q_cells),
-      .i_q_desc       (q_desc),
-      .i_shared_used  (shared_used),
-      .i_headroom_used(headroom_used),
-      .i_desc_used    (desc_used),
-      .i_free_count   (free_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_prdata        (o_prdata),
+      .o_pready        (o_pready),
+      .o_pslverr       (o_pslverr),
+      .o_irq           (o_irq),
+      .i_init_done     (init_done),
+      .o_glb_cfg       (glb_cfg),
+      .o_pg_cfg        (pg_profile_cfg),
+      .o_q_cfg         (q_profile_cfg),
+      .o_sch_cfg       (sch_cfg),
+      .o_flush         (flush),
+      .i_port_empty    (port_empty),
+      .i_port_idle     (port_idle),
+      .i_port_busy     (port_busy),
+      .i_grp_rd_ack    (1'b0),
+      .i_grp_rd_data   ('0),
+      .i_pend_used     ('0),
+      .i_wd_storm_evt  ('0),
+      .i_wd_restore_evt('0),
+      .i_wd_state      ('0),
+      .i_error         ('0),
+      .i_drop_evt      (drop_evt),
+      .i_disc_evt      (disc_evt),
+      .i_copy_drop     ('0),
+      .i_mark_evt      (mark_evt),
+      .i_ing_cells     (ing_cells),
+      .i_ing_desc      (ing_desc),
+      .i_q_cells       (q_cells),
+      .i_q_desc        (q_desc),
+      .i_shared_used   (shared_used),
+      .i_headroom_used (headroom_used),
+      .i_desc_used     (desc_used),
+      .i_free_count    (free_count),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the units that take these outputs are wired to them at integration
+      .o_pg_profile    (),
+      .o_q_profile     (),
+      .o_port_shaper   (),
+      .o_wd_prescale   (),
+      .o_wd_cfg        (),
+      .o_grp_wr        (),
+      .o_grp_rd_req    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // until the profile selects are wired to tn_adm, profile g serves group g and class g
+  assign pg_cfg = pg_profile_cfg[NUM_CLASSES-1:0];
+  assign q_cfg  = q_profile_cfg[NUM_CLASSES-1:0];
 
   // write grants agree with their summaries
   for (genvar g = 0; g < 2; g++) begin : g_gnt_check
