@@ -403,10 +403,10 @@ module tn_csr_cfg
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_shp_hit && shp_port == PORT_W'(p)) begin
-        rd_data_nxt = shp_field ? 32'(shadow_r.port_shaper[p].burst)
-            : 32'(shadow_r.port_shaper[p].rate);
-      end
+      rd_data_nxt |= {APB_DATA_W{port_shp_hit && shp_port == PORT_W'(p) && !shp_field}}
+          & 32'(shadow_r.port_shaper[p].rate);
+      rd_data_nxt |= {APB_DATA_W{port_shp_hit && shp_port == PORT_W'(p) && shp_field}}
+          & 32'(shadow_r.port_shaper[p].burst);
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin

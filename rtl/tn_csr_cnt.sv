@@ -335,18 +335,20 @@ module tn_csr_cnt
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (queue_sel[p*NUM_CLASSES+c]) begin
-          unique case (page)
-            PAGE_ING_CELLS: rd_data_nxt |= 32'(i_ing_cells[p][c]);
-            PAGE_ING_DESC: rd_data_nxt |= 32'(i_ing_desc[p][c]);
-            PAGE_Q_CELLS: rd_data_nxt |= 32'(i_q_cells[p*NUM_CLASSES+c]);
-            PAGE_Q_DESC: rd_data_nxt |= 32'(i_q_desc[p*NUM_CLASSES+c]);
-            PAGE_Q_DROP: rd_data_nxt |= drop_count_r[p*NUM_CLASSES+c];
-            PAGE_Q_MARK: rd_data_nxt |= mark_count_r[p*NUM_CLASSES+c];
-            PAGE_Q_WMARK: rd_data_nxt |= 32'(wmark_r[p*NUM_CLASSES+c]);
-            default: ;
-          endcase
-        end
+        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_ING_CELLS}}
+            & 32'(i_ing_cells[p][c]);
+        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_ING_DESC}}
+            & 32'(i_ing_desc[p][c]);
+        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_CELLS}}
+            & 32'(i_q_cells[p*NUM_CLASSES+c]);
+        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_DESC}}
+            & 32'(i_q_desc[p*NUM_CLASSES+c]);
+        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_DROP}}
+            & drop_count_r[p*NUM_CLASSES+c];
+        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_MARK}}
+            & mark_count_r[p*NUM_CLASSES+c];
+        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_WMARK}}
+            & 32'(wmark_r[p*NUM_CLASSES+c]);
       end
     end
   end
