@@ -238,17 +238,15 @@ offset name           bits       reset   meaning
 0x04   ``PORT_BURST`` [19:0]     0       port bucket size, in bytes
 ====== ============== ========== ======= ==========================================
 
-A rate is in bytes per cycle of ``i_clk``, unsigned with 16 fraction bits
-(``RATE_FRAC_W``), so ``0x10000`` is one byte per cycle. At 425 MHz the
-25GbE line rate of 7.353 bytes per cycle is ``0x75A5A`` and one step is
-about 52 kb/s. Rates and bursts count wire bytes as defined in `Shaping`_.
+Rates are in bytes per cycle with 16 fraction bits, and rates and bursts
+count wire bytes, as defined in `Shaping`_.
 
 Watchdog configuration
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The settings of class ``c`` apply to the queue of that class on every egress
-port and are placed at ``0x0C00 + 0x10 * c``. Times count watchdog ticks,
-and one tick is ``WD_PRESCALE + 1`` cycles.
+port and are placed at ``0x0C00 + 0x10 * c``. Times count watchdog ticks
+(see `PFC watchdog`_).
 
 ====== ================ ========== ======= ==========================================
 offset name             bits       reset   meaning
