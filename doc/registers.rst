@@ -273,7 +273,8 @@ sets ``VALID``, and software polls ``VALID`` before it uses the mask. The
 answer comes within the readback bound of tn_mcr. A read command given while
 an earlier one is still waiting for its answer is ignored, and commands 0 and
 3 do nothing. A read command that follows a write command returns the written
-mask.
+mask. Commands written before ``STATUS.INIT_DONE`` is set are ignored,
+because the initialization sweep is still clearing the table.
 
 Counters
 ~~~~~~~~

@@ -300,7 +300,10 @@ module tn_csr
   logic [MAX_PORTS-1:0] grp_rd_data_r;
   logic [MAX_PORTS-1:0] grp_rd_data_nxt;
 
-  assign grp_cmd = glb2_write && reg2_sel == REG_GRP_CMD ? grp_cmd_e'(wr_bits[1:0]) : GRP_CMD_NONE;
+  // Table commands are dropped until the initialization sweep has cleared the
+  // table, because tn_mcr takes no table access before then.
+  assign grp_cmd = glb2_write && reg2_sel == REG_GRP_CMD && i_init_done
+      ? grp_cmd_e'(wr_bits[1:0]) : GRP_CMD_NONE;
 
   always_comb begin
     grp_index_nxt = grp_index_r;

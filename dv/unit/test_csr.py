@@ -1171,6 +1171,17 @@ async def group_table(dut):
     model = {}
     begin = bench.cycle
 
+    # no command reaches the table before the initialization sweep ends
+    await bench.write(REG_GRP_INDEX, 1)
+    await bench.write(REG_GRP_PORTS, 1)
+    await bench.write(REG_GRP_CMD, GRP_CMD_WRITE)
+    await bench.write(REG_GRP_CMD, GRP_CMD_READ)
+    await bench.edge(4)
+    assert pulses(bench, "grp_wr", GRP_WR_STRUCT, begin) == []
+    assert pulses(bench, "grp_rd", GRP_RD_STRUCT, begin) == []
+    assert await bench.read(REG_GRP_RD_DATA) == 0
+    dut.i_init_done.value = 1
+
     # writes: one pulse per command with the staged index and mask
     for _ in range(12):
         group = bench.rng.randrange(bench.groups)
