@@ -90,13 +90,23 @@ package tn_pkg;
     DROP_QUEUE_DESC   = 4'd6,
     DROP_DESC_POOL    = 4'd7,
     DROP_FLUSH        = 4'd8,
-    DROP_MCAST        = 4'd9,
     DROP_PENDING_FULL = 4'd10,
     DROP_BAD_DEST     = 4'd11,
     DROP_WATCHDOG     = 4'd12
   } tn_drop_e;
 
   localparam int unsigned NUM_DROP_REASONS = 16;
+
+  // error pulses to tn_csr, bit positions in i_error
+  localparam int unsigned ERROR_W = 16;
+  typedef enum logic [3:0] {
+    ERR_ADM_COUNT = 4'd0,
+    ERR_FL        = 4'd1,
+    ERR_BUF_LINK  = 4'd2,
+    ERR_QM        = 4'd3,
+    ERR_MCR       = 4'd4,
+    ERR_EGR       = 4'd5
+  } tn_error_e;
 
   // cell write lane, tn_ing to tn_buf (data travels beside it)
   typedef struct packed {

@@ -10,6 +10,8 @@ rtl/tn_ing_port.sv
 rtl/tn_ing.sv
 rtl/tn_adm_alpha.sv
 rtl/tn_adm_ing.sv
+rtl/tn_adm_pend.sv
+rtl/tn_adm_queue.sv
 rtl/tn_adm.sv
 rtl/tn_qm_fifo.sv
 rtl/tn_qm_bank.sv
@@ -21,6 +23,7 @@ rtl/tn_egr_rel_lane.sv
 rtl/tn_egr_rel.sv
 rtl/tn_egr.sv
 rtl/tn_csr_cfg.sv
+rtl/tn_csr_sch.sv
 rtl/tn_csr_cnt.sv
 rtl/tn_csr.sv
 rtl/tn_top.sv

@@ -72,11 +72,16 @@ module tn_top
   logic         [  NUM_PORTS-1:0][     CELL_W-1:0]              rd_cell;
   logic         [  NUM_PORTS-1:0]                               rd_gnt;
   tn_rd_ret_t   [            1:0]                               rd_ret;
+  logic         [            1:0][     CELL_W-1:0]              rd_skip;
   logic         [            1:0][CELL_DATA_W-1:0]              rd_data;
   tn_lnk_req_t  [            1:0]                               lnk_req;
   logic         [            1:0]                               lnk_gnt;
   tn_lnk_ret_t  [            1:0]                               lnk_ret;
   tn_free_t     [            1:0]                               cell_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // finished shared copies have no receiver until multicast is built
+  tn_ref_upd_t  [            1:0]                               ref_upd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // admission and queues
   logic                                                         pkt_ready;
@@ -87,6 +92,10 @@ module tn_top
   tn_rel_t      [            1:0]                               rel;
   logic                                                         rel_ready;
   logic         [ NUM_QUEUES-1:0]                               q_ready;
+  // read by the scheduler and the watchdog once they take it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ NUM_QUEUES-1:0]                               q_backlog;
+  /* verilator lint_on UNUSEDSIGNAL */
   tn_deq_t      [            1:0]                               deq;
   tn_enq_t      [            1:0]                               deq_desc;
   logic         [  NUM_PORTS-1:0]                               desc_taken;
@@ -181,35 +190,76 @@ module tn_top
       .i_rd_cell     (rd_cell),
       .o_rd_gnt      (rd_gnt),
       .o_rd_ret      (rd_ret),
+      .o_rd_skip     (rd_skip),
       .o_rd_data     (rd_data),
       .i_lnk_req     (lnk_req),
       .o_lnk_gnt     (lnk_gnt),
       .o_lnk_ret     (lnk_ret)
   );
 
+  // multicast, profile and watchdog hookups not yet wired in this build
+  tn_pg_cfg_t [NUM_PROFILES-1:0] adm_pg_cfg;
+  tn_q_cfg_t [NUM_PROFILES-1:0] adm_q_cfg;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PROFILE_W-1:0] pg_profile;
+  logic [NUM_QUEUES-1:0][PROFILE_W-1:0] q_profile;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read once the replicator and the copy counters are in the top
+  tn_grp_rd_t [1:0] grp_rd;
+  tn_pend_t [1:0] pend;
+  logic [COUNT_W-1:0] pend_used;
+  tn_copy_drop_t [1:0] copy_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // profile g serves group g and profile c serves class c, as after a register reset
+  always_comb begin
+    adm_pg_cfg = '0;
+    adm_q_cfg  = '0;
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      adm_pg_cfg[i] = pg_cfg[i];
+      adm_q_cfg[i]  = q_cfg[i];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int g = 0; g < NUM_CLASSES; g++) begin
+        pg_profile[p][g] = PROFILE_W'(g);
+        q_profile[p*NUM_CLASSES+g] = PROFILE_W'(g);
+      end
+    end
+  end
+
   tn_adm #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
-      .NUM_CLASSES(NUM_CLASSES)
+      .NUM_CLASSES(NUM_CLASSES),
+      .NUM_GROUPS (NUM_GROUPS)
   ) u_adm (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_pg_cfg       (pg_cfg),
-      .i_q_cfg        (q_cfg),
+      .i_pg_cfg       (adm_pg_cfg),
+      .i_q_cfg        (adm_q_cfg),
+      .i_pg_profile   (pg_profile),
+      .i_q_profile    (q_profile),
       .i_glb_cfg      (glb_cfg),
       .i_flush        (flush),
+      .i_wd_drop      ('0),
       .i_charge       (charge),
       .i_free         (cell_free),
       .i_pkt          (pkt),
       .o_pkt_ready    (pkt_ready),
+      .i_hold         (1'b0),
+      .o_grp_rd       (grp_rd),
+      .i_grp_ports    ('0),
       .o_doom         (doom),
       .o_enq          (adm_enq),
       .i_enq_ready    (enq_ready),
+      .o_pend         (pend),
+      .i_pend_done    ('0),
+      .o_pend_used    (pend_used),
       .o_rel          (rel),
       .i_rel_ready    (rel_ready),
       .i_deq          (deq_desc),
       .o_xoff         (o_xoff),
       .o_drop_evt     (drop_evt),
+      .o_copy_drop    (copy_drop),
       .o_mark_evt     (mark_evt),
       .o_port_busy    (port_busy),
       .o_ing_cells    (ing_cells),
@@ -236,6 +286,7 @@ module tn_top
       .i_enq       (qm_enq),
       .o_enq_ready (enq_ready),
       .o_q_ready   (q_ready),
+      .o_q_backlog (q_backlog),
       .i_deq       (deq),
       .o_deq_desc  (deq_desc),
       .o_port_empty(port_empty)
@@ -266,11 +317,13 @@ module tn_top
       .i_deq_desc  (deq_desc),
       .o_desc_taken(desc_taken),
       .i_flush     (flush),
+      .i_wd_drop   ('0),
       .o_port_idle (port_idle),
       .o_rd_req    (rd_req),
       .o_rd_cell   (rd_cell),
       .i_rd_gnt    (rd_gnt),
       .i_rd_ret    (rd_ret),
+      .i_rd_skip   (rd_skip),
       .i_rd_data   (rd_data),
       .i_rel       (rel),
       .o_rel_ready (rel_ready),
@@ -279,6 +332,8 @@ module tn_top
       .i_lnk_ret   (lnk_ret),
       .o_free      (cell_free),
       .o_disc_evt  (disc_evt),
+      .o_ref_upd   (ref_upd),
+      .i_ref_ret   ('0),
       .o_tx_tvalid (o_tx_tvalid),
       .i_tx_tready (i_tx_tready),
       .o_tx_tdata  (o_tx_tdata),
@@ -287,46 +342,74 @@ module tn_top
       .o_tx_tuser  (o_tx_tuser)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // profiles from NUM_CLASSES up have no user until the selects reach tn_adm
+  tn_pg_cfg_t [NUM_PROFILES-1:0] pg_profile_cfg;
+  tn_q_cfg_t  [NUM_PROFILES-1:0] q_profile_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tn_csr #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
       .NUM_CLASSES(NUM_CLASSES),
       .NUM_GROUPS (NUM_GROUPS)
   ) u_csr (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .i_pprot        (i_pprot),
-      .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
-      .o_irq          (o_irq),
-      .i_init_done    (init_done),
-      .o_pg_cfg       (pg_cfg),
-      .o_q_cfg        (q_cfg),
-      .o_glb_cfg      (glb_cfg),
-      .o_sch_cfg      (sch_cfg),
-      .o_flush        (flush),
-      .i_port_empty   (port_empty),
-      .i_port_idle    (port_idle),
-      .i_port_busy    (port_busy),
-      .i_drop_evt     (drop_evt),
-      .i_disc_evt     (disc_evt),
-      .i_mark_evt     (mark_evt),
-      .i_ing_cells    (ing_cells),
-      .i_ing_desc     (ing_desc),
-      .i_q_cells      (q_cells),
-      .i_q_desc       (q_desc),
-      .i_shared_used  (shared_used),
-      .i_headroom_used(headroom_used),
-      .i_desc_used    (desc_used),
-      .i_free_count   (free_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_prdata        (o_prdata),
+      .o_pready        (o_pready),
+      .o_pslverr       (o_pslverr),
+      .o_irq           (o_irq),
+      .i_init_done     (init_done),
+      .o_glb_cfg       (glb_cfg),
+      .o_pg_cfg        (pg_profile_cfg),
+      .o_q_cfg         (q_profile_cfg),
+      .o_sch_cfg       (sch_cfg),
+      .o_flush         (flush),
+      .i_port_empty    (port_empty),
+      .i_port_idle     (port_idle),
+      .i_port_busy     (port_busy),
+      .i_grp_rd_ack    (1'b0),
+      .i_grp_rd_data   ('0),
+      .i_pend_used     ('0),
+      .i_wd_storm_evt  ('0),
+      .i_wd_restore_evt('0),
+      .i_wd_state      ('0),
+      .i_error         ('0),
+      .i_drop_evt      (drop_evt),
+      .i_disc_evt      (disc_evt),
+      .i_copy_drop     ('0),
+      .i_mark_evt      (mark_evt),
+      .i_ing_cells     (ing_cells),
+      .i_ing_desc      (ing_desc),
+      .i_q_cells       (q_cells),
+      .i_q_desc        (q_desc),
+      .i_shared_used   (shared_used),
+      .i_headroom_used (headroom_used),
+      .i_desc_used     (desc_used),
+      .i_free_count    (free_count),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the units that take these outputs are wired to them at integration
+      .o_pg_profile    (),
+      .o_q_profile     (),
+      .o_port_shaper   (),
+      .o_wd_prescale   (),
+      .o_wd_cfg        (),
+      .o_grp_wr        (),
+      .o_grp_rd_req    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // until the profile selects are wired to tn_adm, profile g serves group g and class g
+  assign pg_cfg = pg_profile_cfg[NUM_CLASSES-1:0];
+  assign q_cfg  = q_profile_cfg[NUM_CLASSES-1:0];
 
   // write grants agree with their summaries
   for (genvar g = 0; g < 2; g++) begin : g_gnt_check
