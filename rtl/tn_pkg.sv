@@ -25,7 +25,6 @@ package tn_pkg;
   localparam int unsigned QUANTUM_W = 16;
   localparam int unsigned NUM_COLORS = 3;
 
-  /* verilator lint_off UNUSEDPARAM */
   // multicast
   localparam int unsigned PEND_DEPTH = 1024;
   localparam int unsigned PEND_CNT_W = $clog2(PEND_DEPTH + 1);
@@ -37,14 +36,16 @@ package tn_pkg;
 
   // shapers: rates in bytes per cycle with RATE_FRAC_W fraction bits, bursts in bytes
   localparam int unsigned RATE_W = 20;
-  localparam int unsigned RATE_FRAC_W = 16;
   localparam int unsigned BURST_W = 20;
+  /* verilator lint_off UNUSEDPARAM */
+  // read by the shapers of tn_sch, which this top does not hold yet
+  localparam int unsigned RATE_FRAC_W = 16;
   localparam int unsigned WIRE_OVERHEAD = 20;
+  /* verilator lint_on UNUSEDPARAM */
 
   // watchdog
   localparam int unsigned WD_TIME_W = 16;
   localparam int unsigned WD_PRESCALE_W = 16;
-  /* verilator lint_on UNUSEDPARAM */
 
   // handshake slack: a receiver that drops its ready in cycle t still takes
   // this many lane entries from t+1 on

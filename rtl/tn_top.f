@@ -18,6 +18,10 @@ rtl/tn_qm_bank.sv
 rtl/tn_qm_free.sv
 rtl/tn_qm.sv
 rtl/tn_sch.sv
+rtl/tn_mcr_grp.sv
+rtl/tn_mcr_pend.sv
+rtl/tn_mcr_ref.sv
+rtl/tn_mcr.sv
 rtl/tn_egr_port.sv
 rtl/tn_egr_rel_lane.sv
 rtl/tn_egr_rel.sv

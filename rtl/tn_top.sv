@@ -50,6 +50,7 @@ module tn_top
   // initialization
   logic                                                         fl_init_done;
   logic                                                         qm_init_done;
+  logic                                                         mcr_init_done;
   logic                                                         init_done;
 
   // cell write path
@@ -78,10 +79,8 @@ module tn_top
   logic         [            1:0]                               lnk_gnt;
   tn_lnk_ret_t  [            1:0]                               lnk_ret;
   tn_free_t     [            1:0]                               cell_free;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // finished shared copies have no receiver until multicast is built
   tn_ref_upd_t  [            1:0]                               ref_upd;
-  /* verilator lint_on UNUSEDSIGNAL */
+  tn_ref_ret_t  [            1:0]                               ref_ret;
 
   // admission and queues
   logic                                                         pkt_ready;
@@ -109,6 +108,7 @@ module tn_top
   logic         [  NUM_PORTS-1:0]                               port_empty;
   logic         [  NUM_PORTS-1:0]                               port_idle;
   logic         [  NUM_PORTS-1:0]                               port_busy;
+  logic         [  NUM_PORTS-1:0]                               adm_port_busy;
   tn_drop_evt_t [            1:0]                               drop_evt;
   tn_drop_evt_t [            1:0]                               disc_evt;
   tn_mark_evt_t [            1:0]                               mark_evt;
@@ -120,7 +120,7 @@ module tn_top
   logic         [    COUNT_W-1:0]                               headroom_used;
   logic         [    COUNT_W-1:0]                               desc_used;
 
-  assign init_done = fl_init_done & qm_init_done;
+  assign init_done = fl_init_done & qm_init_done & mcr_init_done;
 
   tn_ing #(
       .NUM_PORTS  (NUM_PORTS),
@@ -197,17 +197,28 @@ module tn_top
       .o_lnk_ret     (lnk_ret)
   );
 
-  // multicast, profile and watchdog hookups not yet wired in this build
+  // profile and watchdog hookups not yet wired in this build
   tn_pg_cfg_t [NUM_PROFILES-1:0] adm_pg_cfg;
   tn_q_cfg_t [NUM_PROFILES-1:0] adm_q_cfg;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PROFILE_W-1:0] pg_profile;
   logic [NUM_QUEUES-1:0][PROFILE_W-1:0] q_profile;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read once the replicator and the copy counters are in the top
+
+  // multicast
   tn_grp_rd_t [1:0] grp_rd;
+  logic [1:0][MAX_PORTS-1:0] grp_ports;
+  tn_grp_wr_t grp_wr;
+  tn_grp_rd_t grp_rd_req;
+  logic grp_rd_ack;
+  logic [MAX_PORTS-1:0] grp_rd_data;
+  logic grp_hold;
   tn_pend_t [1:0] pend;
-  logic [COUNT_W-1:0] pend_used;
+  tn_pend_done_t [1:0] pend_done;
+  tn_enq_t [1:0] mcr_enq;
+  logic [NUM_PORTS-1:0] mcr_port_busy;
   tn_copy_drop_t [1:0] copy_drop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // tn_adm gives the entry count in COUNT_W bits, but it never passes PEND_DEPTH
+  logic [COUNT_W-1:0] pend_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // profile g serves group g and profile c serves class c, as after a register reset
@@ -245,14 +256,14 @@ module tn_top
       .i_free         (cell_free),
       .i_pkt          (pkt),
       .o_pkt_ready    (pkt_ready),
-      .i_hold         (1'b0),
+      .i_hold         (grp_hold),
       .o_grp_rd       (grp_rd),
-      .i_grp_ports    ('0),
+      .i_grp_ports    (grp_ports),
       .o_doom         (doom),
       .o_enq          (adm_enq),
       .i_enq_ready    (enq_ready),
       .o_pend         (pend),
-      .i_pend_done    ('0),
+      .i_pend_done    (pend_done),
       .o_pend_used    (pend_used),
       .o_rel          (rel),
       .i_rel_ready    (rel_ready),
@@ -261,7 +272,7 @@ module tn_top
       .o_drop_evt     (drop_evt),
       .o_copy_drop    (copy_drop),
       .o_mark_evt     (mark_evt),
-      .o_port_busy    (port_busy),
+      .o_port_busy    (adm_port_busy),
       .o_ing_cells    (ing_cells),
       .o_ing_desc     (ing_desc),
       .o_q_cells      (q_cells),
@@ -271,9 +282,34 @@ module tn_top
       .o_desc_used    (desc_used)
   );
 
-  // the copy lanes belong to the multicast replicator, which this build does not have
+  tn_mcr #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .NUM_GROUPS (NUM_GROUPS)
+  ) u_mcr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_init_done  (mcr_init_done),
+      .i_grp_rd     (grp_rd),
+      .o_grp_ports  (grp_ports),
+      .i_grp_wr     (grp_wr),
+      .i_grp_rd_req (grp_rd_req),
+      .o_grp_rd_ack (grp_rd_ack),
+      .o_grp_rd_data(grp_rd_data),
+      .o_hold       (grp_hold),
+      .i_pend       (pend),
+      .o_enq        (mcr_enq),
+      .i_enq_ready  (enq_ready),
+      .o_pend_done  (pend_done),
+      .o_port_busy  (mcr_port_busy),
+      .i_ref_upd    (ref_upd),
+      .o_ref_ret    (ref_ret)
+  );
+
   assign qm_enq[1:0] = adm_enq;
-  assign qm_enq[3:2] = '0;
+  assign qm_enq[3:2] = mcr_enq;
+  assign port_busy   = adm_port_busy | mcr_port_busy;
 
   tn_qm #(
       .NUM_PORTS  (NUM_PORTS),
@@ -333,7 +369,7 @@ module tn_top
       .o_free      (cell_free),
       .o_disc_evt  (disc_evt),
       .o_ref_upd   (ref_upd),
-      .i_ref_ret   ('0),
+      .i_ref_ret   (ref_ret),
       .o_tx_tvalid (o_tx_tvalid),
       .i_tx_tready (i_tx_tready),
       .o_tx_tdata  (o_tx_tdata),
@@ -376,16 +412,16 @@ module tn_top
       .i_port_empty    (port_empty),
       .i_port_idle     (port_idle),
       .i_port_busy     (port_busy),
-      .i_grp_rd_ack    (1'b0),
-      .i_grp_rd_data   ('0),
-      .i_pend_used     ('0),
+      .i_grp_rd_ack    (grp_rd_ack),
+      .i_grp_rd_data   (grp_rd_data),
+      .i_pend_used     (PEND_CNT_W'(pend_used)),
       .i_wd_storm_evt  ('0),
       .i_wd_restore_evt('0),
       .i_wd_state      ('0),
       .i_error         ('0),
       .i_drop_evt      (drop_evt),
       .i_disc_evt      (disc_evt),
-      .i_copy_drop     ('0),
+      .i_copy_drop     (copy_drop),
       .i_mark_evt      (mark_evt),
       .i_ing_cells     (ing_cells),
       .i_ing_desc      (ing_desc),
@@ -402,8 +438,8 @@ module tn_top
       .o_port_shaper   (),
       .o_wd_prescale   (),
       .o_wd_cfg        (),
-      .o_grp_wr        (),
-      .o_grp_rd_req    ()
+      .o_grp_wr        (grp_wr),
+      .o_grp_rd_req    (grp_rd_req)
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
