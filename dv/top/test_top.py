@@ -96,7 +96,7 @@ async def smoke(dut):
                                      error=error, start=begin))
             begin += int(traffic.wire_cycles(size)) + 2
 
-        # multicast has no replicator in this build and is dropped whole
+        # multicast to a group never written is dropped whole
         group = env.rng.randrange(env.params["NUM_GROUPS"])
         copies = traffic.bernoulli_copy_set(env.rng, env.num_ports, 0.5)
         env.send(env.make_multicast(port, group, copies, 200, start=begin))

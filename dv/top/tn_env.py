@@ -351,8 +351,8 @@ class Env:
     def make_multicast(self, port, group, copies, size, tc=0, pg=None, start=0):
         """A multicast packet to group, expected at the ports in copies.
 
-        This build has no replicator and its group table reads as empty, so
-        every multicast packet is dropped at admission as DROP_BAD_DEST.
+        The group table is empty after reset, so unless the test writes the
+        group first, the packet is dropped at admission as DROP_BAD_DEST.
         """
         pkt = self.make_packet(port, 0, size, tc=tc, pg=pg, start=start)
         pkt.mcast = True
