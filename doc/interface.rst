@@ -761,19 +761,33 @@ Scheduling
 ----------
 
 Each egress port has its own scheduler over the ``NUM_CLASSES`` queues of the
-port. Every queue has two settings in the scheduler registers:
+port. Every queue has a scheduling group, a DWRR quantum and two shapers in
+the scheduler registers, and every port has one shaper (see `Shaping`_):
 
-=========== ====== =========================================================
-setting     width  meaning
-=========== ====== =========================================================
-``group``   3      scheduling group, a larger number is served first
-``quantum`` 16     DWRR quantum, in bytes
-=========== ====== =========================================================
+================ ====== ====================================================
+setting          width  meaning
+================ ====== ====================================================
+``group``        3      scheduling group, a larger number is served first
+``quantum``      16     DWRR quantum, in bytes
+``min_shaper``   40     minimum rate of the queue
+``max_shaper``   40     maximum rate of the queue
+================ ====== ====================================================
 
-A queue is eligible when it holds a packet and its class is not paused. The
-scheduler serves the highest group that has an eligible queue, with strict
-priority between groups. Within a group, the queues are served by deficit
-round robin in bytes, one packet per turn: the turn passes to the next
+A queue is eligible when it holds a packet, its class is not paused (see
+`Pause`_), its own maximum shaper and the shaper of its port have tokens,
+and no earlier selection of the queue or port is still waiting for its
+charge. A queue of a port under flush, or a queue that the watchdog drains,
+is eligible whenever it holds a packet, regardless of pause and tokens.
+
+Among the eligible queues of a port, the scheduler selects in this order:
+
+1. Queues below their minimum rate, the highest group first. Within one
+   group the turn rotates among them after every selection.
+2. The other queues, the highest group first, with strict priority between
+   groups.
+3. Within a group, deficit round robin in bytes.
+
+Deficit round robin serves one packet per turn. The turn passes to the next
 eligible queue of the group with a positive deficit after every selection,
 so the packets of a round are interleaved rather than sent a quantum at a
 time. When no eligible queue of the group has a positive deficit, the round
@@ -781,18 +795,76 @@ ends and every queue of the group that holds packets and whose deficit is at
 most its quantum adds its quantum. The bytes of a packet are charged to the
 deficit after the packet is selected, so a deficit can become negative, and
 the debt is carried into the next round. A queue that becomes empty loses a
-positive deficit. The exact order between the queues of one group is not
-specified beyond the shares below.
+positive deficit and keeps a negative one. A queue that holds packets never
+loses its deficit, including while its next packet is being fetched. A
+packet selected under the minimum rate (step 1) is charged to the minimum
+shaper and not to the deficit. The exact order between the queues of one
+group is not specified beyond the shares below.
 
 Backlogged queues of one group receive byte shares in proportion to their
 quanta. Over every window of 256 KB sent on a port, the share of each
 backlogged queue of the group differs from ``quantum / sum of quanta`` by at
-most 0.02, measured with packets of 64 to 1,518 bytes. Software must program
-a quantum of at least 1. With a quantum of zero the order of service within
-the group is undefined, although no packet is lost.
+most 0.02, measured with packets of 64 to 1,518 bytes and quanta whose ratio
+is at most 1:16. The same holds inside a port shaper below line rate.
+Software must program a quantum of at least 1. With a quantum of zero the
+order of service within the group is undefined, although no packet is lost.
 
-Shapers (minimum and maximum rates per queue, and a port shaper) are not part
-of this build.
+Shaping
+-------
+
+Every queue has a minimum and a maximum shaper, and every egress port has a
+port shaper. Each is a token bucket that counts bytes on the wire, that is
+the packet's bytes plus 20 bytes of preamble and gap, and has two settings:
+
+========= ====== ==========================================================
+setting   width  meaning
+========= ====== ==========================================================
+``rate``  20     tokens added per cycle, in units of 1/65,536 byte
+``burst`` 20     bucket size, in bytes
+========= ====== ==========================================================
+
+A rate of ``R`` bits per second is programmed as
+``round(R / 8 / 425e6 * 65536)``. Line rate (25 Gb/s) is 481,882. The largest
+code, 1,048,575, is about 54 Gb/s. A rate of zero turns a minimum shaper off
+and removes the limit of a maximum or port shaper.
+
+A bucket starts full after reset. Tokens are added in every cycle, up to the
+burst size. The bytes of a packet are taken from the buckets that apply to it
+once its descriptor has been read, after the packet is selected:
+
+* the port shaper and the maximum shaper of the queue, for every packet,
+* the minimum shaper of the queue, for a packet selected below the minimum
+  rate,
+* none of them, for a packet selected while its port is under flush or its
+  queue is drained by the watchdog.
+
+A queue is below its minimum rate while its minimum shaper is on and holds
+more than zero tokens. A maximum or port shaper with a nonzero rate stops
+selection while it holds fewer than zero tokens. While a selection of a queue
+whose maximum shaper is set, or of a port whose shaper is set, has not yet
+been charged, no other packet of that queue or port is selected. A bucket
+therefore goes below zero by at most one packet of 9,236 wire bytes, and the
+port can take a packet only once every five cycles. Each selection made
+below the minimum rate can also have one more selection of the queue in
+flight before its charge, so a minimum bucket goes below zero by at most two
+packets.
+
+Over any interval in which a queue stays backlogged and eligible apart from
+its maximum shaper, the bytes it sends differ from
+``rate * cycles / 65536`` by no more than the burst plus one packet. The
+burst must be at least one maximum packet plus the tokens of 8 cycles,
+otherwise the tokens that arrive while a selection is pending are lost at
+the bucket limit and the rate falls short. With such a burst the long-run
+rate is within 1% of the programmed rate from zero to line rate. A port
+cannot send more than line rate, so a shaper above line rate has no effect.
+
+A minimum rate is guaranteed only when the port has the capacity for it
+after the minimum rates of higher groups. A queue served through its
+minimum rate is still held by its maximum shaper and by the port shaper.
+
+A change to a shaper takes effect at the commit. Tokens above a new, smaller
+burst are removed in the next cycle. Setting a rate to zero refills the
+bucket to its burst.
 
 Pause
 -----
@@ -805,7 +877,10 @@ begins when its first beat is presented. Packets already selected are never
 held back, so a paused class never blocks another class. A packet that is
 being sent when pause rises completes.
 
-Pause has no effect on a port under flush.
+Pause has no effect on a port under flush, or on a queue that the watchdog
+forwards or drains (see `PFC watchdog`_). Pause takes precedence over the
+shapers: a paused queue is never selected because of its minimum rate, and
+its tokens keep filling up to the burst while it waits.
 
 Egress port flush
 -----------------
@@ -830,6 +905,70 @@ empty and no admitted packet for the port is still in flight between the
 decision and its queue. Bit ``p`` of ``FLUSH_DONE`` is then set, together with
 the ``FLUSH_DONE`` interrupt status. Clearing the flush bit returns the port
 to normal operation, and packets admitted from then on are sent as usual.
+
+PFC watchdog
+------------
+
+The watchdog detects a queue that a pause storm holds back. Each queue
+``q`` of port ``p`` and class ``c`` has a timer that counts prescaler ticks
+while all of the following hold, and restarts from zero as soon as one of
+them does not:
+
+* ``wd_cfg[c].enable`` is set,
+* ``i_pause[p][c]`` is high,
+* the queue holds a packet,
+* port ``p`` is not under flush.
+
+The prescaler is shared by every queue. It ticks once every
+``wd_prescale + 1`` cycles, counting from the end of reset, where
+``wd_prescale`` is a 16-bit setting that takes effect at the commit. Every
+class has these settings:
+
+=============== ====== ====================================================
+setting         width  meaning
+=============== ====== ====================================================
+``enable``      1      the watchdog runs for the class
+``drop``        1      action in the storm state: 1 drains the queue,
+                       0 forwards it regardless of pause
+``time_limit``  16     ticks until the storm state is entered
+``recovery``    16     ticks without pause until the storm state is left
+=============== ====== ====================================================
+
+With ``wd_prescale = 424`` a tick is one microsecond, so the time limit
+ranges from 1 us to 65 ms. The largest prescaler, 65,535, gives about
+154 us per tick and 10 s for the largest time limit.
+
+When the timer has counted ``time_limit`` ticks and the condition still
+holds in the next cycle, the queue enters the storm state. Let the condition
+hold from cycle ``s`` on, and let ``t`` be the cycle of the
+``time_limit``-th tick counted from ``s`` (the tick in cycle ``s`` counts).
+The storm state, with its action, is visible from cycle ``t + 2``. Because
+the prescaler phase is free, ``t + 2`` lies between
+``s + (time_limit - 1) * (wd_prescale + 1) + 2`` and
+``s + time_limit * (wd_prescale + 1) + 1``. A condition that ends in cycle
+``t + 1`` or earlier enters no storm. A ``time_limit`` of zero makes the
+storm state visible from cycle ``s + 1``.
+
+The action is taken from ``drop`` when the storm state is entered and is
+kept until it is left:
+
+* Drop: the scheduler drains the queue as it drains a flushed port, every
+  packet of the queue is discarded and counted as ``DROP_WATCHDOG``, and new
+  copies for the queue are dropped at admission as ``DROP_WATCHDOG``.
+* Forward: the queue is scheduled as if its class were not paused. Its
+  shapers still apply.
+
+The storm state is left when the queue's pause has been low for
+``recovery`` ticks and is still low in the next cycle, counted in the same
+way as the time limit, so the state ends in cycle ``t + 2`` after the
+``recovery``-th tick ``t``. With a recovery of zero it ends in the cycle after
+the first cycle in which pause is low. A pause that rises again during
+recovery restarts the count. Clearing ``enable`` ends the storm state in the
+next cycle. A port flush does not end a storm. A packet that has begun is
+always completed, because egress decides at the first beat of a packet
+whether it is sent or discarded. Entering and leaving
+the storm state are both counted per queue by the register block, which can
+also raise an interrupt for them (see the register map).
 
 Reset and initialization
 ------------------------
