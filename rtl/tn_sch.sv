@@ -5,70 +5,158 @@ module tn_sch
     parameter  int unsigned NUM_CLASSES = 8,
     localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  tn_sch_cfg_t [NUM_QUEUES-1:0]                  i_sch_cfg,
-    input  logic        [ NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
-    input  logic        [ NUM_PORTS-1:0]                  i_flush,
-    input  logic        [NUM_QUEUES-1:0]                  i_q_ready,
-    output tn_deq_t     [           1:0]                  o_deq,
-    input  tn_enq_t     [           1:0]                  i_deq_desc,
-    input  logic        [ NUM_PORTS-1:0]                  i_desc_taken
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  tn_sch_cfg_t    [NUM_QUEUES-1:0]                  i_sch_cfg,
+    input  tn_shaper_cfg_t [ NUM_PORTS-1:0]                  i_port_shaper,
+    input  logic           [ NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
+    input  logic           [ NUM_PORTS-1:0]                  i_flush,
+    input  logic           [NUM_QUEUES-1:0]                  i_wd_fwd,
+    input  logic           [NUM_QUEUES-1:0]                  i_wd_drop,
+    input  logic           [NUM_QUEUES-1:0]                  i_q_ready,
+    input  logic           [NUM_QUEUES-1:0]                  i_q_backlog,
+    output tn_deq_t        [           1:0]                  o_deq,
+    input  tn_enq_t        [           1:0]                  i_deq_desc,
+    input  logic           [ NUM_PORTS-1:0]                  i_desc_taken
 );
   localparam int unsigned Q_W = $clog2(NUM_QUEUES);
   localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned CREDIT_W = $clog2(SEL_DEPTH + 1);
   localparam int unsigned DEFICIT_W = QUANTUM_W + 3;
-
-  // a selected queue counts as backlogged this long, which covers the head refetch in tn_qm
-  localparam int unsigned RECENT = 15;
-  localparam int unsigned RECENT_W = $clog2(RECENT + 1);
+  localparam int unsigned FLIGHT_W = 2;
+  localparam int unsigned CHARGE_W = BYTES_W + 1;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
+  // selection on its way to the charge, one per lane
+  typedef struct packed {
+    logic               valid;
+    logic [QUEUE_W-1:0] qid;
+    logic               minimum;
+    logic               drain;
+  } sel_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [QUEUE_W-1:0]  qid;
+    logic [CHARGE_W-1:0] bytes;
+    logic                minimum;
+    logic                drain;
+  } charge_t;
+
   logic     [ NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_r;
   logic     [ NUM_PORTS-1:0]                  flush_r;
+  logic     [NUM_QUEUES-1:0]                  wd_fwd_r;
+  logic     [NUM_QUEUES-1:0]                  wd_drop_r;
   logic     [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_r;
   logic     [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_nxt;
   deficit_t [NUM_QUEUES-1:0]                  deficit_r;
   deficit_t [NUM_QUEUES-1:0]                  deficit_nxt;
   logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_r;
   logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_nxt;
-  logic     [NUM_QUEUES-1:0][   RECENT_W-1:0] recent_r;
-  logic     [NUM_QUEUES-1:0][   RECENT_W-1:0] recent_nxt;
+  logic     [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_r;
+  logic     [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_nxt;
+  logic     [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_r;
+  logic     [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_nxt;
   logic     [ NUM_PORTS-1:0]                  req_r;
+  logic     [ NUM_PORTS-1:0]                  req_nxt;
   logic     [ NUM_PORTS-1:0]                  repeat_r;
   logic     [ NUM_PORTS-1:0]                  repeat_nxt;
-  logic     [ NUM_PORTS-1:0]                  req_nxt;
   logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_r;
   logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_nxt;
-  tn_deq_t  [           1:0]                  deq_r;
-  tn_deq_t  [           1:0]                  deq_nxt;
+  logic     [ NUM_PORTS-1:0]                  req_min_r;
+  logic     [ NUM_PORTS-1:0]                  req_min_nxt;
+  logic     [ NUM_PORTS-1:0]                  req_drain_r;
+  logic     [ NUM_PORTS-1:0]                  req_drain_nxt;
+  sel_t     [           1:0]                  sel_r;
+  sel_t     [           1:0]                  sel_nxt;
+  sel_t     [           1:0]                  ret_r;
+  charge_t  [           1:0]                  charge_r;
+  charge_t  [           1:0]                  charge_nxt;
 
+  logic     [NUM_QUEUES-1:0]                  drain;
+  logic     [NUM_QUEUES-1:0]                  allowed;
+  logic     [NUM_QUEUES-1:0]                  waiting;
   logic     [NUM_QUEUES-1:0]                  selected_last;
   logic     [NUM_QUEUES-1:0]                  eligible;
+  logic     [NUM_QUEUES-1:0]                  below_min;
   logic     [NUM_QUEUES-1:0]                  top;
   logic     [NUM_QUEUES-1:0]                  refill;
-  logic     [NUM_QUEUES-1:0]                  active;
-  logic     [NUM_QUEUES-1:0]                  pending;
+  logic     [NUM_QUEUES-1:0]                  min_credit;
+  logic     [NUM_QUEUES-1:0]                  max_debt;
+  logic     [NUM_QUEUES-1:0]                  min_charge;
+  logic     [NUM_QUEUES-1:0]                  max_charge;
+  logic     [NUM_QUEUES-1:0][   CHARGE_W-1:0] q_charge_bytes;
+  logic     [ NUM_PORTS-1:0]                  port_debt;
+  logic     [ NUM_PORTS-1:0]                  port_charge;
+  logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_charge_bytes;
   logic     [ NUM_PORTS-1:0]                  offer;
   logic     [           1:0][  NUM_PORTS-1:0] port_gnt;
   logic     [           1:0]                  grant;
   logic     [           1:0][ PORT_IDX_W-1:0] grant_port;
   logic     [ NUM_PORTS-1:0]                  granted;
 
+  // token buckets
+  // a minimum bucket is only read for its credit, and a maximum or port bucket for its debt
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_bucket
+    tn_sch_bucket u_min (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (i_sch_cfg[q].min_shaper),
+        .i_charge      (min_charge[q]),
+        .i_charge_bytes(q_charge_bytes[q]),
+        .o_credit      (min_credit[q]),
+        .o_debt        ()
+    );
+
+    tn_sch_bucket u_max (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (i_sch_cfg[q].max_shaper),
+        .i_charge      (max_charge[q]),
+        .i_charge_bytes(q_charge_bytes[q]),
+        .o_credit      (),
+        .o_debt        (max_debt[q])
+    );
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_bucket
+    tn_sch_bucket u_port (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (i_port_shaper[p]),
+        .i_charge      (port_charge[p]),
+        .i_charge_bytes(p_charge_bytes[p]),
+        .o_credit      (),
+        .o_debt        (port_debt[p])
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // charges from the descriptors read two cycles earlier
   always_comb begin
-    pending = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (req_r[p]) pending[p*NUM_CLASSES+int'(req_class_r[p])] = 1'b1;
+    min_charge = '0;
+    max_charge = '0;
+    q_charge_bytes = '0;
+    port_charge = '0;
+    p_charge_bytes = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (charge_r[k].valid && !charge_r[k].drain) begin
+        max_charge[charge_r[k].qid[Q_W-1:0]] = 1'b1;
+        min_charge[charge_r[k].qid[Q_W-1:0]] = charge_r[k].minimum;
+        q_charge_bytes[charge_r[k].qid[Q_W-1:0]] = charge_r[k].bytes;
+        port_charge[charge_r[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
+        p_charge_bytes[charge_r[k].qid[Q_W-1:CLASS_SH]] = charge_r[k].bytes;
+      end
     end
   end
 
   always_comb begin
     selected_last = '0;
     for (int k = 0; k < 2; k++) begin
-      if (deq_r[k].valid) selected_last[deq_r[k].qid[Q_W-1:0]] = 1'b1;
+      if (sel_r[k].valid) selected_last[sel_r[k].qid[Q_W-1:0]] = 1'b1;
     end
   end
 
@@ -76,53 +164,58 @@ module tn_sch
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        eligible[p*NUM_CLASSES+c] = i_q_ready[p*NUM_CLASSES+c]
-            && !selected_last[p*NUM_CLASSES+c]
-            && (flush_r[p] || !pause_r[p][c]);
+        int q;
+        q = p * NUM_CLASSES + c;
+        drain[q] = flush_r[p] || wd_drop_r[q];
+        allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
+        waiting[q] = !drain[q]
+            && (((i_sch_cfg[q].max_shaper.rate != '0) && (q_flight_r[q] != '0))
+            || ((i_port_shaper[p].rate != '0) && (p_flight_r[p] != '0)));
+        eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
+        below_min[q] = min_credit[q] && !drain[q];
       end
     end
   end
 
-  // a queue that is neither ready nor requested nor recently selected is taken as empty
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      active[q] = i_q_ready[q] || pending[q] || (recent_r[q] != '0);
-    end
-  end
-
-  // per-port choice: highest eligible group, then dwrr among positive deficits
+  // per-port choice: queues below their minimum first, then the highest group, then dwrr
   always_comb begin
     logic [NUM_CLASSES-1:0] candidate;
-    logic [NUM_CLASSES-1:0] owed;
+    logic [NUM_CLASSES-1:0] open;
     logic [    CLASS_W-1:0] top_group;
+    logic                   top_min;
     top = '0;
     refill = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       top_group = '0;
+      top_min   = 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         top[p*NUM_CLASSES+c] = eligible[p*NUM_CLASSES+c];
         for (int d = 0; d < NUM_CLASSES; d++) begin
           if (eligible[p*NUM_CLASSES+d]
-              && (i_sch_cfg[p*NUM_CLASSES+d].group > i_sch_cfg[p*NUM_CLASSES+c].group)) begin
+              && ({below_min[p*NUM_CLASSES+d], i_sch_cfg[p*NUM_CLASSES+d].group}
+              > {below_min[p*NUM_CLASSES+c], i_sch_cfg[p*NUM_CLASSES+c].group})) begin
             top[p*NUM_CLASSES+c] = 1'b0;
           end
         end
-        candidate[c] = top[p*NUM_CLASSES+c] && (deficit_r[p*NUM_CLASSES+c] > 0);
-        if (top[p*NUM_CLASSES+c]) top_group = top_group | i_sch_cfg[p*NUM_CLASSES+c].group;
+        if (top[p*NUM_CLASSES+c]) begin
+          top_group = top_group | i_sch_cfg[p*NUM_CLASSES+c].group;
+          top_min   = top_min | below_min[p*NUM_CLASSES+c];
+        end
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        owed[c] = ((recent_r[p*NUM_CLASSES+c] != '0) || pending[p*NUM_CLASSES+c])
+        candidate[c] = top[p*NUM_CLASSES+c] && (top_min || (deficit_r[p*NUM_CLASSES+c] > 0));
+        open[c] = i_q_backlog[p*NUM_CLASSES+c] && allowed[p*NUM_CLASSES+c]
             && (deficit_r[p*NUM_CLASSES+c] > 0)
             && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
       end
 
-      // a round ends when no queue of the group is left with a positive deficit, counting a
-      // recently selected queue whose head is still being refetched; the cap of one quantum
-      // keeps a paused queue from growing its deficit without bound
-      if ((top[p*NUM_CLASSES+:NUM_CLASSES] != '0) && (candidate == '0) && (owed == '0)) begin
+      // a round ends when no queue of the group that may be served holds a positive deficit,
+      // which keeps it open while a head is refetched; the cap of one quantum keeps a paused
+      // queue from growing its deficit without bound
+      if ((top[p*NUM_CLASSES+:NUM_CLASSES] != '0) && !top_min && (open == '0)) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           refill[p*NUM_CLASSES+c] = (i_sch_cfg[p*NUM_CLASSES+c].group == top_group)
-              && active[p*NUM_CLASSES+c]
+              && i_q_backlog[p*NUM_CLASSES+c]
               && (deficit_r[p*NUM_CLASSES+c] <= deficit_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum));
         end
       end
@@ -136,14 +229,18 @@ module tn_sch
       for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
         if (candidate[c] && (CLASS_SH'(c) >= class_ptr_r[p])) req_class_nxt[p] = CLASS_SH'(c);
       end
+      req_min_nxt[p]   = top_min;
+      req_drain_nxt[p] = drain[p*NUM_CLASSES+int'(req_class_nxt[p])];
     end
   end
 
-  // second stage: drop a request whose queue was just selected or whose class was just paused,
-  // then grant two ports with rotating priority
+  // second stage: drop a request whose queue was just selected, whose class was just paused
+  // or whose shaper waits for a charge, then grant two ports with rotating priority
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      offer[p] = req_r[p] && !repeat_r[p] && (flush_r[p] || !pause_r[p][req_class_r[p]]);
+      offer[p] = req_r[p] && !repeat_r[p]
+          && (req_drain_r[p] || (allowed[p*NUM_CLASSES+int'(req_class_r[p])]
+          && !waiting[p*NUM_CLASSES+int'(req_class_r[p])]));
     end
   end
 
@@ -162,33 +259,56 @@ module tn_sch
   always_comb begin
     granted = port_gnt[0] | port_gnt[1];
     for (int k = 0; k < 2; k++) begin
-      deq_nxt[k].valid = grant[k];
-      deq_nxt[k].qid   = QUEUE_W'({grant_port[k], req_class_r[grant_port[k]]});
+      sel_nxt[k].valid   = grant[k];
+      sel_nxt[k].qid     = QUEUE_W'({grant_port[k], req_class_r[grant_port[k]]});
+      sel_nxt[k].minimum = req_min_r[grant_port[k]];
+      sel_nxt[k].drain   = req_drain_r[grant_port[k]];
     end
   end
 
-  // credits, class pointers and deficits
+  // the descriptor of a selection returns in the lane it was selected in
   always_comb begin
-    logic     [BYTES_W-1:0] charge;
-    deficit_t               charged;
+    for (int k = 0; k < 2; k++) begin
+      charge_nxt[k].valid   = i_deq_desc[k].valid;
+      charge_nxt[k].qid     = i_deq_desc[k].qid;
+      charge_nxt[k].bytes   = CHARGE_W'(i_deq_desc[k].desc.bytes) + CHARGE_W'(WIRE_OVERHEAD);
+      charge_nxt[k].minimum = ret_r[k].minimum;
+      charge_nxt[k].drain   = ret_r[k].drain;
+    end
+  end
+
+  // credits, class pointers and charges in flight
+  always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p] - CREDIT_W'(granted[p]) + CREDIT_W'(i_desc_taken[p]);
       class_ptr_nxt[p] = granted[p] ? req_class_r[p] + CLASS_SH'(1) : class_ptr_r[p];
       repeat_nxt[p] = granted[p] && (req_class_nxt[p] == req_class_r[p]);
+      p_flight_nxt[p] = p_flight_r[p];
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        recent_nxt[p*NUM_CLASSES+c] = (recent_r[p*NUM_CLASSES+c] != '0)
-            ? recent_r[p*NUM_CLASSES+c] - RECENT_W'(1) : '0;
-        if (granted[p] && (req_class_r[p] == CLASS_SH'(c))) begin
-          recent_nxt[p*NUM_CLASSES+c] = RECENT_W'(RECENT);
-        end
+    q_flight_nxt = q_flight_r;
+    for (int k = 0; k < 2; k++) begin
+      if (sel_nxt[k].valid) begin
+        q_flight_nxt[sel_nxt[k].qid[Q_W-1:0]] = q_flight_nxt[sel_nxt[k].qid[Q_W-1:0]] + 1'b1;
+        p_flight_nxt[sel_nxt[k].qid[Q_W-1:CLASS_SH]] =
+            p_flight_nxt[sel_nxt[k].qid[Q_W-1:CLASS_SH]] + 1'b1;
+      end
+      if (charge_r[k].valid) begin
+        q_flight_nxt[charge_r[k].qid[Q_W-1:0]] = q_flight_nxt[charge_r[k].qid[Q_W-1:0]] - 1'b1;
+        p_flight_nxt[charge_r[k].qid[Q_W-1:CLASS_SH]] =
+            p_flight_nxt[charge_r[k].qid[Q_W-1:CLASS_SH]] - 1'b1;
       end
     end
+  end
+
+  // deficits
+  always_comb begin
+    logic     [BYTES_W-1:0] charge;
+    deficit_t               charged;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       charge = '0;
       for (int k = 0; k < 2; k++) begin
-        if (i_deq_desc[k].valid && (i_deq_desc[k].qid[Q_W-1:0] == Q_W'(q))) begin
+        if (i_deq_desc[k].valid && !ret_r[k].minimum
+            && (i_deq_desc[k].qid[Q_W-1:0] == Q_W'(q))) begin
           charge = i_deq_desc[k].desc.bytes;
         end
       end
@@ -196,7 +316,7 @@ module tn_sch
       // the refill decision arrives late, so both sums are formed ahead of it; an empty queue
       // gives up a positive deficit but keeps a debt
       charged = deficit_r[q] - deficit_t'(charge);
-      if (!active[q] && (deficit_r[q] > 0)) deficit_nxt[q] = '0;
+      if (!i_q_backlog[q]) deficit_nxt[q] = (charged < 0) ? charged : '0;
       else if (refill[q]) deficit_nxt[q] = charged + deficit_t'(i_sch_cfg[q].quantum);
       else deficit_nxt[q] = charged;
     end
@@ -204,38 +324,54 @@ module tn_sch
 
   always_ff @(posedge i_clk) begin
     req_class_r <= req_class_nxt;
+    req_min_r   <= req_min_nxt;
+    req_drain_r <= req_drain_nxt;
+    charge_r    <= charge_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pause_r     <= '0;
       flush_r     <= '0;
+      wd_fwd_r    <= '0;
+      wd_drop_r   <= '0;
       credit_r    <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
       deficit_r   <= '0;
-      recent_r    <= '0;
+      q_flight_r  <= '0;
+      p_flight_r  <= '0;
       req_r       <= '0;
       repeat_r    <= '0;
       class_ptr_r <= '0;
-      deq_r       <= '0;
+      sel_r       <= '0;
+      ret_r       <= '0;
     end else begin
       pause_r     <= i_pause;
       flush_r     <= i_flush;
+      wd_fwd_r    <= i_wd_fwd;
+      wd_drop_r   <= i_wd_drop;
       credit_r    <= credit_nxt;
       deficit_r   <= deficit_nxt;
-      recent_r    <= recent_nxt;
+      q_flight_r  <= q_flight_nxt;
+      p_flight_r  <= p_flight_nxt;
       req_r       <= req_nxt;
       repeat_r    <= repeat_nxt;
       class_ptr_r <= class_ptr_nxt;
-      deq_r       <= deq_nxt;
+      sel_r       <= sel_nxt;
+      ret_r       <= sel_r;
     end
   end
 
-  assign o_deq = deq_r;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      o_deq[k].valid = sel_r[k].valid;
+      o_deq[k].qid   = sel_r[k].qid;
+    end
+  end
 
   a_two_ports :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(deq_r[0].valid && deq_r[1].valid)
-      || (deq_r[0].qid[Q_W-1:CLASS_SH] != deq_r[1].qid[Q_W-1:CLASS_SH]));
+      !(sel_r[0].valid && sel_r[1].valid)
+      || (sel_r[0].qid[Q_W-1:CLASS_SH] != sel_r[1].qid[Q_W-1:CLASS_SH]));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     a_credit_bound :
@@ -247,11 +383,19 @@ module tn_sch
     a_credit_returned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_desc_taken[p] || (32'(credit_r[p]) < SEL_DEPTH) || granted[p]);
+
+    a_port_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(p_flight_r[p]) <= SEL_DEPTH);
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_select_check
     a_selected_eligible :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !deq_nxt[k].valid || eligible[deq_nxt[k].qid[Q_W-1:0]]);
+      !sel_nxt[k].valid || sel_nxt[k].drain || allowed[sel_nxt[k].qid[Q_W-1:0]]);
+
+    a_desc_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_deq_desc[k].valid == ret_r[k].valid)
+      && (!ret_r[k].valid || (i_deq_desc[k].qid == ret_r[k].qid)));
   end
 endmodule

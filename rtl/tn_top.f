@@ -15,6 +15,7 @@ rtl/tn_qm_fifo.sv
 rtl/tn_qm_bank.sv
 rtl/tn_qm_free.sv
 rtl/tn_qm.sv
+rtl/tn_sch_bucket.sv
 rtl/tn_sch.sv
 rtl/tn_egr_port.sv
 rtl/tn_egr_rel_lane.sv

@@ -245,15 +245,19 @@ module tn_top
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_sch (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_sch_cfg   (sch_cfg),
-      .i_pause     (i_pause),
-      .i_flush     (flush),
-      .i_q_ready   (q_ready),
-      .o_deq       (deq),
-      .i_deq_desc  (deq_desc),
-      .i_desc_taken(desc_taken)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sch_cfg    (sch_cfg),
+      .i_port_shaper('0),
+      .i_pause      (i_pause),
+      .i_flush      (flush),
+      .i_wd_fwd     ('0),
+      .i_wd_drop    ('0),
+      .i_q_ready    (q_ready),
+      .i_q_backlog  (q_ready),
+      .o_deq        (deq),
+      .i_deq_desc   (deq_desc),
+      .i_desc_taken (desc_taken)
   );
 
   tn_egr #(

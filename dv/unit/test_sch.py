@@ -17,12 +17,26 @@ QUEUE_W = 7
 DESC_W = 64
 ENQ_W = 1 + QUEUE_W + DESC_W
 BYTES_LSB = 20
-SHAPERS_W = 80
+BURST_W = 20
+SHAPER_W = 40
+SHAPERS_W = 2 * SHAPER_W
 CFG_W = 19 + SHAPERS_W
 LINE_BYTES_PER_CYCLE = 25e9 / 8 / 425e6
 GAP_BYTES = 20
 WINDOW = 256 * 1024
 SHARE_LIMIT = 0.02
+RATE_ONE = 1 << 16
+RATE_LIMIT = 0.01
+BIG_BURST = 9216 + 65536
+
+
+def rate_code(fraction):
+    """Shaper rate field for a fraction of 25GbE line rate."""
+    return round(fraction * LINE_BYTES_PER_CYCLE * RATE_ONE)
+
+
+def shaper_word(rate, burst):
+    return (rate << BURST_W) | burst
 
 
 def value(handle):
@@ -54,6 +68,12 @@ class Bench:
         self.starts = [[] for _ in range(self.num_ports)]
         self.pause = [[0] * self.num_classes for _ in range(self.num_ports)]
         self.flush = [0] * self.num_ports
+        self.min_shaper = [(0, 0)] * self.num_queues
+        self.max_shaper = [(0, 0)] * self.num_queues
+        self.port_shaper = [(0, 0)] * self.num_ports
+        self.wd_fwd = [0] * self.num_queues
+        self.wd_drop = [0] * self.num_queues
+        self.driven_wd = ([0] * self.num_queues, [0] * self.num_queues)
         self.pause_seen = [[0] * self.num_classes for _ in range(self.num_ports)]
         self.flush_seen = [0] * self.num_ports
         self.driven_pause = [[0] * self.num_classes for _ in range(self.num_ports)]
@@ -68,18 +88,27 @@ class Bench:
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         watchdog.start(dut.i_clk, budget)
         dut.i_rst_n.value = 0
-        for name in ("i_pause", "i_flush", "i_q_ready", "i_deq_desc", "i_desc_taken"):
+        for name in ("i_pause", "i_flush", "i_q_ready", "i_q_backlog", "i_deq_desc",
+                     "i_desc_taken", "i_wd_fwd", "i_wd_drop"):
             getattr(dut, name).value = 0
         self.write_cfg()
         await ClockCycles(dut.i_clk, 4)
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
 
+    def shaped(self):
+        return any(r for r, _ in self.min_shaper + self.max_shaper + self.port_shaper)
+
     def write_cfg(self):
         word = 0
         for q in range(self.num_queues):
-            word |= ((self.quantum[q] << 3) | self.group[q]) << (q * CFG_W + SHAPERS_W)
+            entry = (self.quantum[q] << 3) | self.group[q]
+            entry = (entry << SHAPER_W) | shaper_word(*self.min_shaper[q])
+            entry = (entry << SHAPER_W) | shaper_word(*self.max_shaper[q])
+            word |= entry << (q * CFG_W)
         self.dut.i_sch_cfg.value = word
+        self.dut.i_port_shaper.value = sum(shaper_word(*self.port_shaper[p]) << (p * SHAPER_W)
+                                           for p in range(self.num_ports))
 
     def ready(self, q):
         start, end = self.down[q]
@@ -96,18 +125,21 @@ class Bench:
             port, cls = divmod(qid, self.num_classes)
             assert port not in ports, f"cycle {self.cycle}: two selections for port {port}"
             ports.add(port)
-            for age, (ready, pause, flush, prev, credit) in zip((2, 1), self.history):
+            for age, (ready, pause, flush, prev, credit, wd) in zip((2, 1), self.history):
                 assert ready[qid], f"cycle {self.cycle}: queue {qid} not ready {age} cycles ago"
                 assert qid not in prev, f"cycle {self.cycle}: queue {qid} selected twice in a row"
-                assert flush[port] or not pause[port][cls], (
+                assert flush[port] or wd[0][qid] or wd[1][qid] or not pause[port][cls], (
                     f"cycle {self.cycle}: queue {qid} paused {age} cycles ago")
             assert self.history[1][4][port] > 0, (
                 f"cycle {self.cycle}: port {port} selected without a credit")
-            ready, pause, flush, prev, _ = self.history[0]
+            if self.shaped():
+                continue
+            ready, pause, flush, prev, _, wd = self.history[0]
             eligible = [port * self.num_classes + c for c in range(self.num_classes)
                         if ready[port * self.num_classes + c]
                         and port * self.num_classes + c not in prev
-                        and (flush[port] or not pause[port][c])]
+                        and (flush[port] or wd[0][port * self.num_classes + c]
+                             or wd[1][port * self.num_classes + c] or not pause[port][c])]
             top = max(self.group[q] for q in eligible)
             assert self.group[qid] == top, (
                 f"cycle {self.cycle}: queue {qid} of group {self.group[qid]} "
@@ -157,12 +189,18 @@ class Bench:
         dut.i_desc_taken.value = taken
 
         ready_word = 0
+        backlog_word = 0
         ready = [False] * self.num_queues
         for q in range(self.num_queues):
             if self.ready(q):
                 ready[q] = True
                 ready_word |= 1 << q
+            if self.backlog[q] > 0:
+                backlog_word |= 1 << q
         dut.i_q_ready.value = ready_word
+        dut.i_q_backlog.value = backlog_word
+        dut.i_wd_fwd.value = sum(f << q for q, f in enumerate(self.wd_fwd))
+        dut.i_wd_drop.value = sum(d << q for q, d in enumerate(self.wd_drop))
 
         pause_word = 0
         for port in range(self.num_ports):
@@ -174,9 +212,23 @@ class Bench:
         # what tn_sch sees in this cycle: pause and flush registered from the last cycle
         credit = [SEL_DEPTH - self.outstanding[p] for p in range(self.num_ports)]
         self.history = (self.history + [(ready, self.driven_pause, list(self.driven_flush),
-                                         set(picks), credit)])[-2:]
+                                         set(picks), credit, self.driven_wd)])[-2:]
         self.driven_pause = [list(row) for row in self.pause]
         self.driven_flush = list(self.flush)
+        self.driven_wd = (list(self.wd_fwd), list(self.wd_drop))
+
+    def wire_rate(self, port, since, queues=None, until=None):
+        """Wire bytes per cycle of the packets begun on a port in a span of cycles, measured from
+        the first start to the last so that the partial packets at both ends do not count."""
+        until = self.cycle if until is None else until
+        starts = [(c, q, size) for c, q, size in self.starts[port]
+                  if since < c <= until and (queues is None or q in queues)]
+        assert len(starts) >= 3, f"port {port}: only {len(starts)} packets to measure"
+        wire = sum(size + GAP_BYTES for _, _, size in starts[:-1])
+        return wire / (starts[-1][0] - starts[0][0])
+
+    def queue_rate(self, qid, since, until=None):
+        return self.wire_rate(qid // self.num_classes, since, [qid], until)
 
     def share_errors(self, port, queues):
         """Largest absolute share error of the given backlogged queues over every window."""
@@ -332,12 +384,188 @@ async def lone_queue(dut):
         assert len(served) >= 600 // 4, f"queue {qid} selected only {len(served)} times"
 
 
+def rate_error(measured, fraction):
+    configured = rate_code(fraction) / RATE_ONE
+    return abs(measured - configured) / configured
+
+
+@cocotb.test()
+async def max_shaper_rates(dut):
+    random.seed(26)
+    bench = Bench(dut, [64, 256, 1518], speed=1.2, refetch=(0, 4))
+    fractions = [0.01, 0.1, 0.37, 1.0, 0.05, 0.6, 0.25, 0.8]
+    shaped = {}
+    for port in range(bench.num_ports):
+        qid = port * bench.num_classes + port % bench.num_classes
+        shaped[qid] = fractions[port % len(fractions)]
+        bench.max_shaper[qid] = (rate_code(shaped[qid]), BIG_BURST)
+        bench.backlog[qid] = 10 ** 9
+    await bench.reset(82000)
+    for _ in range(80000):
+        await bench.step()
+    for qid, fraction in shaped.items():
+        measured = bench.wire_rate(qid // bench.num_classes, 5000)
+        error = rate_error(measured, fraction)
+        dut._log.info("max shaper at %.2f of line rate: error %.4f", fraction, error)
+        assert error <= RATE_LIMIT, f"queue {qid} at {fraction}: rate error {error:.4f}"
+
+
+@cocotb.test()
+async def port_shaper_shares(dut):
+    random.seed(27)
+    bench = Bench(dut, list(range(64, 1519)), speed=4.0)
+    fraction = 0.5
+    for port in range(bench.num_ports):
+        bench.port_shaper[port] = (rate_code(fraction), BIG_BURST)
+        queues = range(port * bench.num_classes, (port + 1) * bench.num_classes)
+        for rank, qid in enumerate(queues):
+            bench.quantum[qid] = [300, 4800][rank] if rank < 2 else random.randrange(300, 4801)
+    await bench.reset(142000)
+    backlog_all(bench)
+    for _ in range(140000):
+        await bench.step()
+    for port in range(bench.num_ports):
+        error = rate_error(bench.wire_rate(port, 5000), fraction)
+        assert error <= RATE_LIMIT, f"port {port}: port shaper rate error {error:.4f}"
+        queues = list(range(port * bench.num_classes, (port + 1) * bench.num_classes))
+        worst, windows = bench.share_errors(port, queues)
+        assert windows >= 100, f"port {port}: only {windows} complete windows"
+        assert worst <= SHARE_LIMIT, f"port {port}: share error {worst:.4f} over {windows} windows"
+        dut._log.info("port %d: rate error %.4f, worst share error %.4f over %d windows",
+                      port, error, worst, windows)
+
+
+@cocotb.test()
+async def minimum_guarantee(dut):
+    random.seed(28)
+    bench = Bench(dut, list(range(64, 1519)), speed=1.0)
+    fraction = 0.15
+    low = {}
+    for port in range(bench.num_ports):
+        high = port * bench.num_classes + bench.num_classes - 1
+        low[port] = port * bench.num_classes
+        bench.group[high] = 3
+        bench.group[low[port]] = 0
+        bench.min_shaper[low[port]] = (rate_code(fraction), BIG_BURST)
+        bench.backlog[high] = 10 ** 9
+        bench.backlog[low[port]] = 10 ** 9
+    await bench.reset(82000)
+    for _ in range(80000):
+        await bench.step()
+    for port, qid in low.items():
+        error = rate_error(bench.queue_rate(qid, 5000), fraction)
+        dut._log.info("port %d: minimum rate error %.4f", port, error)
+        assert error <= RATE_LIMIT, f"queue {qid}: minimum rate error {error:.4f}"
+
+
+@cocotb.test()
+async def shapers_together(dut):
+    random.seed(29)
+    bench = Bench(dut, list(range(64, 1519)), speed=1.2)
+    port_fraction, max_fraction, min_fraction = 0.6, 0.2, 0.15
+    roles = {}
+    for port in range(bench.num_ports):
+        capped, guaranteed, bulk = (port * bench.num_classes + c for c in (3, 0, 1))
+        roles[port] = (capped, guaranteed, bulk)
+        bench.port_shaper[port] = (rate_code(port_fraction), BIG_BURST)
+        bench.group[capped], bench.group[bulk], bench.group[guaranteed] = 3, 2, 0
+        bench.max_shaper[capped] = (rate_code(max_fraction), BIG_BURST)
+        bench.min_shaper[guaranteed] = (rate_code(min_fraction), BIG_BURST)
+        for qid in roles[port]:
+            bench.backlog[qid] = 10 ** 9
+    await bench.reset(102000)
+    for _ in range(100000):
+        await bench.step()
+    line = LINE_BYTES_PER_CYCLE
+    for port, (capped, guaranteed, bulk) in roles.items():
+        total = bench.wire_rate(port, 5000)
+        got = [bench.queue_rate(q, 5000) / line for q in (capped, guaranteed, bulk)]
+        dut._log.info("port %d: total %.4f, capped %.4f, guaranteed %.4f, bulk %.4f of line",
+                      port, total / line, *got)
+        assert rate_error(total, port_fraction) <= RATE_LIMIT, f"port {port}: total {total / line}"
+        assert rate_error(got[0] * line, max_fraction) <= RATE_LIMIT, f"port {port}: {got}"
+        assert rate_error(got[1] * line, min_fraction) <= RATE_LIMIT, f"port {port}: {got}"
+        rest = port_fraction - max_fraction - min_fraction
+        assert abs(got[2] - rest) <= RATE_LIMIT * port_fraction, f"port {port}: {got}"
+
+
+@cocotb.test()
+async def shaper_reconfigured(dut):
+    random.seed(30)
+    bench = Bench(dut, list(range(64, 1519)), speed=1.2)
+    phases = [0.3, 0.05, 0.7]
+    shaped = [port * bench.num_classes + 1 for port in range(bench.num_ports)]
+    for qid in shaped:
+        bench.backlog[qid] = 10 ** 9
+    await bench.reset(3 * 42000)
+    for fraction in phases:
+        for qid in shaped:
+            bench.max_shaper[qid] = (rate_code(fraction), 4 * 9216)
+        bench.write_cfg()
+        for _ in range(10000):
+            await bench.step()
+        since = bench.cycle
+        for _ in range(30000):
+            await bench.step()
+        for qid in shaped:
+            error = rate_error(bench.queue_rate(qid, since, bench.cycle), fraction)
+            assert error <= RATE_LIMIT, f"queue {qid} at {fraction}: rate error {error:.4f}"
+
+
+@cocotb.test()
+async def watchdog_actions(dut):
+    random.seed(31)
+    bench = Bench(dut, list(range(64, 1519)), speed=20.0)
+    forwarded = [port * bench.num_classes + 1 for port in range(bench.num_ports)]
+    drained = [port * bench.num_classes + 2 for port in range(bench.num_ports)]
+    held = [port * bench.num_classes + 3 for port in range(bench.num_ports)]
+    for qid in forwarded + drained + held:
+        bench.max_shaper[qid] = (rate_code(0.01), 9216)
+        bench.backlog[qid] = 10 ** 9
+    for port in range(bench.num_ports):
+        bench.port_shaper[port] = (rate_code(0.02), 9216)
+        for cls in range(bench.num_classes):
+            bench.pause[port][cls] = 1
+    await bench.reset(8000)
+    for _ in range(500):
+        await bench.step()
+    mark = bench.cycle
+    for _ in range(1000):
+        await bench.step()
+    assert not [c for port in bench.starts for c, _, _ in port if c > mark], "sent while paused"
+
+    # forward lifts pause only, while drop also lifts every shaper
+    for qid in forwarded:
+        bench.wd_fwd[qid] = 1
+    for qid in drained:
+        bench.wd_drop[qid] = 1
+    mark = bench.cycle + 2
+    for _ in range(6000):
+        await bench.step()
+    for port in range(bench.num_ports):
+        counts = {q: len([c for c, qid, _ in bench.starts[port] if c > mark and qid == q])
+                  for q in (forwarded[port], drained[port], held[port])}
+        assert counts[held[port]] == 0, f"port {port}: paused queue served {counts}"
+        assert counts[forwarded[port]] >= 1, f"port {port}: forwarded queue not served {counts}"
+        # shaped at 1 to 2 % of line rate, 6,000 cycles allow a few packets only
+        assert counts[forwarded[port]] <= 6, f"port {port}: forwarded queue unshaped {counts}"
+        assert counts[drained[port]] >= 500, f"port {port}: drained queue held back {counts}"
+
+
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
 
+TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
+         "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
+         "shaper_reconfigured", "watchdog_actions"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
 @pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
-def test_sch(name, params):
-    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_arb.sv", "tn_sch.sv")]
-    tn_runner.run("tn_sch", sources, "test_sch", f"qmsch/sch_{name}",
-                  parameters=params, test_dirs=[tn_runner.ROOT / "dv" / "unit"])
+def test_sch(name, params, testcase):
+    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_arb.sv", "tn_sch_bucket.sv",
+                                           "tn_sch.sv")]
+    tn_runner.run("tn_sch", sources, "test_sch", f"qmsch/sch_{name}", parameters=params,
+                  testcase=testcase, test_name=testcase,
+                  test_dirs=[tn_runner.ROOT / "dv" / "unit"])

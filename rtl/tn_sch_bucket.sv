@@ -1,0 +1,65 @@
+module tn_sch_bucket
+  import tn_pkg::*;
+#(
+    localparam int unsigned CHARGE_W = BYTES_W + 1
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  tn_shaper_cfg_t                i_cfg,
+    input  logic                          i_charge,
+    input  logic           [CHARGE_W-1:0] i_charge_bytes,
+    output logic                          o_credit,
+    output logic                          o_debt
+);
+  localparam int unsigned TOKEN_W = BURST_W + 2;
+  localparam int unsigned SUM_W = TOKEN_W + 1;
+
+  typedef logic signed [TOKEN_W-1:0] token_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  token_t                   tokens_r;
+  token_t                   tokens_nxt;
+  logic   [RATE_FRAC_W-1:0] frac_r;
+  logic   [RATE_FRAC_W-1:0] frac_nxt;
+  logic                     carry_r;
+  logic                     carry_nxt;
+  logic                     enabled;
+  sum_t                     sum;
+  sum_t                     limit;
+
+  assign enabled = (i_cfg.rate != '0);
+
+  // the carry out of the fraction is added one cycle late, which keeps the
+  // whole-byte add short and loses no tokens
+  always_comb begin
+    {carry_nxt, frac_nxt} = {1'b0, frac_r} + {1'b0, i_cfg.rate[RATE_FRAC_W-1:0]};
+    sum = sum_t'(tokens_r)
+        + sum_t'({1'b0, i_cfg.rate[RATE_W-1:RATE_FRAC_W]})
+        + sum_t'({1'b0, carry_r})
+        - (i_charge ? sum_t'({1'b0, i_charge_bytes}) : '0);
+    limit = sum_t'({1'b0, i_cfg.burst});
+
+    if (!enabled) tokens_nxt = token_t'(limit);
+    else if (sum > limit) tokens_nxt = token_t'(limit);
+    else tokens_nxt = token_t'(sum);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tokens_r <= '0;
+      frac_r   <= '0;
+      carry_r  <= 1'b0;
+    end else begin
+      tokens_r <= tokens_nxt;
+      frac_r   <= enabled ? frac_nxt : '0;
+      carry_r  <= enabled && carry_nxt;
+    end
+  end
+
+  assign o_credit = enabled && (tokens_r > 0);
+  assign o_debt   = enabled && tokens_r[TOKEN_W-1];
+
+  a_debt_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !enabled || (int'(tokens_r) >= -int'(2 * (MAX_PKT_BYTES + WIRE_OVERHEAD))));
+endmodule
