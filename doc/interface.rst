@@ -945,9 +945,9 @@ hold from cycle ``s`` on, and let ``t`` be the cycle of the
 The storm state, with its action, is visible from cycle ``t + 2``. Because
 the prescaler phase is free, ``t + 2`` lies between
 ``s + (time_limit - 1) * (wd_prescale + 1) + 2`` and
-``s + time_limit * (wd_prescale + 1) + 1``. A condition that ends in cycle
-``t + 1`` or earlier enters no storm. A ``time_limit`` of zero makes the
-storm state visible from cycle ``s + 1``.
+``s + time_limit * (wd_prescale + 1) + 1``. No storm is entered unless the
+condition holds in every cycle from ``s`` to ``t + 1``. A ``time_limit`` of
+zero makes the storm state visible from cycle ``s + 1``.
 
 The action is taken from ``drop`` when the storm state is entered and is
 kept until it is left:
