@@ -113,21 +113,25 @@ Scheduler
 
 Selection takes two stages. In cycle *t* each port chooses one queue and
 registers it as a request. In cycle *t+1* a request is dropped when its
-queue was selected in cycle *t* or its class has just been paused, and
-``tn_arb`` grants up to two of the remaining ports with rotating priority.
-``o_deq`` is registered and shows the grants in cycle *t+2*. A port whose
-request is not granted asks again in the next cycle.
+queue was selected in cycle *t*, its class has just been paused, or its
+shaper waits for a charge, and ``tn_arb`` grants up to two of the remaining
+ports with rotating priority. ``o_deq`` is registered and shows the grants
+in cycle *t+2*. A port whose request is not granted asks again in the next
+cycle.
 
-A queue is eligible when ``i_q_ready`` is set, it was not selected in the
-previous cycle, and its class is not paused, or its port is being flushed.
-The minimum, maximum and port shapers are to be added to this eligibility
-term. A port requests when it holds a credit and has a queue that can be
-chosen, counting a request still waiting in the second stage as a credit
-already spent. The chosen queue is, among the eligible queues of the highest
-eligible group, the first one with a positive deficit, starting from the
-class after the port's last selection. The packets of a group's queues are
-therefore interleaved within a round instead of being sent a quantum at a
-time. With a queue keeping the turn, the unit test measured a share error
+A queue may be served when its port is flushed or the watchdog drains it, or
+else when its class is not paused (or the watchdog forwards it) and neither
+its maximum bucket nor its port bucket is in debt. It is eligible when it may
+be served, ``i_q_ready`` is set, it was not selected in the previous cycle,
+and no shaper of it waits for a charge. Every choice is made among the
+eligible queues of the port by the key {below minimum, group}, so queues
+below their minimum rate come first and the groups follow in strict order.
+Among the queues with the top key, the chosen one is the first with a
+positive deficit, starting from the class after the port's last selection.
+In the minimum tier the deficit is not looked at. A port requests when it
+holds a credit and has a queue that can be chosen, counting a request still
+waiting in the second stage as a credit already spent. With a queue keeping
+the turn, instead of the rotation, the unit test measured a share error
 above 0.02.
 
 Credits
@@ -143,20 +147,50 @@ Deficits
 Each queue has a signed 19-bit deficit in bytes. The bytes of a selected
 packet are subtracted when its descriptor arrives on ``i_deq_desc``, two
 cycles after the grant, so a queue can be chosen once more before its charge
-is seen. A round ends when the served group has no eligible queue with a
-positive deficit and no queue with a positive deficit that is requested or
-was selected in the last 15 cycles. The second condition keeps the round
-open while a queue's head is being read again in ``tn_qm``. At the end of a
-round, every queue of the group that is ready, requested or was selected in
-the last 15 cycles and whose deficit is at most its quantum gets its quantum
-added. The limit of one quantum stops a paused queue from collecting quanta
-without bound. A queue that is neither ready nor requested nor recently
-selected is taken as empty and loses a positive deficit, while a negative
-one is kept.
+is seen. A packet chosen in the minimum tier is not charged. A round ends
+when the top key is not in the minimum tier and no queue of the served group
+holds a positive deficit while it has a backlog (``i_q_backlog``) and may be
+served. The round therefore stays open while a head is refetched in
+``tn_qm``, and a paused or shaped queue cannot hold it. At the end of a
+round, every backlogged queue of the group whose deficit is at most its
+quantum gets its quantum added. The limit of one quantum stops a paused
+queue from collecting quanta without bound. A queue whose backlog bit is
+low loses a positive deficit and keeps a negative one, and a backlogged
+queue never loses its deficit.
 
 The share error grows with the sum of the quanta of a group, because a
-window that ends inside a round sees a skewed mix. The unit test uses quanta
-of 600 to 3,000 bytes, so the sum for eight queues is at most 24 KB.
+window that ends inside a round sees a skewed mix.
+
+Token buckets
+~~~~~~~~~~~~~
+
+``tn_sch_bucket`` holds one bucket: a signed 22-bit count of whole bytes and
+a 16-bit fraction. Every cycle the fraction adds the low 16 bits of the rate,
+and its carry is added to the whole bytes one cycle later together with the
+upper four bits of the rate and the charge. This keeps the stage to one
+22-bit three-input add and a compare with the burst, and no token is lost
+to rounding. A bucket whose rate is zero is held at its burst. There are two
+buckets per queue and one per port.
+
+A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
+``ret_r``, carrying whether it was made in the minimum tier and whether the
+queue was being drained. The descriptor returned on ``i_deq_desc`` in the
+lane of ``ret_r`` is registered with these bits as ``charge_r``, and in the
+next cycle its wire bytes (``bytes + WIRE_OVERHEAD``) are taken from the
+maximum and port buckets, and from the minimum bucket for a minimum-tier
+selection. A drained selection charges no bucket.
+
+The charge is seen four cycles after the grant, so a 2-bit count of
+selections in flight is kept per queue and per port. While the count is not
+zero, a queue with a maximum shaper, or any queue of a port with a port
+shaper, is not eligible. The request formed in the cycle of a grant is
+removed in the second stage by the same test. A maximum or port bucket is
+therefore never below zero by more than one packet, and a shaped queue or
+port is selected at most once every four cycles, which is more than line
+rate for 64-byte packets. The minimum tier has no such wait, because it
+only orders the queues. Two of its selections can be in flight, so a
+minimum bucket stays above minus two packets, which the bucket's assertion
+checks.
 
 Pause bound
 ~~~~~~~~~~~
@@ -165,8 +199,10 @@ Pause bound
 that ends cycle *t* stops grants of its class from cycle *t+1*, in both
 stages. A grant made in cycle *t* holds a credit after that edge like every
 earlier one, so at most ``SEL_DEPTH`` = 2 packets of the class begin after
-the pause bit is sampled high. ``i_flush`` is registered in the same way and removes the pause
-term for its port.
+the pause bit is sampled high. ``i_flush``, ``i_wd_fwd`` and ``i_wd_drop``
+are registered in the same way. A flush or a watchdog drop makes the queue
+eligible regardless of pause and tokens, and a watchdog forward removes the
+pause term only.
 
 Verification
 ------------
