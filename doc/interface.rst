@@ -828,9 +828,10 @@ A rate of ``R`` bits per second is programmed as
 code, 1,048,575, is about 54 Gb/s. A rate of zero turns a minimum shaper off
 and removes the limit of a maximum or port shaper.
 
-A bucket starts full after reset. Tokens are added in every cycle, up to the
-burst size. The bytes of a packet are taken from the buckets that apply to it
-once its descriptor has been read, after the packet is selected:
+Tokens are added in every cycle, up to the burst size. A bucket whose rate
+is zero is held full, so a shaper that is turned on starts with its burst.
+The bytes of a packet are taken from the buckets that apply to it once its
+descriptor has been read, after the packet is selected:
 
 * the port shaper and the maximum shaper of the queue, for every packet,
 * the minimum shaper of the queue, for a packet selected below the minimum
@@ -840,14 +841,13 @@ once its descriptor has been read, after the packet is selected:
 
 A queue is below its minimum rate while its minimum shaper is on and holds
 more than zero tokens. A maximum or port shaper with a nonzero rate stops
-selection while it holds fewer than zero tokens. While a selection of a queue
-whose maximum shaper is set, or of a port whose shaper is set, has not yet
-been charged, no other packet of that queue or port is selected. A bucket
-therefore goes below zero by at most one packet of 9,236 wire bytes, and the
-port can take a packet only once every five cycles. Each selection made
-below the minimum rate can also have one more selection of the queue in
-flight before its charge, so a minimum bucket goes below zero by at most two
-packets.
+selection while it holds fewer than zero tokens. Until a selection from a
+queue with a maximum shaper, or from a port with a port shaper, has been
+charged, no other packet of that queue or port is selected. A maximum or
+port bucket therefore falls below zero by at most one packet of 9,236 wire
+bytes, and a shaped queue or port is selected at most once every four
+cycles. The minimum shaper does not wait for its charges, so a minimum
+bucket falls below zero by at most two packets.
 
 Over any interval in which a queue stays backlogged and eligible apart from
 its maximum shaper, the bytes it sends differ from
@@ -863,8 +863,7 @@ after the minimum rates of higher groups. A queue served through its
 minimum rate is still held by its maximum shaper and by the port shaper.
 
 A change to a shaper takes effect at the commit. Tokens above a new, smaller
-burst are removed in the next cycle. Setting a rate to zero refills the
-bucket to its burst.
+burst are removed in the next cycle.
 
 Pause
 -----

@@ -253,6 +253,15 @@ class Bench:
         return worst, windows
 
 
+def spread_quanta(bench):
+    """Quanta of 300 to 4,800 bytes, so that every port has the ratio 1:16."""
+    for port in range(bench.num_ports):
+        queues = list(range(port * bench.num_classes, (port + 1) * bench.num_classes))
+        random.shuffle(queues)
+        for rank, qid in enumerate(queues):
+            bench.quantum[qid] = [300, 4800][rank] if rank < 2 else random.randrange(300, 4801)
+
+
 def backlog_all(bench):
     for q in range(bench.num_queues):
         bench.backlog[q] = 10 ** 9
@@ -262,8 +271,7 @@ def backlog_all(bench):
 async def dwrr_shares(dut):
     random.seed(21)
     bench = Bench(dut, list(range(64, 1519)), speed=4.0)
-    for q in range(bench.num_queues):
-        bench.quantum[q] = random.choice([600, 900, 1200, 1800, 2400, 3000])
+    spread_quanta(bench)
     await bench.reset(46000)
     backlog_all(bench)
     for _ in range(45000):
@@ -415,11 +423,9 @@ async def port_shaper_shares(dut):
     random.seed(27)
     bench = Bench(dut, list(range(64, 1519)), speed=4.0)
     fraction = 0.5
+    spread_quanta(bench)
     for port in range(bench.num_ports):
         bench.port_shaper[port] = (rate_code(fraction), BIG_BURST)
-        queues = range(port * bench.num_classes, (port + 1) * bench.num_classes)
-        for rank, qid in enumerate(queues):
-            bench.quantum[qid] = [300, 4800][rank] if rank < 2 else random.randrange(300, 4801)
     await bench.reset(142000)
     backlog_all(bench)
     for _ in range(140000):
