@@ -210,13 +210,20 @@ Verification
 Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
 32,768 cells and 8 classes::
 
-   python3 -m pytest -q dv/unit/test_qm.py dv/unit/test_sch.py
+   python3 -m pytest -q -n 2 dv/unit/test_qm.py dv/unit/test_sch.py
+
+Each ``tn_sch`` test is its own pytest item, so the two builds are shared by
+11 items each.
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
 against a FIFO model per queue, and checks ``o_port_empty`` in every cycle.
 The ``tn_sch`` testbench models ``tn_qm`` as backlogged queues whose ready bit
-drops for a random time after each dequeue, and the egress as one packet at a
-time per port that returns a credit when it takes a descriptor.
+drops for a random time after each dequeue, with the backlog bit set while
+packets remain, and the egress as one packet at a time per port that returns
+a credit when it takes a descriptor. Rates are measured in wire bytes from
+the first packet start after a warm-up of 5,000 cycles to the last one, and
+compared with the programmed rate code. Quanta of 300 to 4,800 bytes give
+every port a weight ratio of 1:16.
 
 ================================ ============================================
 test                             check
@@ -235,7 +242,7 @@ test                             check
                                  drops ``o_enq_ready`` and uses the skid
 ``dwrr_shares``                  share error at most 0.02 over every 256 KB
                                  window of every port, packets of 64 to 1,518
-                                 bytes
+                                 bytes, weights up to 1:16
 ``strict_priority``              every selection is from the highest group
                                  eligible two cycles earlier, with credits,
                                  pause and the previous-cycle rule checked in
@@ -244,15 +251,44 @@ test                             check
                                  at every offset from a 64-byte packet start,
                                  while other classes keep being served
 ``flush_ignores_pause``          a flushed port serves paused classes
+``lone_queue``                   one backlogged queue is picked at least every
+                                 fourth cycle
+``max_shaper_rates``             one shaped queue per port at 1% to 100% of
+                                 line rate, rate error at most 1%
+``port_shaper_shares``           port shaper at 50% of line rate, rate error
+                                 at most 1% and DWRR shares within 0.02
+                                 inside it
+``minimum_guarantee``            a group-0 queue with a minimum of 15% of line
+                                 rate under a saturating group-3 queue gets
+                                 its minimum within 1%
+``shapers_together``             port shaper 60%, top queue capped at 20%,
+                                 bottom queue guaranteed 15%, middle queue
+                                 takes the remaining 25%, each within 1%
+``shaper_reconfigured``          maximum rate changed from 30% to 5% to 70%
+                                 in mid-traffic, each phase within 1%
+``watchdog_actions``             with every class paused, a forwarded queue is
+                                 served but stays shaped, a drained queue is
+                                 served at once regardless of its 1% shaper
+                                 and the 2% port shaper, and the others wait
 ================================ ============================================
 
-The last run gave these results:
+The last run gave these results, the worst over both sizes:
 
 =========================================== ===============================
 quantity                                    result
 =========================================== ===============================
-worst share error over 256 KB windows       0.0137 (limit 0.02)
+worst share error over 256 KB windows       0.0152 (limit 0.02)
+worst share error inside a 50% port shaper  0.0139 (limit 0.02)
+maximum and port shaper rate error          below 0.0001 at 1%, 5%, 10%,
+                                            25%, 37%, 50%, 60%, 80% and
+                                            100% of line rate (limit 0.01)
+minimum rate error, 15% under a full queue  0.0021 (limit 0.01)
+shapers together (port, capped, guaranteed) 0.6000, 0.1993 to 0.2009,
+                                            0.1497 to 0.1503 of line rate
 most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
-``tn_sch`` setup slack, slow corner         +200 ps after synthesis, before
-                                            placement and buffering
+``tn_sch`` setup slack, slow corner         not measured since the shapers
+                                            were added (+200 ps before)
 =========================================== ===============================
+
+The mutants of ``tn_sch`` in ``dv/mutants/mutants.tsv`` (rows 21 to 23) were
+moved to the new lines and each is killed by the test named in its row.

@@ -455,8 +455,8 @@ async def minimum_guarantee(dut):
         bench.min_shaper[low[port]] = (rate_code(fraction), BIG_BURST)
         bench.backlog[high] = 10 ** 9
         bench.backlog[low[port]] = 10 ** 9
-    await bench.reset(82000)
-    for _ in range(80000):
+    await bench.reset(162000)
+    for _ in range(160000):
         await bench.step()
     for port, qid in low.items():
         error = rate_error(bench.queue_rate(qid, 5000), fraction)
