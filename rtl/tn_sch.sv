@@ -67,8 +67,6 @@ module tn_sch
   logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_nxt;
   logic     [ NUM_PORTS-1:0]                  req_min_r;
   logic     [ NUM_PORTS-1:0]                  req_min_nxt;
-  logic     [ NUM_PORTS-1:0]                  req_drain_r;
-  logic     [ NUM_PORTS-1:0]                  req_drain_nxt;
   sel_t     [           1:0]                  sel_r;
   sel_t     [           1:0]                  sel_nxt;
   sel_t     [           1:0]                  ret_r;
@@ -91,6 +89,7 @@ module tn_sch
   logic     [ NUM_PORTS-1:0]                  port_debt;
   logic     [ NUM_PORTS-1:0]                  port_charge;
   logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_charge_bytes;
+  logic     [ NUM_PORTS-1:0]                  req_drain;
   logic     [ NUM_PORTS-1:0]                  offer;
   logic     [           1:0][  NUM_PORTS-1:0] port_gnt;
   logic     [           1:0]                  grant;
@@ -229,8 +228,7 @@ module tn_sch
       for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
         if (candidate[c] && (CLASS_SH'(c) >= class_ptr_r[p])) req_class_nxt[p] = CLASS_SH'(c);
       end
-      req_min_nxt[p]   = top_min;
-      req_drain_nxt[p] = drain[p*NUM_CLASSES+int'(req_class_nxt[p])];
+      req_min_nxt[p] = top_min;
     end
   end
 
@@ -238,8 +236,9 @@ module tn_sch
   // or whose shaper waits for a charge, then grant two ports with rotating priority
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      req_drain[p] = drain[p*NUM_CLASSES+int'(req_class_r[p])];
       offer[p] = req_r[p] && !repeat_r[p]
-          && (req_drain_r[p] || (allowed[p*NUM_CLASSES+int'(req_class_r[p])]
+          && (req_drain[p] || (allowed[p*NUM_CLASSES+int'(req_class_r[p])]
           && !waiting[p*NUM_CLASSES+int'(req_class_r[p])]));
     end
   end
@@ -262,7 +261,7 @@ module tn_sch
       sel_nxt[k].valid   = grant[k];
       sel_nxt[k].qid     = QUEUE_W'({grant_port[k], req_class_r[grant_port[k]]});
       sel_nxt[k].minimum = req_min_r[grant_port[k]];
-      sel_nxt[k].drain   = req_drain_r[grant_port[k]];
+      sel_nxt[k].drain   = req_drain[grant_port[k]];
     end
   end
 
@@ -325,7 +324,6 @@ module tn_sch
   always_ff @(posedge i_clk) begin
     req_class_r <= req_class_nxt;
     req_min_r   <= req_min_nxt;
-    req_drain_r <= req_drain_nxt;
     charge_r    <= charge_nxt;
   end
 
