@@ -213,7 +213,7 @@ Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
    python3 -m pytest -q -n 2 dv/unit/test_qm.py dv/unit/test_sch.py
 
 Each ``tn_sch`` test is its own pytest item, so the two builds are shared by
-11 items each.
+12 items each.
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
 against a FIFO model per queue, and checks ``o_port_empty`` in every cycle.
@@ -266,6 +266,10 @@ test                             check
                                  takes the remaining 25%, each within 1%
 ``shaper_reconfigured``          maximum rate changed from 30% to 5% to 70%
                                  in mid-traffic, each phase within 1%
+``max_shaper_burst``             a full bucket of 74,752 bytes leaves at once
+                                 at 50% of line rate, and the bytes of the
+                                 first 1,000, 3,000 and 10,000 cycles are
+                                 within two packets of burst plus rate
 ``watchdog_actions``             with every class paused, a forwarded queue is
                                  served but stays shaped, a drained queue is
                                  served at once regardless of its 1% shaper

@@ -519,6 +519,35 @@ async def shaper_reconfigured(dut):
 
 
 @cocotb.test()
+async def max_shaper_burst(dut):
+    """A full bucket of one maximum packet plus 64 KB leaves at once, then the rate holds."""
+    random.seed(32)
+    bench = Bench(dut, [1518], speed=20.0, refetch=(0, 4))
+    fraction = 0.5
+    burst = BIG_BURST
+    shaped = [port * bench.num_classes for port in range(bench.num_ports)]
+    for qid in shaped:
+        bench.max_shaper[qid] = (rate_code(fraction), burst)
+    fill = math.ceil(burst * RATE_ONE / rate_code(fraction)) + 100
+    await bench.reset(fill + 12000)
+    for _ in range(fill):
+        await bench.step()
+    for qid in shaped:
+        bench.backlog[qid] = 10 ** 9
+    begin = bench.cycle
+    for _ in range(10000):
+        await bench.step()
+    for span in (1000, 3000, 10000):
+        allowed = burst + rate_code(fraction) * span / RATE_ONE
+        for qid in shaped:
+            port = qid // bench.num_classes
+            sent = sum(size + GAP_BYTES for c, q, size in bench.starts[port]
+                       if q == qid and begin < c <= begin + span)
+            assert abs(sent - allowed) <= 2 * (1518 + GAP_BYTES), (
+                f"queue {qid}: {sent} wire bytes in {span} cycles, bucket allows {allowed:.0f}")
+
+
+@cocotb.test()
 async def watchdog_actions(dut):
     random.seed(31)
     bench = Bench(dut, list(range(64, 1519)), speed=20.0)
@@ -564,7 +593,7 @@ LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
 TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
          "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
-         "shaper_reconfigured", "watchdog_actions"]
+         "shaper_reconfigured", "max_shaper_burst", "watchdog_actions"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
