@@ -774,10 +774,11 @@ setting          width  meaning
 ================ ====== ====================================================
 
 A queue is eligible when it holds a packet, its class is not paused (see
-`Pause`_), its own maximum shaper and the shaper of its port have tokens,
-and no earlier selection of the queue or port is still waiting for its
-charge. A queue of a port under flush, or a queue that the watchdog drains,
-is eligible whenever it holds a packet, regardless of pause and tokens.
+`Pause`_) or the watchdog forwards it, neither its maximum shaper nor its
+port shaper is below zero, and no earlier selection waits for its charge
+(see `Shaping`_). A queue of a port under flush, or a queue that the
+watchdog drains, is eligible whenever it holds a packet, regardless of pause
+and tokens.
 
 Among the eligible queues of a port, the scheduler selects in this order:
 
