@@ -36,12 +36,9 @@ package tn_pkg;
 
   // shapers: rates in bytes per cycle with RATE_FRAC_W fraction bits, bursts in bytes
   localparam int unsigned RATE_W = 20;
-  localparam int unsigned BURST_W = 20;
-  /* verilator lint_off UNUSEDPARAM */
-  // read by the shapers of tn_sch, which this top does not hold yet
   localparam int unsigned RATE_FRAC_W = 16;
+  localparam int unsigned BURST_W = 20;
   localparam int unsigned WIRE_OVERHEAD = 20;
-  /* verilator lint_on UNUSEDPARAM */
 
   // watchdog
   localparam int unsigned WD_TIME_W = 16;

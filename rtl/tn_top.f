@@ -19,6 +19,7 @@ rtl/tn_qm_free.sv
 rtl/tn_qm.sv
 rtl/tn_sch_bucket.sv
 rtl/tn_sch.sv
+rtl/tn_wd.sv
 rtl/tn_mcr_grp.sv
 rtl/tn_mcr_pend.sv
 rtl/tn_mcr_ref.sv

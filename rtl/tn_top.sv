@@ -91,10 +91,7 @@ module tn_top
   tn_rel_t      [            1:0]                               rel;
   logic                                                         rel_ready;
   logic         [ NUM_QUEUES-1:0]                               q_ready;
-  // read by the scheduler and the watchdog once they take it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [ NUM_QUEUES-1:0]                               q_backlog;
-  /* verilator lint_on UNUSEDSIGNAL */
   tn_deq_t      [            1:0]                               deq;
   tn_enq_t      [            1:0]                               deq_desc;
   logic         [  NUM_PORTS-1:0]                               desc_taken;
@@ -197,7 +194,16 @@ module tn_top
       .o_lnk_ret     (lnk_ret)
   );
 
-  // profile and watchdog hookups not yet wired in this build
+  // watchdog and shapers
+  logic [WD_PRESCALE_W-1:0] wd_prescale;
+  tn_wd_class_cfg_t [NUM_CLASSES-1:0] wd_cfg;
+  logic [NUM_QUEUES-1:0] wd_drop;
+  logic [NUM_QUEUES-1:0] wd_fwd;
+  logic [NUM_QUEUES-1:0] wd_storm_evt;
+  logic [NUM_QUEUES-1:0] wd_restore_evt;
+  tn_shaper_cfg_t [NUM_PORTS-1:0] port_shaper;
+
+  // profile hookups not yet wired in this build
   tn_pg_cfg_t [NUM_PROFILES-1:0] adm_pg_cfg;
   tn_q_cfg_t [NUM_PROFILES-1:0] adm_q_cfg;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PROFILE_W-1:0] pg_profile;
@@ -251,7 +257,7 @@ module tn_top
       .i_q_profile    (q_profile),
       .i_glb_cfg      (glb_cfg),
       .i_flush        (flush),
-      .i_wd_drop      ('0),
+      .i_wd_drop      (wd_drop),
       .i_charge       (charge),
       .i_free         (cell_free),
       .i_pkt          (pkt),
@@ -335,16 +341,33 @@ module tn_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sch_cfg    (sch_cfg),
-      .i_port_shaper('0),
+      .i_port_shaper(port_shaper),
       .i_pause      (i_pause),
       .i_flush      (flush),
-      .i_wd_fwd     ('0),
-      .i_wd_drop    ('0),
+      .i_wd_fwd     (wd_fwd),
+      .i_wd_drop    (wd_drop),
       .i_q_ready    (q_ready),
-      .i_q_backlog  (q_ready),
+      .i_q_backlog  (q_backlog),
       .o_deq        (deq),
       .i_deq_desc   (deq_desc),
       .i_desc_taken (desc_taken)
+  );
+
+  tn_wd #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_wd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wd_prescale   (wd_prescale),
+      .i_wd_cfg        (wd_cfg),
+      .i_pause         (i_pause),
+      .i_q_backlog     (q_backlog),
+      .i_flush         (flush),
+      .o_wd_drop       (wd_drop),
+      .o_wd_fwd        (wd_fwd),
+      .o_wd_storm_evt  (wd_storm_evt),
+      .o_wd_restore_evt(wd_restore_evt)
   );
 
   tn_egr #(
@@ -357,7 +380,7 @@ module tn_top
       .i_deq_desc  (deq_desc),
       .o_desc_taken(desc_taken),
       .i_flush     (flush),
-      .i_wd_drop   ('0),
+      .i_wd_drop   (wd_drop),
       .o_port_idle (port_idle),
       .o_rd_req    (rd_req),
       .o_rd_cell   (rd_cell),
@@ -419,9 +442,9 @@ module tn_top
       .i_grp_rd_ack    (grp_rd_ack),
       .i_grp_rd_data   (grp_rd_data),
       .i_pend_used     (PEND_CNT_W'(pend_used)),
-      .i_wd_storm_evt  ('0),
-      .i_wd_restore_evt('0),
-      .i_wd_state      ('0),
+      .i_wd_storm_evt  (wd_storm_evt),
+      .i_wd_restore_evt(wd_restore_evt),
+      .i_wd_state      (wd_drop | wd_fwd),
       .i_error         ('0),
       .i_drop_evt      (drop_evt),
       .i_disc_evt      (disc_evt),
@@ -439,9 +462,9 @@ module tn_top
       // the units that take these outputs are wired to them at integration
       .o_pg_profile    (),
       .o_q_profile     (),
-      .o_port_shaper   (),
-      .o_wd_prescale   (),
-      .o_wd_cfg        (),
+      .o_port_shaper   (port_shaper),
+      .o_wd_prescale   (wd_prescale),
+      .o_wd_cfg        (wd_cfg),
       .o_grp_wr        (grp_wr),
       .o_grp_rd_req    (grp_rd_req)
       /* verilator lint_on PINCONNECTEMPTY */
