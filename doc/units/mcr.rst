@@ -176,6 +176,19 @@ of ``NUM_CELLS / 8 + 64`` cycles. The pending queue needs no clearing.
 Group writes are not accepted before ``o_init_done``, which an assertion
 checks.
 
+Connection in tn_top
+--------------------
+
+tn_mcr takes the lookups, pushes and ``o_hold`` handshake of tn_adm, the
+group commands of tn_csr and the finished copies of tn_egr, and drives lanes
+2 and 3 of tn_qm with the ready that lanes 0 and 1 use. ``o_port_busy`` is
+ORed with the busy flags of tn_adm into the flush-done condition of tn_csr,
+and ``o_init_done`` joins the init flags of tn_fl and tn_qm. The test
+``dv/top/test_mcast_smoke.py`` writes a group of every port through the
+registers, reads it back, and sends a 1-cell and a 3-cell packet to it at
+the small parameter set. Every port receives each packet once, and
+``FREE_COUNT`` returns to ``NUM_CELLS``.
+
 Verification
 ------------
 
@@ -211,10 +224,36 @@ cells, 8 classes and 4,096 groups.
 
 Every test checks copy order and content, ``o_pend_done`` timing,
 ``o_port_busy`` in every cycle, and every count answer with its latency.
+Both parameter sets pass. The figures below were measured by these tests.
 
-The SymbiYosys proof ``tn_mcr_ref`` (in ``make formal``) runs tn_mcr_ref at
-64 cells and 4 ports with two watched packets of any tails and copy counts,
-where every update belongs to one of them. It proves that no update finds
-its count at or above its copies, and that the answer to a watched packet
-sets ``last`` exactly when the updates answered so far reach its copies, so
-the count plus the finished copies equals the admitted copies.
+.. list-table:: Measured results (``dv/unit/test_mcr.py``)
+   :header-rows: 1
+
+   * - Measurement
+     - 4 ports, 4,096 cells
+     - 16 ports, 32,768 cells
+     - Test
+   * - cycles from reset to ``o_init_done``
+     - 256
+     - 2,048
+     - ``init_and_lookups``
+   * - copies of entries to every port, from the first push
+     - 1,600 in 805 cycles
+     - 6,400 in 3,205 cycles
+     - ``two_copies_per_cycle``
+   * - copies of one-copy and mixed entries, from the first push
+     - 988 in 499 cycles
+     - 1,080 in 545 cycles
+     - ``one_copy_entries``
+
+The check ``tn_mcr_ref`` (in ``make formal``) runs tn_mcr_ref at 64 cells
+and 4 ports with two watched packets of any tails and copy counts, where
+every update belongs to one of them. It asserts that no update finds its
+count at or above its copies, and that the answer to a watched packet sets
+``last`` exactly when the updates answered so far reach its copies, so the
+count plus the finished copies equals the admitted copies. It is a bounded
+model check (``abc bmc3``) of 16 cycles from reset, which covers init and a
+whole packet of 4 copies with back-to-back updates. An unbounded proof with
+``abc pdr`` did not finish within 20 minutes. With the forwarding of the
+newer write-back removed, the check fails at step 10 and the tests
+``random_traffic`` and ``count_forwarding`` fail.
