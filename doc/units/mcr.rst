@@ -161,6 +161,10 @@ writes zero back, so the cell can carry a new packet at once and the
 replicator never writes a count. Any order of updates to one count, back to
 back from both lanes, is counted exactly once each.
 
+A count read can meet the write-back of the other count of its word in the
+same cycle, and a lookup can meet a group write to its word. Both rely on
+the RAM returning the old word in that case, as the free lists of tn_fl do.
+
 Assertions check that an update never finds a count of ``copies`` or more,
 that an update carries at least two copies, that the two lanes of a cycle
 use distinct banks and that no update arrives before init is done.

@@ -33,7 +33,7 @@ module tn_mcr_ref_formal
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  // two watched packets; every update belongs to one of them
+  // two watched packets own every update
   logic [1:0][CELL_W-1:0] watch_r;
   logic [1:0][REF_W-1:0] watch_copies_r;
   logic [1:0][1:0] hit;
