@@ -461,7 +461,7 @@ module tn_adm
       end else begin
         dests[info.dest] = 1'b1;
       end
-      if (info.reason != DROP_NONE) dests = '0;
+      if (!info.valid || info.reason != DROP_NONE) dests = '0;
       for (int e = 0; e < NUM_PORTS; e++) begin
         watchdog[e] = i_wd_drop[{PORT_IDX_W'(e), info.tc}];
       end

@@ -218,6 +218,7 @@ test                        what it covers
 ``test_diversion``          Pcnt diversion, forwarding and release
 ``test_profiles``           two ports and two queues with different profiles
 ``test_watchdog``           watchdog copy drops beside flush
+``test_idle_lane``          an idle lane 0 with admissible fields beside lane 1
 ``test_random``             random masks, profiles, flush, watchdog, holds,
                             releases and backpressure for 6,000 cycles
 =========================== =====================================================

@@ -85,6 +85,7 @@ class Bench:
         self.decided = []
         self.ready_before = 0
         self.sent = [[None, None] for _ in range(GROUP_LATENCY + 1)]
+        self.idle_fields = {}
         self.rng = random.Random(11)
 
     async def reset(self, budget):
@@ -209,6 +210,12 @@ class Bench:
         assert value(dut.o_pkt_ready) == m.pkt_ready, f"cycle {m.cycle}: pkt_ready"
         assert value(dut.o_port_busy) == m.port_busy, f"cycle {m.cycle}: port_busy"
 
+    def noise(self):
+        """Fields of an idle lane, which must be ignored."""
+        fields = {name: self.rng.getrandbits(w) for name, w in PKT_FIELDS if name != "valid"}
+        fields.update(self.idle_fields)
+        return fields
+
     def group_answer(self, pkt):
         """The mask tn_mcr returns; lanes without a multicast packet carry noise."""
         if pkt is not None and pkt.mcast:
@@ -234,7 +241,7 @@ class Bench:
                                                         for p, g in charges])
         dut.i_free.value = pack_lanes(FREE_FIELDS, [dict(valid=1, addr=random.getrandbits(12),
                                                          port=p, pg=g) for p, g in frees])
-        dut.i_pkt.value = pack_lanes(PKT_FIELDS, [dict(vars(p), valid=1) if p else {}
+        dut.i_pkt.value = pack_lanes(PKT_FIELDS, [dict(vars(p), valid=1) if p else self.noise()
                                                   for p in pkts])
         dut.i_deq.value = pack_lanes(ENQ_FIELDS, [dict(valid=1, qid=q, cells=c, port=p, pg=g)
                                                   for q, c, p, g in deqs])
@@ -942,6 +949,24 @@ async def test_watchdog(dut):
     assert mc.copies == mask(bench, 2) and mc.watchdog == mask(bench, 1)
     assert mc.flush == mask(bench, 0)
     assert not gone.admit and gone.reason == DROP_NONE and gone.flush and gone.watchdog
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_idle_lane(dut):
+    """An idle lane 0 that looks like an admissible packet takes nothing from lane 1."""
+    bench = await start(dut)
+    cfg = lossy_cfg(bench, q_min=1000)
+    cfg.glb.desc_reserve = bench.desc_cap - 4
+    bench.commit(cfg)
+    bench.idle_fields = dict(reason=DROP_NONE, mcast=0, dest=0, cells=1)
+    await bench.idle(3)
+    before = len(bench.decided)
+    for _ in range(6):
+        await bench.cycle(pkts=[None, Pkt(port=1, dest=1, tc=0, cells=0)])
+    await bench.idle(DECISION_LATENCY + 1)
+    assert bench.outcomes(before) == [(True, DROP_NONE)] * 4 + [(False, DROP_DESC_POOL)] * 2
+    bench.idle_fields = {}
     await bench.drain()
 
 
