@@ -665,7 +665,8 @@ async def test_random(dut):
             for lane in range(2):
                 if rng.random() < 0.6:
                     port, group = rng.choice(hot if rng.random() < 0.5 else keys)
-                    reason = rng.choices([DROP_NONE, DROP_ERROR, DROP_OVERSIZE, DROP_INGRESS], [20, 1, 1, 2])[0]
+                    reason = rng.choices([DROP_NONE, DROP_ERROR, DROP_OVERSIZE, DROP_INGRESS],
+                                         [20, 1, 1, 2])[0]
                     mcast = int(rng.random() < 0.3)
                     if mcast:
                         dest = rng.randrange(min(bench.groups + (4 if rng.random() < 0.03 else 0),
