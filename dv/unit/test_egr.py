@@ -276,6 +276,8 @@ class Env:
         if len(self.gap_left) != n:
             self.gap_left = [0] * n
         for p in range(n):
+            if self.beats[p] and not tvalid >> p & 1:
+                self.error(f"port {p} dropped tvalid inside a packet")
             if self.gap_left[p]:
                 self.gap_left[p] -= 1
             elif self.rng.random() < self.tready_prob:
