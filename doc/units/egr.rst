@@ -256,6 +256,11 @@ classes.
      - packets with 2 to ``NUM_PORTS`` copies, port 0 flushed for 1,500
        cycles
      - pass, one update per copy, every chain released once
+   * - ``update_collisions``
+     - every port flushed, 1-cell shared packets with copies on every port
+       and tails in bank 0
+     - pass, updates that met wait in turn (43 cycles with more than one
+       waiting), never two in one bank in a cycle
    * - ``watchdog_drop``
      - watchdog drop on class 1 of every port and all of port 0
      - pass, every discard is ``DROP_WATCHDOG`` from a dropped queue

@@ -144,10 +144,10 @@ class Env:
             self.expect_free[a] = (pkt["port"], pkt["pg"])
         self.pending[port].append(pkt)
 
-    def add_shared(self, ports, length):
+    def add_shared(self, ports, length, bank=None):
         """One stored packet with a copy for each of the given ports."""
         cells = (length + CELL_BYTES - 1) // CELL_BYTES
-        addrs = self.mem.chain(cells)
+        addrs = self.mem.chain(cells, bank)
         owner = (self.rng.randrange(16), self.rng.randrange(8))
         entry = {"copies": len(ports), "done": 0, "head": addrs[0], "cells": cells,
                  "port": owner[0], "pg": owner[1]}
@@ -630,6 +630,33 @@ async def shared_copies(dut):
     copies = sum(e["copies"] for e in env.shared.values())
     assert env.updates == copies, f"{env.updates} updates for {copies} copies"
     assert env.discards, "no shared copy was discarded"
+
+
+@cocotb.test()
+async def update_collisions(dut):
+    """Discarded copies finishing together name tails in one bank, and their updates wait in turn."""
+    env = await start(dut, 21, 61000)
+    n = env.num_ports
+    for _ in range(8):
+        env.add_shared(list(range(n)), env.rng.choice([64, 100, 128]), bank=0)
+    env.flush = (1 << n) - 1
+    ports = [dut.g_port[p].u_port for p in range(n)]
+    waiting_together = 0
+    for _ in range(60000):
+        await FallingEdge(dut.i_clk)
+        env.step()
+        upd_width = sum(w for _, w in REF_UPD_FIELDS)
+        pending = sum(int(port.upd_r.value) >> (upd_width - 1) & 1 for port in ports)
+        if pending > 1:
+            waiting_together += 1
+        if not env.outstanding_work():
+            break
+    await env.run(100)
+    env.check()
+    copies = sum(e["copies"] for e in env.shared.values())
+    assert env.updates == copies, f"{env.updates} updates for {copies} copies"
+    dut._log.info("cycles with more than one update waiting: %d", waiting_together)
+    assert waiting_together > 0, "no two updates ever waited together"
 
 
 @cocotb.test()
