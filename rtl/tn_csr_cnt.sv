@@ -253,6 +253,7 @@ module tn_csr_cnt
 
   // counters, second stage
   // An event and a clear in one cycle leave the event counted, so no event is lost.
+  // The clear selects after the adder to keep the address decode off the carry chain.
   logic [NUM_DROP_REASONS-1:0][APB_DATA_W-1:0] reason_count_r;
   logic [NUM_DROP_REASONS-1:0][APB_DATA_W-1:0] reason_count_nxt;
   logic [NUM_QUEUES-1:0][APB_DATA_W-1:0] drop_count_r;
@@ -268,18 +269,19 @@ module tn_csr_cnt
 
   always_comb begin
     for (int r = 0; r < NUM_DROP_REASONS; r++) begin
-      reason_count_nxt[r] =
-          saturating_add(reason_clear[r] ? '0 : reason_count_r[r], APB_DATA_W'(reason_inc_r[r]));
+      reason_count_nxt[r] = reason_clear[r] ? APB_DATA_W'(reason_inc_r[r]) :
+          saturating_add(reason_count_r[r], APB_DATA_W'(reason_inc_r[r]));
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      drop_count_nxt[q] =
-          saturating_add(drop_clear[q] ? '0 : drop_count_r[q], APB_DATA_W'(drop_inc_r[q]));
-      mark_count_nxt[q] =
-          saturating_add(mark_clear[q] ? '0 : mark_count_r[q], APB_DATA_W'(mark_inc_r[q]));
+      drop_count_nxt[q] = drop_clear[q] ? APB_DATA_W'(drop_inc_r[q]) :
+          saturating_add(drop_count_r[q], APB_DATA_W'(drop_inc_r[q]));
+      mark_count_nxt[q] = mark_clear[q] ? APB_DATA_W'(mark_inc_r[q]) :
+          saturating_add(mark_count_r[q], APB_DATA_W'(mark_inc_r[q]));
       if (wmark_clear[q] || i_q_cells[q] > wmark_r[q]) wmark_nxt[q] = i_q_cells[q];
       else wmark_nxt[q] = wmark_r[q];
     end
-    storm_count_nxt = saturating_add(storm_clear ? '0 : storm_count_r, APB_DATA_W'(storm_inc));
+    storm_count_nxt = storm_clear ? APB_DATA_W'(storm_inc) :
+        saturating_add(storm_count_r, APB_DATA_W'(storm_inc));
     if (pend_wmark_clear || i_pend_used > pend_wmark_r) pend_wmark_nxt = i_pend_used;
     else pend_wmark_nxt = pend_wmark_r;
   end
