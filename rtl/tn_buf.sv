@@ -7,6 +7,7 @@ module tn_buf
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     output logic        [NUM_BANKS-1:0]                  o_wr_bank_free,
+    output logic        [NUM_BANKS-1:0]                  o_wr_bank_free_next,
     input  tn_cell_wr_t [          1:0]                  i_wr,
     input  logic        [          1:0][CELL_DATA_W-1:0] i_wr_data,
     input  logic        [NUM_PORTS-1:0]                  i_rd_req,
@@ -182,7 +183,8 @@ module tn_buf
     end
   end
 
-  assign o_wr_bank_free = wr_bank_free_r;
+  assign o_wr_bank_free      = wr_bank_free_r;
+  assign o_wr_bank_free_next = ~rd_bank_busy;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < 2; lane++) begin

@@ -7,6 +7,7 @@ module tn_fl
     input  logic                                 i_rst_n,
     output logic                                 o_init_done,
     input  logic     [NUM_BANKS-1:0]             i_bank_free,
+    input  logic     [NUM_BANKS-1:0]             i_bank_free_next,
     output logic     [          1:0]             o_alloc_ok,
     output logic     [          1:0][CELL_W-1:0] o_alloc_cell,
     input  logic     [          1:0]             i_alloc_take,
@@ -61,6 +62,7 @@ module tn_fl
   logic [NUM_BANKS-1:0][1:0][ROW_BITS-1:0] bank_push_row;
   logic [NUM_BANKS-1:0] bank_pop;
   logic [NUM_BANKS-1:0] head_valid;
+  logic [NUM_BANKS-1:0][1:0] head_next;
   logic [NUM_BANKS-1:0][ROW_BITS-1:0] head_row;
   logic [NUM_BANKS-1:0][COUNT_BITS-1:0] bank_count;
 
@@ -86,6 +88,7 @@ module tn_fl
         .i_push_row  (bank_push_row[b]),
         .i_pop       (bank_pop[b]),
         .o_head_valid(head_valid[b]),
+        .o_head_next (head_next[b]),
         .o_head_row  (head_row[b]),
         .o_count     (bank_count[b])
     );
@@ -93,7 +96,7 @@ module tn_fl
 
   // bank order by free cells
   // The order is taken from last cycle's counts so that the choice below
-  // depends only on flops and i_bank_free. Ties go to the lower bank.
+  // depends only on flops and i_bank_free_next. Ties go to the lower bank.
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] before_r;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] before_nxt;
 
@@ -117,13 +120,21 @@ module tn_fl
     end
   end
 
-  // two choices
+  // two choices for the next cycle
+  // The banks are picked a cycle ahead from the next cycle's write-free banks
+  // and from heads that remain whether or not this cycle's offer is taken, so
+  // the offer leaves flops and the pick is off the request and grant path.
+  logic [NUM_BANKS-1:0] offered;
   logic [NUM_BANKS-1:0] eligible;
   logic [NUM_BANKS-1:0] first_pick;
   logic [NUM_BANKS-1:0] second_pick;
+  logic [1:0][NUM_BANKS-1:0] offer_r;
 
   always_comb begin
-    eligible = init_done_r ? (i_bank_free & head_valid) : '0;
+    offered = offer_r[0] | offer_r[1];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      eligible[b] = init_done_r && i_bank_free_next[b] && head_next[b][offered[b]];
+    end
     for (int a = 0; a < NUM_BANKS; a++) begin
       first_pick[a] = eligible[a];
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -140,16 +151,21 @@ module tn_fl
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) offer_r <= '0;
+    else offer_r <= {second_pick, first_pick};
+  end
+
   always_comb begin
-    o_alloc_ok[0] = |first_pick;
-    o_alloc_ok[1] = |second_pick;
+    o_alloc_ok[0] = |offer_r[0];
+    o_alloc_ok[1] = |offer_r[1];
     o_alloc_cell  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (first_pick[b]) o_alloc_cell[0] = o_alloc_cell[0] | CELL_W'({head_row[b], BANK_W'(b)});
-      if (second_pick[b]) o_alloc_cell[1] = o_alloc_cell[1] | CELL_W'({head_row[b], BANK_W'(b)});
+      if (offer_r[0][b]) o_alloc_cell[0] = o_alloc_cell[0] | CELL_W'({head_row[b], BANK_W'(b)});
+      if (offer_r[1][b]) o_alloc_cell[1] = o_alloc_cell[1] | CELL_W'({head_row[b], BANK_W'(b)});
     end
-    bank_pop = ({NUM_BANKS{i_alloc_take[0]}} & first_pick)
-        | ({NUM_BANKS{i_alloc_take[1]}} & second_pick);
+    bank_pop = ({NUM_BANKS{i_alloc_take[0]}} & offer_r[0])
+        | ({NUM_BANKS{i_alloc_take[1]}} & offer_r[1]);
   end
 
   // free count
@@ -193,6 +209,12 @@ module tn_fl
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ok[0] || !o_alloc_ok[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (offer_r[0] & (offer_r[0] - 1'b1)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (offer_r[1] & (offer_r[1] - 1'b1)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (offer_r[0] & offer_r[1]) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (offered & ~head_valid) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_alloc_ok[1] || o_alloc_cell[0][BANK_W-1:0] != o_alloc_cell[1][BANK_W-1:0]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r <= COUNT_W'(NUM_CELLS));

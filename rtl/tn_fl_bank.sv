@@ -14,6 +14,7 @@ module tn_fl_bank #(
     input  logic [            1:0][ROW_BITS-1:0] i_push_row,
     input  logic                                 i_pop,
     output logic                                 o_head_valid,
+    output logic [            1:0]               o_head_next,
     output logic [   ROW_BITS-1:0]               o_head_row,
     output logic [ COUNT_BITS-1:0]               o_count
 );
@@ -222,6 +223,8 @@ module tn_fl_bank #(
   );
 
   assign o_head_valid = (cache_count_r != '0);
+  assign o_head_next[0] = (cache_count_after[0] != '0);
+  assign o_head_next[1] = (cache_count_after[1] != '0);
   assign o_head_row = cache_row_r[0];
   assign o_count = count_r;
 

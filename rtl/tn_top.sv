@@ -58,6 +58,7 @@ module tn_top
   logic         [            1:0]                               arb_gnt_valid;
   logic         [            1:0][ PORT_IDX_W-1:0]              arb_gnt_idx;
   logic         [  NUM_BANKS-1:0]                               wr_bank_free;
+  logic         [  NUM_BANKS-1:0]                               wr_bank_free_next;
   logic         [            1:0]                               alloc_ok;
   logic         [            1:0][     CELL_W-1:0]              alloc_cell;
   logic         [            1:0]                               alloc_take;
@@ -161,34 +162,36 @@ module tn_top
   tn_fl #(
       .NUM_CELLS(NUM_CELLS)
   ) u_fl (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_init_done (fl_init_done),
-      .i_bank_free (wr_bank_free),
-      .o_alloc_ok  (alloc_ok),
-      .o_alloc_cell(alloc_cell),
-      .i_alloc_take(alloc_take),
-      .i_free      (cell_free),
-      .o_free_count(free_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_init_done     (fl_init_done),
+      .i_bank_free     (wr_bank_free),
+      .i_bank_free_next(wr_bank_free_next),
+      .o_alloc_ok      (alloc_ok),
+      .o_alloc_cell    (alloc_cell),
+      .i_alloc_take    (alloc_take),
+      .i_free          (cell_free),
+      .o_free_count    (free_count)
   );
 
   tn_buf #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_CELLS(NUM_CELLS)
   ) u_buf (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_wr_bank_free(wr_bank_free),
-      .i_wr          (cell_wr),
-      .i_wr_data     (cell_wr_data),
-      .i_rd_req      (rd_req),
-      .i_rd_cell     (rd_cell),
-      .o_rd_gnt      (rd_gnt),
-      .o_rd_ret      (rd_ret),
-      .o_rd_data     (rd_data),
-      .i_lnk_req     (lnk_req),
-      .o_lnk_gnt     (lnk_gnt),
-      .o_lnk_ret     (lnk_ret)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_wr_bank_free     (wr_bank_free),
+      .o_wr_bank_free_next(wr_bank_free_next),
+      .i_wr               (cell_wr),
+      .i_wr_data          (cell_wr_data),
+      .i_rd_req           (rd_req),
+      .i_rd_cell          (rd_cell),
+      .o_rd_gnt           (rd_gnt),
+      .o_rd_ret           (rd_ret),
+      .o_rd_data          (rd_data),
+      .i_lnk_req          (lnk_req),
+      .o_lnk_gnt          (lnk_gnt),
+      .o_lnk_ret          (lnk_ret)
   );
 
   tn_adm #(

@@ -116,14 +116,29 @@ from a single bank.
 Allocation
 ~~~~~~~~~~
 
-A bank is eligible when ``o_init_done`` is set, its bit in ``i_bank_free``
-is set and its cache is not empty. Lane 0 is offered the head of the
-eligible bank with the most free cells, and lane 1 that of the next one.
-The order is registered from the previous cycle's per-bank counts, with
-ties going to the lower bank, so ``o_alloc_ok`` and ``o_alloc_cell`` depend
-only on flops and ``i_bank_free``. When no bank is eligible
-``o_alloc_ok`` is zero for that cycle, and with one eligible bank only lane
-0 is offered. ``i_alloc_take[g]`` pops the bank offered on lane ``g``.
+The offer of a cycle is picked in the cycle before and held in ``offer_r``,
+one bank per lane, so ``o_alloc_ok`` and ``o_alloc_cell`` are formed from
+flops only. The cell offered is the current head of the bank in
+``offer_r``. A bank is picked for cycle *t+1* in cycle *t* when
+``o_init_done`` is set, its bit in ``i_bank_free_next`` is set, and its cache
+will still hold a row in *t+1*. For a bank offered in *t* the last condition
+assumes that the offer is taken, so the pick does not depend on
+``i_alloc_take``. Lane 0 is given the eligible bank with the most free cells,
+and lane 1 the next one. The order is registered from the previous cycle's
+per-bank counts, with ties going to the lower bank. With no eligible bank
+``o_alloc_ok`` is zero, and with one eligible bank only lane 0 is offered.
+``i_alloc_take[g]`` pops the bank offered on lane ``g``.
+
+``i_bank_free_next`` comes from ``tn_buf`` (``o_wr_bank_free_next``) and is
+the set of banks that no read uses in the next cycle, which ``tn_buf``
+registers as ``o_wr_bank_free``. ``tn_fl`` uses ``i_bank_free`` only in an
+assertion that every offered cell lies in a free bank, which checks this
+relation in every test that contains both units.
+
+The pick register removes the bank choice from the path that runs from the
+offer through the request of ``tn_ing``, the grant of ``tn_arb`` and back to
+the pop. It starts a new path from the read grant of ``tn_buf`` through the
+bank choice into ``offer_r``. Neither path has been timed after the change.
 
 ``o_free_count`` is registered. It is reset to ``NUM_CELLS`` and follows
 every free and take exactly, one cycle later.
@@ -172,12 +187,17 @@ the default depth for tn_arb and a depth of 2 with bitwuzla for tn_fl.
 
 The free-list proof watches one symbolic cell (``i_watch``). The
 environment takes only offered cells, frees the watched cell only while it
-is allocated, and frees no more cells to a bank than it has taken from it.
+is allocated, frees no more cells to a bank than it has taken from it, and
+presents as ``i_bank_free`` the value of ``i_bank_free_next`` from the cycle
+before.
 The wrapper counts the copies of the watched row in the list window of the
 RAM, the hold register, the read and fetch stages and the cache, and
 asserts that these copies plus the allocated flag always number exactly
-one. The same wrapper is the toplevel of ``test_fl.py``, so its assertion
-also runs in Verilator.
+one. Because the pick is registered, the induction also needs two facts
+that the wrapper asserts: the bank order ``before_r`` is a strict total
+order, and every bank in ``offer_r`` was set in ``i_bank_free_next`` in the
+cycle before. The same wrapper is the toplevel of ``test_fl.py``, so its
+assertion also runs in Verilator.
 
 Commands, from the repository root::
 

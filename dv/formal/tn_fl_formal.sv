@@ -8,6 +8,7 @@ module tn_fl_formal
     input  logic     [   CELL_W-1:0]             i_watch,
     output logic                                 o_init_done,
     input  logic     [NUM_BANKS-1:0]             i_bank_free,
+    input  logic     [NUM_BANKS-1:0]             i_bank_free_next,
     output logic     [          1:0]             o_alloc_ok,
     output logic     [          1:0][CELL_W-1:0] o_alloc_cell,
     input  logic     [          1:0]             i_alloc_take,
@@ -22,21 +23,27 @@ module tn_fl_formal
   tn_fl #(
       .NUM_CELLS(NUM_CELLS)
   ) u_fl (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_init_done (o_init_done),
-      .i_bank_free (i_bank_free),
-      .o_alloc_ok  (o_alloc_ok),
-      .o_alloc_cell(o_alloc_cell),
-      .i_alloc_take(i_alloc_take),
-      .i_free      (i_free),
-      .o_free_count(o_free_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_init_done     (o_init_done),
+      .i_bank_free     (i_bank_free),
+      .i_bank_free_next(i_bank_free_next),
+      .o_alloc_ok      (o_alloc_ok),
+      .o_alloc_cell    (o_alloc_cell),
+      .i_alloc_take    (i_alloc_take),
+      .i_free          (i_free),
+      .o_free_count    (o_free_count)
   );
 
   // start in reset
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  // write-free banks announced one cycle ahead
+  logic [NUM_BANKS-1:0] bank_free_next_r;
+
+  always_ff @(posedge i_clk) bank_free_next_r <= i_bank_free_next;
 
   // watched cell
   logic [CELL_W-1:0] watch_r;
@@ -88,6 +95,7 @@ module tn_fl_formal
   always_comb begin
     if (!started_r) assume (!i_rst_n);
     if (started_r) assume (i_watch == watch_r);
+    if (started_r) assume (i_bank_free == bank_free_next_r);
     assume (i_watch[CELL_W-1:BANK_W+ROW_BITS] == '0);
     for (int lane = 0; lane < 2; lane++) begin
       assume (!i_alloc_take[lane] || o_alloc_ok[lane]);
@@ -105,6 +113,21 @@ module tn_fl_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch_out_r && |watch_taken));
 
 `ifdef FORMAL
+  // the bank order is a strict total order, so every pick is one-hot
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      for (int a = 0; a < NUM_BANKS; a++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (a != b) assert (u_fl.before_r[a][b] != u_fl.before_r[b][a]);
+          for (int c = 0; c < NUM_BANKS; c++) begin
+            if (a != b && b != c && a != c && u_fl.before_r[a][b] && u_fl.before_r[b][c])
+              assert (u_fl.before_r[a][c]);
+          end
+        end
+      end
+    end
+  end
+
   // copies of the watched cell held in its bank
   localparam int unsigned COUNT_BITS = $clog2(NUM_ROWS + 1);
   localparam int unsigned HITS_W = COUNT_BITS + 2;
@@ -162,6 +185,7 @@ module tn_fl_formal
     // induction strengthening
     always_comb begin
       if (started_r && i_rst_n) begin
+        assert (!u_fl.offered[b] || bank_free_next_r[b]);
         assert (32'(out_r[b]) + 32'(u_fl.bank_count[b]) == NUM_ROWS);
         assert (u_fl.init_active_r || 32'(u_fl.gen_bank[b].u_bank.held_total) == 32'(u_fl.bank_count[b]));
         assert (u_fl.init_active_r == !u_fl.init_done_r);

@@ -40,6 +40,7 @@ class Bench:
         self.out_order = deque()
         self.bank_out = [0] * NUM_BANKS
         self.count = self.num_cells
+        self.free_now = ALL_BANKS
         self.cycle = 0
 
     async def reset(self, budget, watch=None):
@@ -50,6 +51,7 @@ class Bench:
         self.dut.i_watch.value = watch
         self.dut.i_rst_n.value = 0
         self.dut.i_bank_free.value = ALL_BANKS
+        self.dut.i_bank_free_next.value = ALL_BANKS
         self.dut.i_alloc_take.value = 0
         self.dut.i_free.value = 0
         await ClockCycles(self.dut.i_clk, 3)
@@ -76,10 +78,15 @@ class Bench:
         return word
 
     async def step(self, bank_free=ALL_BANKS, frees=(), want=2):
-        """One cycle: present frees and free banks, take up to `want` offered cells."""
+        """One cycle: present frees, announce the next cycle's free banks, take up to `want` cells.
+
+        The free banks of this cycle are the ones announced in the step before.
+        """
         dut = self.dut
         for cell in frees:
             assert cell in self.out, f"testbench frees cell {cell} that is not allocated"
+        dut.i_bank_free_next.value = bank_free
+        bank_free, self.free_now = self.free_now, bank_free
         dut.i_bank_free.value = bank_free
         dut.i_free.value = self.free_word(frees)
         await Timer(1, unit="ns")
@@ -217,7 +224,8 @@ async def one_bank_free(dut):
             taken = await bench.step(bank_free=1 << bank)
             if cycle >= 4:
                 assert len(taken) == 1, f"bank {bank} stalled in cycle {cycle} of its turn"
-            assert all(bank_of(c) == bank for c in taken)
+            if cycle >= 1:
+                assert all(bank_of(c) == bank for c in taken)
     await bench.free_all()
     assert bench.count == bench.num_cells
 
