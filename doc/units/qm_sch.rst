@@ -65,10 +65,9 @@ The input queue and the bank write queues are instances of ``tn_qm_fifo``.
 It deals its entries round robin over four single-push rings, one per lane,
 of a quarter of the depth each. Every valid push goes to the ring after the
 one that took the entry before it, and head *k* is read from the *k*-th ring
-after the one holding the oldest entry. Each ring therefore
-takes at most one write per cycle, and only the four ring inputs need a
-multiplexer over the push lanes. Order is the same as that of a single
-FIFO.
+after the one holding the oldest entry. Each ring therefore takes at most
+one write per cycle, and only the four ring inputs need a multiplexer over
+the push lanes. Order is the same as that of a single FIFO.
 
 Dequeue and head refetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,8 +223,8 @@ test                             check
 ``random_traffic``               random lanes and dequeue rates, order per
                                  queue
 ``bank_conflicts``               four enqueues per cycle to one queue and
-                                 one bank, which drops ``o_enq_ready``; at
-                                 least one stall is followed by the whole
+                                 one bank, which drops ``o_enq_ready``, and
+                                 at least one stall followed by the whole
                                  skid of 16 entries on four lanes
 ``sparse_lanes``                 every subset of lanes, copy lanes 2 and 3
                                  alone for 200-cycle spans, order per queue
