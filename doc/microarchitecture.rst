@@ -28,10 +28,11 @@ Cell write path
 Writes are decided in one cycle, called *s* below.
 
 1. In cycle *s*, tn_fl presents ``o_alloc_ok[1:0]`` and ``o_alloc_cell[1:0]``.
-   Both are combinational from tn_fl's own flops and from ``i_bank_free``, and
-   never depend on ``i_alloc_take``. When both bits are set the two cells lie
-   in distinct banks, each marked free in ``i_bank_free``. ``o_alloc_ok[1]``
-   is never set without ``o_alloc_ok[0]``.
+   Both are formed from tn_fl's own flops only, the banks having been picked
+   in *s-1* from ``i_bank_free_next``, and never depend on ``i_alloc_take``.
+   When both bits are set the two cells lie in distinct banks, each marked
+   free in ``i_bank_free``. ``o_alloc_ok[1]`` is never set without
+   ``o_alloc_ok[0]``.
 2. tn_ing presents ``o_arb_req[g][p]``, the request of port ``p`` for grant
    column ``g``. A port whose next request needs a cell requests column ``g``
    only while ``i_alloc_ok[g]`` is set. A request that ends a packet (its last
@@ -50,9 +51,10 @@ Writes are decided in one cycle, called *s* below.
 6. tn_buf registers the lane and writes the data bank and, when
    ``link_valid`` is set, ``link[link_prev] = addr`` in cycle *s+2*.
 
-``o_wr_bank_free`` of tn_buf is registered. A bank shown free in cycle *s*
-has no read in the RAM cycle *s+2*, so an allocation made in *s* from that
-bank never collides with a read. tn_buf must accept two link writes per
+``o_wr_bank_free`` of tn_buf is registered, and ``o_wr_bank_free_next``
+(combinational) is the value it takes in the next cycle. A bank shown free
+in cycle *s* has no read in the RAM cycle *s+2*, so an allocation made in
+*s* from that bank never collides with a read. tn_buf must accept two link writes per
 cycle to any banks, both in one bank included, without stalling; a link read
 issued after a link write was presented returns the written value.
 
