@@ -10,16 +10,20 @@ module tn_cell_owner_check
     input logic     [1:0]             i_alloc_take,
     input tn_free_t [1:0]             i_free
 );
-  logic        [NUM_CELLS-1:0] allocated_r;
-  logic        [          1:0] take;
-  logic        [          1:0] double_alloc;
-  logic        [          1:0] double_free;
-  logic        [          1:0] out_of_range;
-  int unsigned                 double_allocs;
-  int unsigned                 double_frees;
+  localparam int unsigned INDEX_W = $clog2(NUM_CELLS);
+
+  logic        [NUM_CELLS-1:0]              allocated_r;
+  logic        [          1:0][INDEX_W-1:0] alloc_index;
+  logic        [          1:0][INDEX_W-1:0] free_index;
+  logic        [          1:0]              take;
+  logic        [          1:0]              double_alloc;
+  logic        [          1:0]              double_free;
+  logic        [          1:0]              out_of_range;
+  int unsigned                              double_allocs;
+  int unsigned                              double_frees;
 
   // A testbench that injects a fault on purpose clears this and reads the counts instead.
-  bit                          stop_on_error = 1'b1;
+  bit                                       stop_on_error = 1'b1;
 
   // classify this cycle's allocations and frees against the state before it
   always_comb begin
@@ -27,8 +31,10 @@ module tn_cell_owner_check
       take[lane] = i_alloc_take[lane] && i_alloc_ok[lane];
       out_of_range[lane] = (take[lane] && 32'(i_alloc_cell[lane]) >= NUM_CELLS)
           || (i_free[lane].valid && 32'(i_free[lane].addr) >= NUM_CELLS);
-      double_alloc[lane] = take[lane] && allocated_r[i_alloc_cell[lane]];
-      double_free[lane] = i_free[lane].valid && !allocated_r[i_free[lane].addr];
+      alloc_index[lane] = i_alloc_cell[lane][INDEX_W-1:0];
+      free_index[lane] = i_free[lane].addr[INDEX_W-1:0];
+      double_alloc[lane] = take[lane] && allocated_r[alloc_index[lane]];
+      double_free[lane] = i_free[lane].valid && !allocated_r[free_index[lane]];
     end
 
     if (take[0] && take[1] && i_alloc_cell[0] == i_alloc_cell[1]) double_alloc[1] = 1'b1;
@@ -39,15 +45,15 @@ module tn_cell_owner_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      allocated_r   <= '0;
+      for (int c = 0; c < NUM_CELLS; c++) allocated_r[c] <= 1'b0;
       double_allocs <= 0;
       double_frees  <= 0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (i_free[lane].valid) allocated_r[i_free[lane].addr] <= 1'b0;
+        if (i_free[lane].valid) allocated_r[free_index[lane]] <= 1'b0;
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (take[lane]) allocated_r[i_alloc_cell[lane]] <= 1'b1;
+        if (take[lane]) allocated_r[alloc_index[lane]] <= 1'b1;
       end
       double_allocs <= double_allocs + 32'(double_alloc[0]) + 32'(double_alloc[1]);
       double_frees  <= double_frees + 32'(double_free[0]) + 32'(double_free[1]);
