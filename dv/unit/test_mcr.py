@@ -239,8 +239,8 @@ class Bench:
         dut = self.dut
         lanes = structs.unpack_lanes(ENQ, value(dut.o_enq), 2)
         assert lanes[0]["valid"] or not lanes[1]["valid"], f"cycle {c}: lane 3 without lane 2"
-        while self.held and self.held[0][0] < c:
-            assert False, f"cycle {c}: no done for an entry finished in cycle {self.held[0][0]}"
+        late = [cyc for cyc, _ in self.held if cyc < c]
+        assert not late, f"cycle {c}: no done pulse due in cycle {late[0]}"
         dones = [d for d in structs.unpack_lanes(PEND_DONE, value(dut.o_pend_done), 2) if d["valid"]]
         expected_done = [d for cyc, d in self.held if cyc == c]
         self.held = deque(h for h in self.held if h[0] != c)
