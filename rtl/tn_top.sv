@@ -48,75 +48,73 @@ module tn_top
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
 
   // initialization
-  logic                                                         fl_init_done;
-  logic                                                         qm_init_done;
-  logic                                                         mcr_init_done;
-  logic                                                         init_done;
+  logic                                                        fl_init_done;
+  logic                                                        qm_init_done;
+  logic                                                        mcr_init_done;
+  logic                                                        init_done;
 
   // cell write path
-  logic         [            1:0][  NUM_PORTS-1:0]              arb_req;
-  logic         [            1:0][  NUM_PORTS-1:0]              arb_gnt;
-  logic         [            1:0]                               arb_gnt_valid;
-  logic         [            1:0][ PORT_IDX_W-1:0]              arb_gnt_idx;
-  logic         [  NUM_BANKS-1:0]                               wr_bank_free;
-  logic         [  NUM_BANKS-1:0]                               wr_bank_free_next;
-  logic         [            1:0]                               alloc_ok;
-  logic         [            1:0][     CELL_W-1:0]              alloc_cell;
-  logic         [            1:0]                               alloc_take;
-  tn_cell_wr_t  [            1:0]                               cell_wr;
-  logic         [            1:0][CELL_DATA_W-1:0]              cell_wr_data;
-  tn_charge_t   [            1:0]                               charge;
-  tn_pkt_t      [            1:0]                               pkt;
-  logic         [    COUNT_W-1:0]                               free_count;
+  logic         [           1:0][  NUM_PORTS-1:0]              arb_req;
+  logic         [           1:0][  NUM_PORTS-1:0]              arb_gnt;
+  logic         [           1:0]                               arb_gnt_valid;
+  logic         [           1:0][ PORT_IDX_W-1:0]              arb_gnt_idx;
+  logic         [ NUM_BANKS-1:0]                               wr_bank_free;
+  logic         [ NUM_BANKS-1:0]                               wr_bank_free_next;
+  logic         [           1:0]                               alloc_ok;
+  logic         [           1:0][     CELL_W-1:0]              alloc_cell;
+  logic         [           1:0]                               alloc_take;
+  tn_cell_wr_t  [           1:0]                               cell_wr;
+  logic         [           1:0][CELL_DATA_W-1:0]              cell_wr_data;
+  tn_charge_t   [           1:0]                               charge;
+  tn_pkt_t      [           1:0]                               pkt;
+  logic         [   COUNT_W-1:0]                               free_count;
 
   // cell read path
-  logic         [  NUM_PORTS-1:0]                               rd_req;
-  logic         [  NUM_PORTS-1:0][     CELL_W-1:0]              rd_cell;
-  logic         [  NUM_PORTS-1:0]                               rd_gnt;
-  tn_rd_ret_t   [            1:0]                               rd_ret;
-  logic         [            1:0][     CELL_W-1:0]              rd_skip;
-  logic         [            1:0][CELL_DATA_W-1:0]              rd_data;
-  tn_lnk_req_t  [            1:0]                               lnk_req;
-  logic         [            1:0]                               lnk_gnt;
-  tn_lnk_ret_t  [            1:0]                               lnk_ret;
-  tn_free_t     [            1:0]                               cell_free;
-  tn_ref_upd_t  [            1:0]                               ref_upd;
-  tn_ref_ret_t  [            1:0]                               ref_ret;
+  logic         [ NUM_PORTS-1:0]                               rd_req;
+  logic         [ NUM_PORTS-1:0][     CELL_W-1:0]              rd_cell;
+  logic         [ NUM_PORTS-1:0]                               rd_gnt;
+  tn_rd_ret_t   [           1:0]                               rd_ret;
+  logic         [           1:0][     CELL_W-1:0]              rd_skip;
+  logic         [           1:0][CELL_DATA_W-1:0]              rd_data;
+  tn_lnk_req_t  [           1:0]                               lnk_req;
+  logic         [           1:0]                               lnk_gnt;
+  tn_lnk_ret_t  [           1:0]                               lnk_ret;
+  tn_free_t     [           1:0]                               cell_free;
+  tn_ref_upd_t  [           1:0]                               ref_upd;
+  tn_ref_ret_t  [           1:0]                               ref_ret;
 
   // admission and queues
-  logic                                                         pkt_ready;
-  logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              doom;
-  tn_enq_t      [            1:0]                               adm_enq;
-  tn_enq_t      [            3:0]                               qm_enq;
-  logic                                                         enq_ready;
-  tn_rel_t      [            1:0]                               rel;
-  logic                                                         rel_ready;
-  logic         [ NUM_QUEUES-1:0]                               q_ready;
-  logic         [ NUM_QUEUES-1:0]                               q_backlog;
-  tn_deq_t      [            1:0]                               deq;
-  tn_enq_t      [            1:0]                               deq_desc;
-  logic         [  NUM_PORTS-1:0]                               desc_taken;
+  logic                                                        pkt_ready;
+  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]              doom;
+  tn_enq_t      [           1:0]                               adm_enq;
+  tn_enq_t      [           3:0]                               qm_enq;
+  logic                                                        enq_ready;
+  tn_rel_t      [           1:0]                               rel;
+  logic                                                        rel_ready;
+  logic         [NUM_QUEUES-1:0]                               q_ready;
+  logic         [NUM_QUEUES-1:0]                               q_backlog;
+  tn_deq_t      [           1:0]                               deq;
+  tn_enq_t      [           1:0]                               deq_desc;
+  logic         [ NUM_PORTS-1:0]                               desc_taken;
 
   // configuration, status and counters
-  tn_pg_cfg_t   [NUM_CLASSES-1:0]                               pg_cfg;
-  tn_q_cfg_t    [NUM_CLASSES-1:0]                               q_cfg;
-  tn_glb_cfg_t                                                  glb_cfg;
-  tn_sch_cfg_t  [ NUM_QUEUES-1:0]                               sch_cfg;
-  logic         [  NUM_PORTS-1:0]                               flush;
-  logic         [  NUM_PORTS-1:0]                               port_empty;
-  logic         [  NUM_PORTS-1:0]                               port_idle;
-  logic         [  NUM_PORTS-1:0]                               port_busy;
-  logic         [  NUM_PORTS-1:0]                               adm_port_busy;
-  tn_drop_evt_t [            1:0]                               drop_evt;
-  tn_drop_evt_t [            1:0]                               disc_evt;
-  tn_mark_evt_t [            1:0]                               mark_evt;
-  logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ing_cells;
-  logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ing_desc;
-  logic         [ NUM_QUEUES-1:0][    COUNT_W-1:0]              q_cells;
-  logic         [ NUM_QUEUES-1:0][    COUNT_W-1:0]              q_desc;
-  logic         [    COUNT_W-1:0]                               shared_used;
-  logic         [    COUNT_W-1:0]                               headroom_used;
-  logic         [    COUNT_W-1:0]                               desc_used;
+  tn_glb_cfg_t                                                 glb_cfg;
+  tn_sch_cfg_t  [NUM_QUEUES-1:0]                               sch_cfg;
+  logic         [ NUM_PORTS-1:0]                               flush;
+  logic         [ NUM_PORTS-1:0]                               port_empty;
+  logic         [ NUM_PORTS-1:0]                               port_idle;
+  logic         [ NUM_PORTS-1:0]                               port_busy;
+  logic         [ NUM_PORTS-1:0]                               adm_port_busy;
+  tn_drop_evt_t [           1:0]                               drop_evt;
+  tn_drop_evt_t [           1:0]                               disc_evt;
+  tn_mark_evt_t [           1:0]                               mark_evt;
+  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ing_cells;
+  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] ing_desc;
+  logic         [NUM_QUEUES-1:0][    COUNT_W-1:0]              q_cells;
+  logic         [NUM_QUEUES-1:0][    COUNT_W-1:0]              q_desc;
+  logic         [   COUNT_W-1:0]                               shared_used;
+  logic         [   COUNT_W-1:0]                               headroom_used;
+  logic         [   COUNT_W-1:0]                               desc_used;
 
   assign init_done = fl_init_done & qm_init_done & mcr_init_done;
 
@@ -206,9 +204,9 @@ module tn_top
   logic [NUM_QUEUES-1:0] wd_restore_evt;
   tn_shaper_cfg_t [NUM_PORTS-1:0] port_shaper;
 
-  // profile hookups not yet wired in this build
-  tn_pg_cfg_t [NUM_PROFILES-1:0] adm_pg_cfg;
-  tn_q_cfg_t [NUM_PROFILES-1:0] adm_q_cfg;
+  // threshold profiles
+  tn_pg_cfg_t [NUM_PROFILES-1:0] pg_profile_cfg;
+  tn_q_cfg_t [NUM_PROFILES-1:0] q_profile_cfg;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PROFILE_W-1:0] pg_profile;
   logic [NUM_QUEUES-1:0][PROFILE_W-1:0] q_profile;
 
@@ -230,22 +228,6 @@ module tn_top
   logic [COUNT_W-1:0] pend_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // profile g serves group g and profile c serves class c, as after a register reset
-  always_comb begin
-    adm_pg_cfg = '0;
-    adm_q_cfg  = '0;
-    for (int i = 0; i < NUM_CLASSES; i++) begin
-      adm_pg_cfg[i] = pg_cfg[i];
-      adm_q_cfg[i]  = q_cfg[i];
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int g = 0; g < NUM_CLASSES; g++) begin
-        pg_profile[p][g] = PROFILE_W'(g);
-        q_profile[p*NUM_CLASSES+g] = PROFILE_W'(g);
-      end
-    end
-  end
-
   tn_adm #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
@@ -254,8 +236,8 @@ module tn_top
   ) u_adm (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_pg_cfg       (adm_pg_cfg),
-      .i_q_cfg        (adm_q_cfg),
+      .i_pg_cfg       (pg_profile_cfg),
+      .i_q_cfg        (q_profile_cfg),
       .i_pg_profile   (pg_profile),
       .i_q_profile    (q_profile),
       .i_glb_cfg      (glb_cfg),
@@ -408,12 +390,6 @@ module tn_top
       .o_tx_tuser  (o_tx_tuser)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // profiles from NUM_CLASSES up have no user until the selects reach tn_adm
-  tn_pg_cfg_t [NUM_PROFILES-1:0] pg_profile_cfg;
-  tn_q_cfg_t  [NUM_PROFILES-1:0] q_profile_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   tn_csr #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
@@ -461,21 +437,14 @@ module tn_top
       .i_headroom_used (headroom_used),
       .i_desc_used     (desc_used),
       .i_free_count    (free_count),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the units that take these outputs are wired to them at integration
-      .o_pg_profile    (),
-      .o_q_profile     (),
+      .o_pg_profile    (pg_profile),
+      .o_q_profile     (q_profile),
       .o_port_shaper   (port_shaper),
       .o_wd_prescale   (wd_prescale),
       .o_wd_cfg        (wd_cfg),
       .o_grp_wr        (grp_wr),
       .o_grp_rd_req    (grp_rd_req)
-      /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  // until the profile selects are wired to tn_adm, profile g serves group g and class g
-  assign pg_cfg = pg_profile_cfg[NUM_CLASSES-1:0];
-  assign q_cfg  = q_profile_cfg[NUM_CLASSES-1:0];
 
   // write grants agree with their summaries
   for (genvar g = 0; g < 2; g++) begin : g_gnt_check
