@@ -116,14 +116,29 @@ from a single bank.
 Allocation
 ~~~~~~~~~~
 
-A bank is eligible when ``o_init_done`` is set, its bit in ``i_bank_free``
-is set and its cache is not empty. Lane 0 is offered the head of the
-eligible bank with the most free cells, and lane 1 that of the next one.
-The order is registered from the previous cycle's per-bank counts, with
-ties going to the lower bank, so ``o_alloc_ok`` and ``o_alloc_cell`` depend
-only on flops and ``i_bank_free``. When no bank is eligible
-``o_alloc_ok`` is zero for that cycle, and with one eligible bank only lane
-0 is offered. ``i_alloc_take[g]`` pops the bank offered on lane ``g``.
+The offer of a cycle is picked in the cycle before and held in ``offer_r``,
+one bank per lane, so ``o_alloc_ok`` and ``o_alloc_cell`` are formed from
+flops only. The cell offered is the current head of the bank in
+``offer_r``. A bank is picked for cycle *t+1* in cycle *t* when
+``o_init_done`` is set, its bit in ``i_bank_free_next`` is set, and its cache
+will still hold a row in *t+1*. For a bank offered in *t* the last condition
+assumes that the offer is taken, so the pick does not depend on
+``i_alloc_take``. Lane 0 is given the eligible bank with the most free cells,
+and lane 1 the next one. The order is registered from the previous cycle's
+per-bank counts, with ties going to the lower bank. With no eligible bank
+``o_alloc_ok`` is zero, and with one eligible bank only lane 0 is offered.
+``i_alloc_take[g]`` pops the bank offered on lane ``g``.
+
+``i_bank_free_next`` comes from ``tn_buf`` (``o_wr_bank_free_next``) and is
+the set of banks that no read uses in the next cycle, which ``tn_buf``
+registers as ``o_wr_bank_free``. ``tn_fl`` uses ``i_bank_free`` only in an
+assertion that every offered cell lies in a free bank, which checks this
+relation in every test that contains both units.
+
+The pick register removes the bank choice from the path that runs from the
+offer through the request of ``tn_ing``, the grant of ``tn_arb`` and back to
+the pop. It starts a new path from the read grant of ``tn_buf`` through the
+bank choice into ``offer_r``. Neither path has been timed after the change.
 
 ``o_free_count`` is registered. It is reset to ``NUM_CELLS`` and follows
 every free and take exactly, one cycle later.
@@ -148,8 +163,8 @@ adversarial requests at 16 by 2, 4 by 2 and 7 by 3.
 ``test_fl.py`` runs at full rate at 32, 64, 4,096 and 32,768 cells. It checks
 the init time, that no cell is offered twice, that every cell comes back,
 the exact free count, one allocation per cycle with a single free bank,
-two frees per cycle into one bank, and reuse of freed cells in nearly
-empty lists.
+two frees per cycle into one bank, reuse of freed cells in nearly
+empty lists, and that the ownership checker counts an injected double free.
 
 The proofs are unbounded. They use k-induction in SymbiYosys (smtbmc), with
 the default depth for tn_arb and a depth of 2 with bitwuzla for tn_fl.
@@ -172,12 +187,17 @@ the default depth for tn_arb and a depth of 2 with bitwuzla for tn_fl.
 
 The free-list proof watches one symbolic cell (``i_watch``). The
 environment takes only offered cells, frees the watched cell only while it
-is allocated, and frees no more cells to a bank than it has taken from it.
+is allocated, frees no more cells to a bank than it has taken from it, and
+presents as ``i_bank_free`` the value of ``i_bank_free_next`` from the cycle
+before.
 The wrapper counts the copies of the watched row in the list window of the
 RAM, the hold register, the read and fetch stages and the cache, and
 asserts that these copies plus the allocated flag always number exactly
-one. The same wrapper is the toplevel of ``test_fl.py``, so its assertion
-also runs in Verilator.
+one. Because the pick is registered, the induction also needs two facts
+that the wrapper asserts: the bank order ``before_r`` is a strict total
+order, and every bank in ``offer_r`` was set in ``i_bank_free_next`` in the
+cycle before. The same wrapper is the toplevel of ``test_fl.py``, so its
+assertion also runs in Verilator.
 
 Commands, from the repository root::
 
@@ -186,9 +206,37 @@ Commands, from the repository root::
    sby -f -d build/arbfl/tn_arb_n16 dv/formal/tn_arb_n16.sby
    sby -f -d build/arbfl/tn_fl dv/formal/tn_fl.sby
 
+Cell ownership checker
+----------------------
+
+``dv/check/tn_cell_owner_check.sv`` keeps one bit per cell, set while the
+cell is allocated, and follows the allocation and free ports of ``tn_fl``.
+Every cell counts as free after reset. An allocation is a lane with both
+``o_alloc_ok`` and ``i_alloc_take`` set. The checker fails the simulation
+in these cases:
+
+* a lane allocates a cell that is already allocated, or both lanes
+  allocate one cell;
+* a lane frees a cell that is free, or both lanes free one cell;
+* a cell index is at or above ``NUM_CELLS``.
+
+The file also holds the ``bind`` statement that places the checker in every
+``tn_fl`` instance as ``u_cell_owner``. ``dv/tn_runner.py`` adds the file to
+every build whose sources include ``tn_fl.sv``, which covers ``test_fl.py``
+and every top-level test. The checker is not in ``rtl/tn_top.f`` and is not
+synthesized.
+
+A testbench that injects a fault on purpose clears ``stop_on_error`` and
+reads the counts ``double_frees`` and ``double_allocs`` instead. The test
+``owner_check_catches_double_free`` of ``test_fl.py`` frees one cell twice
+and then takes every offered cell. It expects one counted double free, the
+cell offered twice, and one counted double allocation. Enabled, the same
+fault stops the simulation at the second free.
+
 Limits
 ------
 
-tn_fl does not detect a double free. A cell freed twice is queued twice
-and will be offered twice, and the per-bank count assertions fire only
+tn_fl itself does not detect a double free. A cell freed twice is queued
+twice and will be offered twice. The ownership checker catches this in
+simulation only, and the per-bank count assertions of ``tn_fl`` fire only
 when a list overflows.

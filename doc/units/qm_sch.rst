@@ -61,6 +61,14 @@ bank write queue would hold more than four entries, which covers the two rows
 already past it. Every lane stalls together, so order between packets is
 kept.
 
+The input queue and the bank write queues are instances of ``tn_qm_fifo``.
+It deals its entries round robin over four single-push rings, one per lane,
+of a quarter of the depth each. Every valid push goes to the ring after the
+one that took the entry before it, and head *k* is read from the *k*-th ring
+after the one holding the oldest entry. Each ring therefore takes at most
+one write per cycle, and only the four ring inputs need a multiplexer over
+the push lanes. Order is the same as that of a single FIFO.
+
 Dequeue and head refetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -105,29 +113,51 @@ is formed as ``4r + s`` instead of being read from the memory, and a free
 writes a row only after that pass has read it. ``o_init_done`` rises in the
 first cycle after reset.
 
-``o_port_empty[p]`` is computed from the next-state lengths and from a count
-per port of enqueues held in the input queue and the take stage.
+Occupancy
+~~~~~~~~~
+
+Every queue also has ``held_r``, the number of its enqueues that are in the
+input queue or the take stage and not yet in ``len_r``. ``o_q_backlog[q]`` is
+registered from the next-state values and is set when either count of queue
+``q`` is nonzero. It therefore rises in the cycle after the first ``i_enq``
+of the queue and falls in the cycle after the dequeue of its last
+descriptor, and it stays set while a head refetch is outstanding.
+``o_port_empty[p]`` is set when no queue of port ``p`` is backlogged.
+
+============================================== ===========================
+path                                           latency
+============================================== ===========================
+``i_enq`` to ``o_q_backlog`` set               1 cycle
+``i_deq`` of the last descriptor to clear      1 cycle
+============================================== ===========================
+
+The unit test compares ``o_q_backlog`` and ``o_port_empty`` with the
+reference FIFOs of the testbench in every cycle.
 
 Scheduler
 ---------
 
 Selection takes two stages. In cycle *t* each port chooses one queue and
 registers it as a request. In cycle *t+1* a request is dropped when its
-queue was selected in cycle *t* or its class has just been paused, and
-``tn_arb`` grants up to two of the remaining ports with rotating priority.
-``o_deq`` is registered and shows the grants in cycle *t+2*. A port whose
-request is not granted asks again in the next cycle.
+queue was selected in cycle *t*, its class has just been paused, or its
+shaper waits for a charge, and ``tn_arb`` grants up to two of the remaining
+ports with rotating priority. ``o_deq`` is registered and shows the grants
+in cycle *t+2*. A port whose request is not granted asks again in the next
+cycle.
 
-A queue is eligible when ``i_q_ready`` is set, it was not selected in the
-previous cycle, and its class is not paused, or its port is being flushed.
-The minimum, maximum and port shapers are to be added to this eligibility
-term. A port requests when it holds a credit and has a queue that can be
-chosen, counting a request still waiting in the second stage as a credit
-already spent. The chosen queue is, among the eligible queues of the highest
-eligible group, the first one with a positive deficit, starting from the
-class after the port's last selection. The packets of a group's queues are
-therefore interleaved within a round instead of being sent a quantum at a
-time. With a queue keeping the turn, the unit test measured a share error
+A queue may be served when its port is flushed or the watchdog drains it, or
+else when its class is not paused (or the watchdog forwards it) and neither
+its maximum bucket nor its port bucket is in debt. It is eligible when it may
+be served, ``i_q_ready`` is set, it was not selected in the previous cycle,
+and no shaper of it waits for a charge. Every choice is made among the
+eligible queues of the port by the key {below minimum, group}, so queues
+below their minimum rate come first and the groups follow in strict order.
+Among the queues with the top key, the chosen one is the first with a
+positive deficit, starting from the class after the port's last selection.
+In the minimum tier the deficit is not looked at. A port requests when it
+holds a credit and has a queue that can be chosen, counting a request still
+waiting in the second stage as a credit already spent. With a queue keeping
+the turn, instead of the rotation, the unit test measured a share error
 above 0.02.
 
 Credits
@@ -143,20 +173,50 @@ Deficits
 Each queue has a signed 19-bit deficit in bytes. The bytes of a selected
 packet are subtracted when its descriptor arrives on ``i_deq_desc``, two
 cycles after the grant, so a queue can be chosen once more before its charge
-is seen. A round ends when the served group has no eligible queue with a
-positive deficit and no queue with a positive deficit that is requested or
-was selected in the last 15 cycles. The second condition keeps the round
-open while a queue's head is being read again in ``tn_qm``. At the end of a
-round, every queue of the group that is ready, requested or was selected in
-the last 15 cycles and whose deficit is at most its quantum gets its quantum
-added. The limit of one quantum stops a paused queue from collecting quanta
-without bound. A queue that is neither ready nor requested nor recently
-selected is taken as empty and loses a positive deficit, while a negative
-one is kept.
+is seen. A packet chosen in the minimum tier is not charged. A round ends
+when the top key is not in the minimum tier and no queue of the served group
+holds a positive deficit while it has a backlog (``i_q_backlog``) and may be
+served. The round therefore stays open while a head is refetched in
+``tn_qm``, and a paused or shaped queue cannot hold it. At the end of a
+round, every backlogged queue of the group whose deficit is at most its
+quantum gets its quantum added. The limit of one quantum stops a paused
+queue from collecting quanta without bound. A queue whose backlog bit is
+low loses a positive deficit and keeps a negative one, and a backlogged
+queue never loses its deficit.
 
 The share error grows with the sum of the quanta of a group, because a
-window that ends inside a round sees a skewed mix. The unit test uses quanta
-of 600 to 3,000 bytes, so the sum for eight queues is at most 24 KB.
+window that ends inside a round sees a skewed mix.
+
+Token buckets
+~~~~~~~~~~~~~
+
+``tn_sch_bucket`` holds one bucket: a signed 22-bit count of whole bytes and
+a 16-bit fraction. Every cycle the fraction adds the low 16 bits of the rate,
+and its carry is added to the whole bytes one cycle later together with the
+upper four bits of the rate and the charge. This keeps the stage to one
+22-bit three-input add and a compare with the burst, and no token is lost
+to rounding. A bucket whose rate is zero is held at its burst. There are two
+buckets per queue and one per port.
+
+A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
+``ret_r``, carrying whether it was made in the minimum tier and whether the
+queue was being drained. The descriptor returned on ``i_deq_desc`` in the
+lane of ``ret_r`` is registered with these bits as ``charge_r``, and in the
+next cycle its wire bytes (``bytes + WIRE_OVERHEAD``) are taken from the
+maximum and port buckets, and from the minimum bucket for a minimum-tier
+selection. A drained selection charges no bucket.
+
+The charge is seen four cycles after the grant, so a 2-bit count of
+selections in flight is kept per queue and per port. While the count is not
+zero, a queue with a maximum shaper, or any queue of a port with a port
+shaper, is not eligible. The request formed in the cycle of a grant is
+removed in the second stage by the same test. A maximum or port bucket is
+therefore never below zero by more than one packet, and a shaped queue or
+port is selected at most once every four cycles, which is more than line
+rate for 64-byte packets. The minimum tier has no such wait, because it
+only orders the queues. Two of its selections can be in flight, so a
+minimum bucket stays above minus two packets, which the bucket's assertion
+checks.
 
 Pause bound
 ~~~~~~~~~~~
@@ -165,8 +225,10 @@ Pause bound
 that ends cycle *t* stops grants of its class from cycle *t+1*, in both
 stages. A grant made in cycle *t* holds a credit after that edge like every
 earlier one, so at most ``SEL_DEPTH`` = 2 packets of the class begin after
-the pause bit is sampled high. ``i_flush`` is registered in the same way and removes the pause
-term for its port.
+the pause bit is sampled high. ``i_flush``, ``i_wd_fwd`` and ``i_wd_drop``
+are registered in the same way. A flush or a watchdog drop makes the queue
+eligible regardless of pause and tokens, and a watchdog forward removes the
+pause term only.
 
 Verification
 ------------
@@ -174,13 +236,21 @@ Verification
 Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
 32,768 cells and 8 classes::
 
-   python3 -m pytest -q dv/unit/test_qm.py dv/unit/test_sch.py
+   python3 -m pytest -q -n 2 dv/unit/test_qm.py dv/unit/test_sch.py
+
+Each ``tn_sch`` test is its own pytest item, so the two builds are shared by
+12 items each.
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
-against a FIFO model per queue, and checks ``o_port_empty`` in every cycle.
+against a FIFO model per queue, and checks ``o_q_backlog`` and
+``o_port_empty`` in every cycle.
 The ``tn_sch`` testbench models ``tn_qm`` as backlogged queues whose ready bit
-drops for a random time after each dequeue, and the egress as one packet at a
-time per port that returns a credit when it takes a descriptor.
+drops for a random time after each dequeue, with the backlog bit set while
+packets remain, and the egress as one packet at a time per port that returns
+a credit when it takes a descriptor. Rates are measured in wire bytes from
+the first packet start after a warm-up of 5,000 cycles to the last one, and
+compared with the programmed rate code. Quanta of 300 to 4,800 bytes give
+every port a weight ratio of 1:16.
 
 ================================ ============================================
 test                             check
@@ -195,11 +265,18 @@ test                             check
                                  limit, drained, and filled again
 ``random_traffic``               random lanes and dequeue rates, order per
                                  queue
-``bank_conflicts``               every write of a cycle in one bank, which
-                                 drops ``o_enq_ready`` and uses the skid
+``bank_conflicts``               four enqueues per cycle to one queue and
+                                 one bank, which drops ``o_enq_ready``, and
+                                 at least one stall followed by the whole
+                                 skid of 16 entries on four lanes
+``sparse_lanes``                 every subset of lanes, copy lanes 2 and 3
+                                 alone for 200-cycle spans, order per queue
+``fifo_random``                  ``tn_qm_fifo`` alone against a deque at 16,
+                                 32 and 8 entries with one, four and two
+                                 pops, random push masks, full and empty
 ``dwrr_shares``                  share error at most 0.02 over every 256 KB
                                  window of every port, packets of 64 to 1,518
-                                 bytes
+                                 bytes, weights up to 1:16
 ``strict_priority``              every selection is from the highest group
                                  eligible two cycles earlier, with credits,
                                  pause and the previous-cycle rule checked in
@@ -208,15 +285,48 @@ test                             check
                                  at every offset from a 64-byte packet start,
                                  while other classes keep being served
 ``flush_ignores_pause``          a flushed port serves paused classes
+``lone_queue``                   one backlogged queue is picked at least every
+                                 fourth cycle
+``max_shaper_rates``             one shaped queue per port at 1% to 100% of
+                                 line rate, rate error at most 1%
+``port_shaper_shares``           port shaper at 50% of line rate, rate error
+                                 at most 1% and DWRR shares within 0.02
+                                 inside it
+``minimum_guarantee``            a group-0 queue with a minimum of 15% of line
+                                 rate under a saturating group-3 queue gets
+                                 its minimum within 1%
+``shapers_together``             port shaper 60%, top queue capped at 20%,
+                                 bottom queue guaranteed 15%, middle queue
+                                 takes the remaining 25%, each within 1%
+``shaper_reconfigured``          maximum rate changed from 30% to 5% to 70%
+                                 in mid-traffic, each phase within 1%
+``max_shaper_burst``             a full bucket of 74,752 bytes leaves at once
+                                 at 50% of line rate, and the bytes of the
+                                 first 1,000, 3,000 and 10,000 cycles are
+                                 within two packets of burst plus rate
+``watchdog_actions``             with every class paused, a forwarded queue is
+                                 served but stays shaped, a drained queue is
+                                 served at once regardless of its 1% shaper
+                                 and the 2% port shaper, and the others wait
 ================================ ============================================
 
-The last run gave these results:
+The last run gave these results, the worst over both sizes:
 
 =========================================== ===============================
 quantity                                    result
 =========================================== ===============================
-worst share error over 256 KB windows       0.0137 (limit 0.02)
+worst share error over 256 KB windows       0.0152 (limit 0.02)
+worst share error inside a 50% port shaper  0.0139 (limit 0.02)
+maximum and port shaper rate error          below 0.0001 at 1%, 5%, 10%,
+                                            25%, 37%, 50%, 60%, 80% and
+                                            100% of line rate (limit 0.01)
+minimum rate error, 15% under a full queue  0.0021 (limit 0.01)
+shapers together (port, capped, guaranteed) 0.6000, 0.1993 to 0.2009,
+                                            0.1497 to 0.1503 of line rate
 most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
-``tn_sch`` setup slack, slow corner         +200 ps after synthesis, before
-                                            placement and buffering
+``tn_sch`` setup slack, slow corner         not measured since the shapers
+                                            were added (+200 ps before)
 =========================================== ===============================
+
+The mutants of ``tn_sch`` in ``dv/mutants/mutants.tsv`` (rows 21 to 23) were
+moved to the new lines and each is killed by the test named in its row.
