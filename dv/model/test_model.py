@@ -4,6 +4,7 @@ from dataclasses import replace
 import pytest
 
 from tn_model import (
+    PEND_DEPTH,
     Color,
     Drop,
     GlbCfg,
@@ -129,13 +130,13 @@ def test_decision_order():
     assert model.admit(0, Meta(dest=9, mcast=True), 64, Drop.ERROR).reason == Drop.ERROR
     assert model.admit(0, Meta(dest=9, mcast=True), 20000).reason == Drop.OVERSIZE
     assert model.admit(0, Meta(dest=1), 20000, Drop.ERROR).reason == Drop.OVERSIZE
-    assert model.admit(0, Meta(dest=1, mcast=True), 64).reason == Drop.MCAST
+    assert model.admit(0, Meta(dest=1, mcast=True), 64).reason == Drop.BAD_DEST
     assert model.admit(0, Meta(dest=4), 64).reason == Drop.BAD_DEST
     model.set_flush(2, True)
     assert model.admit(0, Meta(dest=2), 64).reason == Drop.FLUSH
     model.set_flush(2, False)
     assert model.admit(0, Meta(dest=2), 64).admit
-    assert model.drop_count(Drop.BAD_DEST) == 1
+    assert model.drop_count(Drop.BAD_DEST) == 2
     assert model.q_drop_count(2 * 4) == 1
     assert model.free_count() == 4096 - 1
 
@@ -474,3 +475,282 @@ def test_commit_copies_configuration():
     model.commit(pg_cfg=pg)
     pg[0] = replace(pg[0], min=99)
     assert model.pg_cfg[0].min == 3
+
+
+def mcast_model(**kwargs):
+    model = small_model(**kwargs)
+    model.commit(q_cfg=[QCfg(min=4096)] * 4, pg_cfg=[PgCfg(min=4096)] * 4,
+                 glb=GlbCfg(shared_size=0))
+    return model
+
+
+def test_group_table_write_and_read():
+    model = small_model()
+    assert model.read_group(5) == 0
+    model.write_group(5, 0xFFFF)
+    assert model.read_group(5) == 0xF
+    model.write_group(5, 0x6)
+    assert model.read_group(5) == 0x6
+    model.write_group(4096, 0x1)
+    assert model.read_group(4096) == 0
+
+
+def test_group_checks():
+    model = TnModel(num_ports=4, num_cells=4096, num_classes=4, num_groups=256)
+    model.write_group(3, 0x3)
+    assert model.admit(0, Meta(mcast=True, dest=7), 64).reason == Drop.BAD_DEST
+    assert model.admit(0, Meta(mcast=True, dest=256), 64).reason == Drop.BAD_DEST
+    assert model.admit(0, Meta(mcast=True, dest=3), 64).admitted == [0, 1]
+    assert model.drop_count(Drop.BAD_DEST) == 2
+    assert not any(model.q_drop_count(q) for q in range(16))
+    assert model.free_count() == 4096 - 1
+
+
+def test_broadcast_counts():
+    model = mcast_model()
+    model.write_group(1, 0xF)
+    verdict = model.admit(2, Meta(mcast=True, dest=1, tc=3, pg=1), 300)
+    assert verdict.admit and verdict.pending
+    assert verdict.admitted == [0, 1, 2, 3]
+    assert model.ing_cells(2, 1) == 3
+    assert model.free_count() == 4096 - 3
+    for egress in range(4):
+        assert model.q_cells(egress * 4 + 3) == 3
+        assert model.q_desc(egress * 4 + 3) == 1
+    assert model.ing_desc(2, 1) == 4
+    assert model.desc_used() == 4
+    assert model.pend_used() == 1
+    assert model.pend_count(2, 1) == 1
+    assert model.pend_class_count(2, 3) == 1
+
+
+def test_cells_freed_after_last_copy():
+    model = mcast_model()
+    model.write_group(1, 0xB)
+    model.admit(0, Meta(mcast=True, dest=1), 200, tag="m")
+    model.send(3 * 4, "m")
+    assert model.pend_used() == 0
+    assert model.free_count() == 4096 - 2
+    model.send(0, "m")
+    assert model.free_count() == 4096 - 2
+    model.send(1 * 4, "m")
+    assert model.free_count() == 4096
+    assert model.idle()
+    with pytest.raises(ModelError):
+        model.send(1 * 4)
+
+
+def test_copy_checks_flush_and_watchdog():
+    model = mcast_model()
+    model.write_group(2, 0xF)
+    model.set_flush(1, True)
+    model.set_watchdog_drop(3 * 4 + 2, True)
+    verdict = model.admit(0, Meta(mcast=True, dest=2, tc=2), 64)
+    assert verdict.admitted == [0, 2]
+    assert verdict.copies[1].reason == Drop.FLUSH
+    assert verdict.copies[3].reason == Drop.WATCHDOG
+    assert model.drop_count(Drop.FLUSH) == 1
+    assert model.drop_count(Drop.WATCHDOG) == 1
+    assert model.q_drop_count(1 * 4 + 2) == 1
+    assert model.q_drop_count(3 * 4 + 2) == 1
+    assert model.desc_used() == 2
+
+
+def test_every_copy_dropped_releases_the_packet():
+    model = mcast_model()
+    model.write_group(2, 0x5)
+    model.set_flush(0, True)
+    model.set_flush(2, True)
+    verdict = model.admit(1, Meta(mcast=True, dest=2), 1000)
+    assert not verdict.admit
+    assert verdict.reason == Drop.FLUSH
+    assert model.drop_count(Drop.FLUSH) == 2
+    assert model.pend_used() == 0
+    assert model.idle()
+
+
+def test_queue_checks_and_marks_per_copy():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=4, alpha=(0, 0, 0), mark=2)] * 4,
+                 pg_cfg=[PgCfg(min=4096)] * 4, glb=GlbCfg(shared_size=0))
+    model.write_group(9, 0x7)
+    model.admit(3, Meta(dest=0), 256)
+    model.admit(3, Meta(dest=1), 512)
+    verdict = model.admit(3, Meta(mcast=True, dest=9, ecn=True), 128)
+    assert verdict.admitted == [0, 2]
+    assert verdict.copies[0].mark and not verdict.copies[2].mark
+    assert verdict.copies[1].reason == Drop.QUEUE_CELLS
+    assert model.q_mark_count(0) == 1
+    assert model.q_drop_count(4) == 1
+    assert model.drop_count(Drop.QUEUE_CELLS) == 1
+
+
+def test_queue_descriptor_check_per_copy():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=4096, desc_min=1, desc_alpha=0)] * 4,
+                 pg_cfg=[PgCfg(min=4096)] * 4, glb=GlbCfg(shared_size=0))
+    model.write_group(1, 0x3)
+    while model.admit(0, Meta(dest=1), 64).admit:
+        model.replicate()
+    verdict = model.admit(0, Meta(mcast=True, dest=1), 64)
+    assert verdict.admitted == [0]
+    assert verdict.copies[1].reason == Drop.QUEUE_DESC
+
+
+def test_descriptor_pool_counts_every_remaining_copy():
+    model = small_model()
+    model.commit(q_cfg=[QCfg(min=1 << 20, desc_min=1 << 20)] * 4,
+                 pg_cfg=[PgCfg(min=1 << 20)] * 4, glb=GlbCfg(shared_size=0))
+    while model.desc_used() < model.desc_cap - 3:
+        model.admit(0, Meta(dest=model.desc_used() % 4), 1)
+        model.replicate()
+    model.write_group(1, 0xF)
+    verdict = model.admit(1, Meta(mcast=True, dest=1), 64)
+    assert verdict.reason == Drop.DESC_POOL
+    assert model.drop_count(Drop.DESC_POOL) == 1
+    assert not any(model.q_drop_count(q) for q in range(16))
+    model.write_group(1, 0x7)
+    assert model.admit(1, Meta(mcast=True, dest=1), 64).admit
+    assert model.desc_used() == model.desc_cap
+
+
+def test_pending_reserve():
+    model = mcast_model()
+    model.commit(pg_cfg=[PgCfg(min=4096), PgCfg(min=4096, lossless=True)] * 2,
+                 glb=GlbCfg(shared_size=0, pend_reserve=4))
+    model.write_group(1, 0x2)
+    for _ in range(PEND_DEPTH - 4):
+        assert model.admit(0, Meta(mcast=True, dest=1, pg=0), 1).admit
+    verdict = model.admit(0, Meta(mcast=True, dest=1, pg=0), 1)
+    assert verdict.reason == Drop.PENDING_FULL
+    assert not model.pending_full_irq
+    for _ in range(4):
+        assert model.admit(2, Meta(mcast=True, dest=1, pg=1, tc=1), 1).admit
+    verdict = model.admit(2, Meta(mcast=True, dest=1, pg=1, tc=1), 1)
+    assert verdict.reason == Drop.PENDING_FULL
+    assert model.pending_full_irq
+    assert model.drop_count(Drop.PENDING_FULL) == 2
+    assert not any(model.q_drop_count(q) for q in range(16))
+
+    # unicast of another port is not diverted and never needs an entry
+    assert not model.admit(3, Meta(dest=1), 64).pending
+    assert model.admit(3, Meta(dest=1), 64).admit
+
+
+def test_unicast_diverted_behind_pending_multicast():
+    model = mcast_model()
+    model.write_group(1, 0x6)
+    model.admit(0, Meta(mcast=True, dest=1, tc=2), 64, tag="m")
+    assert model.admit(0, Meta(dest=2, tc=2), 64, tag="u").pending
+    assert not model.admit(0, Meta(dest=2, tc=1), 64).pending
+    assert not model.admit(1, Meta(dest=2, tc=2), 64).pending
+    assert model.pend_used() == 2
+    assert model.pend_class_count(0, 2) == 2
+
+    # the diverted packet cannot leave ahead of the multicast copy
+    with pytest.raises(ModelError):
+        model.dequeue(2 * 4 + 2, "u")
+    model.send(2 * 4 + 2, "m")
+    assert model.pend_class_count(0, 2) == 1
+    model.send(2 * 4 + 2, "u")
+    assert model.pend_used() == 0
+    assert not model.admit(0, Meta(dest=2, tc=2), 64).pending
+
+
+def test_replication_order_and_counts():
+    model = mcast_model()
+    model.write_group(1, 0xD)
+    model.write_group(2, 0x2)
+    model.admit(1, Meta(mcast=True, dest=1), 64, tag="a")
+    model.admit(2, Meta(mcast=True, dest=2), 64, tag="b")
+    moved = model.replicate(2)
+    assert [d.queue for d in moved] == [0, 8]
+    assert model.pend_used() == 2
+    assert model.pend_count(1, 0) == 1
+    moved = model.replicate(2)
+    assert [(d.tag, d.queue) for d in moved] == [("a", 12), ("b", 4)]
+    assert model.pend_used() == 0
+    assert model.pend_count(1, 0) == 0
+
+
+def test_sending_a_copy_replicates_the_copies_ahead():
+    model = mcast_model()
+    model.write_group(1, 0xF)
+    model.admit(0, Meta(mcast=True, dest=1), 64, tag="a")
+    model.admit(1, Meta(mcast=True, dest=1), 64, tag="b")
+    model.send(0, "b")
+    assert model.pend_used() == 1
+    assert len(model.pending_copies()) == 3
+    assert model.pending_copies(3)[0].tag == "b"
+
+
+def test_pending_count_raises_xoff():
+    model = mcast_model()
+    lossless = PgCfg(lossless=True, min=4096, pend_xoff=3, pend_xon=1)
+    model.commit(pg_cfg=[lossless] * 4)
+    model.write_group(1, 0x2)
+    for _ in range(2):
+        model.admit(0, Meta(mcast=True, dest=1), 64)
+    assert not model.xoff(0, 0)
+    model.admit(0, Meta(mcast=True, dest=1), 64)
+    assert model.xoff(0, 0)
+    model.replicate(2)
+    assert model.pend_count(0, 0) == 1
+    assert model.xoff(0, 0)
+    model.replicate(1)
+    assert not model.xoff(0, 0)
+
+
+def test_flush_discards_pending_copy_once():
+    model = mcast_model()
+    model.write_group(1, 0x3)
+    model.admit(2, Meta(mcast=True, dest=1), 300, tag="m")
+    model.set_flush(1, True)
+    gone = model.discard(1)
+    assert [d.tag for d in gone] == ["m"]
+    assert model.drop_count(Drop.FLUSH) == 1
+    assert model.q_drop_count(4) == 1
+    assert model.pend_used() == 0
+    assert model.free_count() == 4096 - 3
+    model.send(0, "m")
+    assert model.idle()
+
+
+def test_group_rewrite_keeps_admitted_copies():
+    model = mcast_model()
+    model.write_group(4, 0x3)
+    old = model.admit(0, Meta(mcast=True, dest=4), 64)
+    model.write_group(4, 0xC)
+    new = model.admit(0, Meta(mcast=True, dest=4), 64)
+    assert old.admitted == [0, 1]
+    assert new.admitted == [2, 3]
+    assert [len(model.queues[e * 4]) for e in range(4)] == [1, 1, 1, 1]
+
+
+def test_random_multicast_drain():
+    rng = random.Random(5)
+    model = TnModel(num_ports=16, num_cells=32768, num_classes=8, num_groups=64)
+    model.commit(q_cfg=[QCfg(min=64)] * 8, glb=GlbCfg(shared_size=20000, pend_reserve=8))
+    for group in range(64):
+        model.write_group(group, rng.randrange(1 << 16))
+    for step in range(4000):
+        port = rng.randrange(16)
+        if rng.random() < 0.4:
+            meta = Meta(mcast=True, dest=rng.randrange(70), tc=rng.randrange(8),
+                        pg=rng.randrange(8), ecn=rng.random() < 0.5)
+        else:
+            meta = Meta(dest=rng.randrange(17), tc=rng.randrange(8), pg=rng.randrange(8))
+        model.admit(port, meta, rng.choice([64, 129, 1518, 9216]))
+        if rng.random() < 0.5:
+            model.replicate(2)
+        if rng.random() < 0.05:
+            flushed = rng.randrange(16)
+            model.set_flush(flushed, step % 2 == 0)
+        egress = rng.randrange(16)
+        queue = model.select(egress)
+        if queue is not None:
+            model.send(queue)
+    for port in range(16):
+        model.discard(port)
+    assert model.idle()
+    assert model.drop_count(9) == 0

@@ -1,4 +1,5 @@
-"""Transaction-level reference model of Tenino-TM admission, queues and scheduling."""
+"""Transaction-level reference model of Tenino-TM admission, replication, queues and
+scheduling."""
 
 from collections import deque
 from dataclasses import dataclass, field, replace
@@ -16,6 +17,8 @@ CHARGE_LATENCY = 4
 BEAT_BYTES = 8
 WIRE_OVERHEAD = 20
 PFC_FRAME_BYTES = 84
+PEND_DEPTH = 1024
+PEND_COUNT_MAX = (1 << PEND_DEPTH.bit_length()) - 1
 
 
 class Drop(IntEnum):
@@ -28,9 +31,9 @@ class Drop(IntEnum):
     QUEUE_DESC = 6
     DESC_POOL = 7
     FLUSH = 8
-    MCAST = 9
     PENDING_FULL = 10
     BAD_DEST = 11
+    WATCHDOG = 12
 
 
 class Color(IntEnum):
@@ -96,6 +99,8 @@ class PgCfg:
     alpha: int = 7
     desc_xoff: int = 0xFFFF
     desc_xon: int = 0xFFFF
+    pend_xoff: int = PEND_COUNT_MAX
+    pend_xon: int = PEND_COUNT_MAX
 
 
 @dataclass
@@ -112,12 +117,22 @@ class QCfg:
 class GlbCfg:
     shared_size: int = 0
     desc_reserve: int = 0
+    pend_reserve: int = 0
 
 
 @dataclass
 class SchCfg:
     quantum: int = 1536
     group: int = 0
+
+
+@dataclass
+class Stored:
+    """Cells of one packet, shared by its copies until the last one is gone."""
+    port: int
+    pg: int
+    cells: int
+    copies: int
 
 
 @dataclass
@@ -129,6 +144,24 @@ class Desc:
     cells: int
     mark: bool
     tag: object = None
+    stored: Stored = None
+    pending: bool = False
+
+
+@dataclass
+class PendEntry:
+    port: int
+    pg: int
+    cls: int
+    copies: deque
+
+
+@dataclass
+class Copy:
+    """Outcome for one egress port of a packet's destination set."""
+    admit: bool
+    reason: Drop
+    mark: bool = False
 
 
 @dataclass
@@ -140,6 +173,12 @@ class Verdict:
     cells: int = 0
     ambiguous: bool = False
     xoff_rises: list = field(default_factory=list)
+    copies: dict = field(default_factory=dict)
+    pending: bool = False
+
+    @property
+    def admitted(self):
+        return sorted(e for e, c in self.copies.items() if c.admit)
 
     def __iter__(self):
         return iter((self.admit, self.reason, self.mark))
@@ -198,19 +237,22 @@ class Scheduler:
 
 
 class TnModel:
-    """Admission, queues and scheduling of tn_top, fed one event at a time.
+    """Admission, replication, queues and scheduling of tn_top, fed one event at a time.
 
     Packets are decided in call order, which stands for lane order. Released
-    cells return at once unless release is deferred.
+    cells return at once unless release is deferred. Copies that wait in the
+    pending queue sit in their queues already, flagged as pending, and taking
+    one off its queue first replicates every copy ahead of it.
     """
 
-    def __init__(self, num_ports=16, num_cells=32768, num_classes=8,
+    def __init__(self, num_ports=16, num_cells=32768, num_classes=8, num_groups=4096,
                  defer_release=False):
         assert 4 <= num_ports <= 16
         assert num_classes in (4, 8)
         self.num_ports = num_ports
         self.num_cells = num_cells
         self.num_classes = num_classes
+        self.num_groups = num_groups
         self.num_queues = num_ports * num_classes
         self.desc_cap = num_cells - self.num_queues
         self.defer_release = defer_release
@@ -229,6 +271,12 @@ class TnModel:
         self.flushing = [False] * num_ports
         self.schedulers = [Scheduler(num_classes) for _ in range(num_ports)]
         self.pending_release = deque()
+        self.group_table = [0] * num_groups
+        self.pend = deque()
+        self.pend_pg = [[0] * num_classes for _ in range(num_ports)]
+        self.pend_class = [[0] * num_classes for _ in range(num_ports)]
+        self.watchdog_drop = set()
+        self.pending_full_irq = False
 
         self.drops = [0] * 16
         self.queue_drops = [0] * self.num_queues
@@ -279,7 +327,8 @@ class TnModel:
         grp = self.groups[port][pg]
         limit = min(cfg.xoff, alpha(cfg.alpha, self.free_shared()))
         return ((grp.imin >= cfg.min and grp.ishr >= limit)
-                or grp.desc >= cfg.desc_xoff)
+                or grp.desc >= cfg.desc_xoff
+                or self.pend_pg[port][pg] >= cfg.pend_xoff)
 
     def _update_xoff(self):
         for port in range(self.num_ports):
@@ -295,7 +344,8 @@ class TnModel:
                     self.xoff_rises[port][pg] += 1
                     self.xoff_trace.append((port, pg, True))
                 elif (grp.xoff and not active and grp.ishr < cfg.xon
-                      and grp.ihdr == 0 and grp.desc < cfg.desc_xon):
+                      and grp.ihdr == 0 and grp.desc < cfg.desc_xon
+                      and self.pend_pg[port][pg] < cfg.pend_xon):
                     grp.xoff = False
                     self.xoff_trace.append((port, pg, False))
 
@@ -394,55 +444,132 @@ class TnModel:
         meta = self.normalize(meta)
         pg = meta.pg
         cls = meta.tc
-        queue = self.queue_of(meta)
         pcfg = self.pg_cfg[pg]
         qcfg = self.q_cfg[cls]
+        unicast_queue = self.queue_of(meta)
 
+        # packet checks
         drop = Drop.NONE
+        ports = []
         if reason != Drop.NONE:
             drop = Drop(reason)
             if drop == Drop.INGRESS and pcfg.lossless:
                 drop = Drop.HEADROOM
         elif meta.mcast:
-            drop = Drop.MCAST
+            if meta.dest >= self.num_groups:
+                drop = Drop.BAD_DEST
+            else:
+                ports = self.ports_of(self.group_table[meta.dest])
+                if not ports:
+                    drop = Drop.BAD_DEST
         elif meta.dest >= self.num_ports:
             drop = Drop.BAD_DEST
-        elif self.flushing[meta.dest]:
-            drop = Drop.FLUSH
-        elif qcfg.lossless:
-            if self.desc_used_count >= self.desc_cap:
-                drop = Drop.DESC_POOL
         else:
-            cell_limit = qcfg.min + alpha(qcfg.alpha[min(meta.color, Color.RED)],
-                                          self.free_shared())
-            desc_limit = qcfg.desc_min + alpha(qcfg.desc_alpha, self.free_desc())
-            if self.queue_cells[queue] >= cell_limit:
-                drop = Drop.QUEUE_CELLS
-            elif len(self.queues[queue]) >= desc_limit:
-                drop = Drop.QUEUE_DESC
-            elif self.desc_used_count >= self.desc_cap - self.glb.desc_reserve:
-                drop = Drop.DESC_POOL
-
+            ports = [meta.dest]
         if drop != Drop.NONE:
-            self.drops[drop] += 1
-            if queue is not None:
-                self.queue_drops[queue] += 1
-            if cells:
-                if self.defer_release:
-                    self.pending_release.append((port, pg, cells))
-                else:
-                    self.free(port, pg, cells)
-            return Verdict(False, drop, False, queue, cells)
+            return self._drop_packet(port, pg, cells, drop, unicast_queue)
 
-        mark = bool(meta.ecn) and self.queue_cells[queue] >= qcfg.mark
-        self.queue_cells[queue] += cells
-        self.queues[queue].append(Desc(port, pg, queue, nbytes, cells, mark, tag))
-        self.groups[port][pg].desc += 1
-        self.desc_used_count += 1
-        self.queue_marks[queue] += int(mark)
-        self.watermark[queue] = max(self.watermark[queue], self.queue_cells[queue])
+        # copy checks
+        copies = {}
+        remaining = []
+        for egress in ports:
+            queue = egress * self.num_classes + cls
+            if self.flushing[egress]:
+                copies[egress] = self._drop_copy(queue, Drop.FLUSH)
+            elif queue in self.watchdog_drop:
+                copies[egress] = self._drop_copy(queue, Drop.WATCHDOG)
+            else:
+                remaining.append(egress)
+        if not remaining:
+            return self._drop_copies(port, pg, cells, copies, unicast_queue)
+
+        needs_entry = meta.mcast or self.pend_class[port][cls] > 0
+        entry_limit = PEND_DEPTH if pcfg.lossless else PEND_DEPTH - self.glb.pend_reserve
+        desc_limit = self.desc_cap if qcfg.lossless else self.desc_cap - self.glb.desc_reserve
+        if needs_entry and len(self.pend) >= entry_limit:
+            if pcfg.lossless:
+                self.pending_full_irq = True
+            verdict = self._drop_packet(port, pg, cells, Drop.PENDING_FULL, unicast_queue)
+        elif self.desc_used_count + len(remaining) > desc_limit:
+            verdict = self._drop_packet(port, pg, cells, Drop.DESC_POOL, unicast_queue)
+        else:
+            verdict = None
+        if verdict is not None:
+            verdict.copies = copies
+            return verdict
+
+        # queue checks, all against the counts before the packet
+        free_shared = self.free_shared()
+        free_desc = self.free_desc()
+        admitted = []
+        for egress in remaining:
+            queue = egress * self.num_classes + cls
+            cell_limit = qcfg.min + alpha(qcfg.alpha[min(meta.color, Color.RED)], free_shared)
+            desc_count_limit = qcfg.desc_min + alpha(qcfg.desc_alpha, free_desc)
+            if qcfg.lossless:
+                admitted.append(egress)
+            elif self.queue_cells[queue] >= cell_limit:
+                copies[egress] = self._drop_copy(queue, Drop.QUEUE_CELLS)
+            elif len(self.queues[queue]) >= desc_count_limit:
+                copies[egress] = self._drop_copy(queue, Drop.QUEUE_DESC)
+            else:
+                admitted.append(egress)
+        if not admitted:
+            return self._drop_copies(port, pg, cells, copies, unicast_queue)
+
+        # admission
+        stored = Stored(port, pg, cells, len(admitted))
+        descs = []
+        for egress in admitted:
+            queue = egress * self.num_classes + cls
+            mark = bool(meta.ecn) and self.queue_cells[queue] >= qcfg.mark
+            copies[egress] = Copy(True, Drop.NONE, mark)
+            desc = Desc(port, pg, queue, nbytes, cells, mark, tag, stored, needs_entry)
+            descs.append(desc)
+            self.queue_cells[queue] += cells
+            self.queues[queue].append(desc)
+            self.queue_marks[queue] += int(mark)
+            self.watermark[queue] = max(self.watermark[queue], self.queue_cells[queue])
+        self.groups[port][pg].desc += len(admitted)
+        self.desc_used_count += len(admitted)
+        if needs_entry:
+            self.pend.append(PendEntry(port, pg, cls, deque(descs)))
+            self.pend_pg[port][pg] += 1
+            self.pend_class[port][cls] += 1
         self._update_xoff()
-        return Verdict(True, Drop.NONE, mark, queue, cells)
+        marks = [copies[e].mark for e in admitted]
+        queue = unicast_queue if not meta.mcast else None
+        return Verdict(True, Drop.NONE, any(marks), queue, cells, copies=copies,
+                       pending=needs_entry)
+
+    def ports_of(self, mask):
+        return [e for e in range(self.num_ports) if mask >> e & 1]
+
+    def _release(self, port, pg, cells):
+        if not cells:
+            return
+        if self.defer_release:
+            self.pending_release.append((port, pg, cells))
+        else:
+            self.free(port, pg, cells)
+
+    def _drop_copy(self, queue, reason):
+        self.drops[reason] += 1
+        self.queue_drops[queue] += 1
+        return Copy(False, reason)
+
+    def _drop_packet(self, port, pg, cells, reason, unicast_queue):
+        self.drops[reason] += 1
+        if unicast_queue is not None:
+            self.queue_drops[unicast_queue] += 1
+        self._release(port, pg, cells)
+        return Verdict(False, reason, False, unicast_queue, cells)
+
+    def _drop_copies(self, port, pg, cells, copies, unicast_queue):
+        """No copy admitted: the packet is counted by its copies only."""
+        self._release(port, pg, cells)
+        first = copies[min(copies)].reason
+        return Verdict(False, first, False, unicast_queue, cells, copies=copies)
 
     def queue_limit(self, queue, color, free_shared=None):
         """Largest cell count the queue may reach: its threshold plus one packet."""
@@ -450,13 +577,49 @@ class TnModel:
         free = self.free_shared() if free_shared is None else free_shared
         return qcfg.min + alpha(qcfg.alpha[min(color, Color.RED)], free) - 1 + MAX_PKT_CELLS
 
+    # group table and pending queue
+
+    def write_group(self, group, mask):
+        """Replace a group's port mask, as the group write command does."""
+        if 0 <= group < self.num_groups:
+            self.group_table[group] = mask & ((1 << self.num_ports) - 1)
+
+    def read_group(self, group):
+        return self.group_table[group] if 0 <= group < self.num_groups else 0
+
+    def set_watchdog_drop(self, queue, active):
+        if active:
+            self.watchdog_drop.add(queue)
+        else:
+            self.watchdog_drop.discard(queue)
+
+    def replicate(self, count=None):
+        """Append up to count copies from the head of the pending queue to their queues."""
+        moved = []
+        while self.pend and (count is None or len(moved) < count):
+            entry = self.pend[0]
+            desc = entry.copies.popleft()
+            desc.pending = False
+            moved.append(desc)
+            if not entry.copies:
+                self.pend.popleft()
+                self.pend_pg[entry.port][entry.pg] -= 1
+                self.pend_class[entry.port][entry.cls] -= 1
+                self._update_xoff()
+        return moved
+
+    def pending_copies(self, port=None):
+        """Copies still in the pending queue, for one egress port or all."""
+        return [d for entry in self.pend for d in entry.copies
+                if port is None or d.queue // self.num_classes == port]
+
     # queues and egress
 
     def set_flush(self, port, active):
         self.flushing[port] = active
 
     def dequeue(self, queue, tag=None):
-        """Take a packet off a queue; with a tag, check per-flow order too."""
+        """Take a copy off a queue; with a tag, check per-flow order too."""
         entries = self.queues[queue]
         if not entries:
             raise ModelError(f"dequeue from empty queue {queue}")
@@ -470,6 +633,11 @@ class TnModel:
                     raise ModelError(f"packet {tag!r} overtook {earlier.tag!r} "
                                      f"from port {earlier.port} in queue {queue}")
         desc = entries[index]
+
+        # the copy reached its queue, so every copy ahead of it in the pending queue did too
+        while desc.pending:
+            self.replicate(1)
+
         del entries[index]
         self.queue_cells[queue] -= desc.cells
         self.groups[desc.port][desc.pg].desc -= 1
@@ -479,11 +647,22 @@ class TnModel:
         self._update_xoff()
         return desc
 
+    def _finish_copy(self, desc):
+        stored = desc.stored
+        if stored is None:
+            if desc.cells:
+                self.free(desc.port, desc.pg, desc.cells)
+            return
+        if stored.copies <= 0:
+            raise ModelError(f"cells of packet {desc.tag!r} freed twice")
+        stored.copies -= 1
+        if stored.copies == 0 and stored.cells:
+            self.free(stored.port, stored.pg, stored.cells)
+
     def send(self, queue, tag=None):
-        """Dequeue a packet and free its cells once it has left."""
+        """Dequeue a copy; the packet's cells are freed once its last copy has left."""
         desc = self.dequeue(queue, tag)
-        if desc.cells:
-            self.free(desc.port, desc.pg, desc.cells)
+        self._finish_copy(desc)
         return desc
 
     def select(self, port, paused=()):
@@ -494,16 +673,21 @@ class TnModel:
         cls = self.schedulers[port].select(self.sch_cfg[port], eligible)
         return None if cls is None else port * self.num_classes + cls
 
+    def discard_queue(self, queue, reason=Drop.FLUSH):
+        """Empty one queue, counting each copy under reason."""
+        gone = []
+        while self.queues[queue]:
+            desc = self.send(queue)
+            self.drops[reason] += 1
+            self.queue_drops[queue] += 1
+            gone.append(desc)
+        return gone
+
     def discard(self, port):
-        """Flush every queue of a port, counting each packet as DROP_FLUSH."""
+        """Flush every queue of a port, counting each copy as DROP_FLUSH."""
         gone = []
         for cls in range(self.num_classes):
-            queue = port * self.num_classes + cls
-            while self.queues[queue]:
-                desc = self.send(queue)
-                self.drops[Drop.FLUSH] += 1
-                self.queue_drops[queue] += 1
-                gone.append(desc)
+            gone += self.discard_queue(port * self.num_classes + cls, Drop.FLUSH)
         return gone
 
     # counter getters, indexed as the registers are
@@ -549,6 +733,15 @@ class TnModel:
     def q_mark_count(self, queue):
         return self.queue_marks[queue]
 
+    def pend_used(self):
+        return len(self.pend)
+
+    def pend_count(self, port, pg):
+        return self.pend_pg[port][pg]
+
+    def pend_class_count(self, port, cls):
+        return self.pend_class[port][cls]
+
     def idle(self):
         """True when every accounting count is back at its idle value."""
         return (self.free_count() == self.num_cells
@@ -557,6 +750,9 @@ class TnModel:
                 and self.desc_used_count == 0
                 and not any(self.queue_cells)
                 and not any(self.queues)
+                and not self.pend
+                and not any(any(row) for row in self.pend_pg)
+                and not any(any(row) for row in self.pend_class)
                 and all(g.desc == 0 for row in self.groups for g in row))
 
 
