@@ -1,5 +1,8 @@
 """Register map of the block and an APB helper that uses it."""
 
+import re
+from pathlib import Path
+
 from cocotbext.apb import ApbBus, ApbMaster
 
 GLOBAL = {
@@ -79,12 +82,28 @@ DROP_REASONS = {
     "DROP_QUEUE_DESC": 6,
     "DROP_DESC_POOL": 7,
     "DROP_FLUSH": 8,
-    "DROP_MCAST": 9,
     "DROP_PENDING_FULL": 10,
     "DROP_BAD_DEST": 11,
+    "DROP_WATCHDOG": 12,
 }
 DROP_NAMES = {code: name for name, code in DROP_REASONS.items()}
 NUM_DROP_REASONS = 16
+
+# The register section of the specification does not place the multicast
+# registers yet, so their addresses and command bits are taken from the C
+# header by name. A name missing there fails the access rather than guessing.
+HEADER = Path(__file__).resolve().parents[2] / "sw" / "tn_regs.h"
+MCAST_GLOBAL = ("GROUP_MASK", "GROUP_CMD", "PEND_USED", "PEND_RESERVE")
+MCAST_PG_FIELDS = ("PG_PEND_XOFF", "PG_PEND_XON")
+
+
+def header_value(name):
+    """Value of TN_<name> in the C header, or KeyError."""
+    text = HEADER.read_text() if HEADER.exists() else ""
+    found = re.search(rf"^#define\s+TN_{name}\s+(0x[0-9A-Fa-f]+|\d+)u?\b", text, re.M)
+    if found is None:
+        raise KeyError(f"TN_{name} is not defined in sw/tn_regs.h")
+    return int(found.group(1), 0)
 
 
 def address(name, index=None, port=None, entry=None):
@@ -111,6 +130,11 @@ def address(name, index=None, port=None, entry=None):
     if name in PORT_ARRAYS:
         assert 0 <= entry < ENTRIES_PER_PORT
         return PORT_ARRAYS[name] + 4 * (ENTRIES_PER_PORT * port + entry)
+    if name in MCAST_GLOBAL:
+        return header_value(name)
+    if name in MCAST_PG_FIELDS:
+        assert 0 <= index < 8
+        return PG_BASE + PG_STRIDE * index + header_value(name)
     raise KeyError(name)
 
 
@@ -147,6 +171,15 @@ class Registers:
             if await self.read("STATUS") & STATUS_INIT_DONE:
                 return
         raise AssertionError(f"STATUS.INIT_DONE not set after {max_reads} reads")
+
+    async def write_group(self, group, mask):
+        """Stage a port mask, then the write command for the group."""
+        await self.write("GROUP_MASK", mask)
+        await self.write("GROUP_CMD", header_value("GROUP_CMD_WRITE") | group)
+
+    async def read_group(self, group):
+        await self.write("GROUP_CMD", header_value("GROUP_CMD_READ") | group)
+        return await self.read("GROUP_MASK")
 
     async def drop_counts(self):
         return [await self.read("DROP_COUNT", code) for code in range(NUM_DROP_REASONS)]

@@ -26,7 +26,7 @@ FULL = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8, "NUM_GROUPS": 409
 
 # drops that a test knows from the packet alone
 KNOWN_REASONS = (DROP_REASONS["DROP_ERROR"], DROP_REASONS["DROP_OVERSIZE"],
-                 DROP_REASONS["DROP_BAD_DEST"], DROP_REASONS["DROP_MCAST"])
+                 DROP_REASONS["DROP_BAD_DEST"])
 
 # lossy drops at admission that a random test may see under congestion
 CONGESTION_REASONS = (DROP_REASONS["DROP_INGRESS"], DROP_REASONS["DROP_QUEUE_CELLS"],
@@ -168,6 +168,8 @@ class Env:
         self.backpressure = 0.0
         self.flows = {}
         self.seq = {}
+        self.group_masks = {}
+        self.bus_rate_ports = set()
 
         self.ports = [dut.g_port[p] for p in range(self.num_ports)]
         self._idle_inputs()
@@ -348,19 +350,29 @@ class Env:
             pkt.expect_drop = DROP_REASONS["DROP_BAD_DEST"]
         return pkt
 
-    def make_multicast(self, port, group, copies, size, tc=0, pg=None, start=0):
+    def make_multicast(self, port, group, copies=None, size=64, tc=0, pg=None, start=0,
+                       **kwargs):
         """A multicast packet to group, expected at the ports in copies.
 
-        This build has no replicator, so every multicast packet is dropped at
-        admission as DROP_MCAST.
+        Without copies, the ports are those last written to the group. A group
+        out of range or never written with a port of this build is dropped as
+        DROP_BAD_DEST.
         """
-        pkt = self.make_packet(port, 0, size, tc=tc, pg=pg, start=start)
+        pkt = self.make_packet(port, 0, size, tc=tc, pg=pg, start=start, **kwargs)
         pkt.mcast = True
         pkt.group = group
+        mask = self.group_masks.get(group, 0) & ((1 << self.num_ports) - 1)
+        if copies is None:
+            copies = [e for e in range(self.num_ports) if mask >> e & 1]
         pkt.copies = tuple(copies)
-        if not pkt.expect_drop:
-            pkt.expect_drop = DROP_REASONS["DROP_MCAST"]
+        if not pkt.expect_drop and (group >= self.params["NUM_GROUPS"] or not mask):
+            pkt.expect_drop = DROP_REASONS["DROP_BAD_DEST"]
         return pkt
+
+    async def write_group(self, group, mask):
+        """Write a group's port mask and remember it for make_multicast."""
+        await self.regs.write_group(group, mask)
+        self.group_masks[group] = mask
 
     def send(self, pkt):
         """Queue a packet on its ingress port; it starts no earlier than its start cycle."""
@@ -380,6 +392,27 @@ class Env:
                 tc = self.rng.choice(classes)
                 error = self.rng.random() < error_rate
                 self.send(self.make_packet(port, dest, size, tc=tc, error=error, start=begin))
+                count += 1
+        return count
+
+    def send_multicast_mix(self, start, stop, load, sizes, groups, fraction, classes=(0,),
+                           ecn=0.0, error_rate=0.0):
+        """Bernoulli arrivals on every port; a fraction of them goes to a random group
+        of those given, the rest to a uniform unicast port."""
+        count = 0
+        for port in range(self.num_ports):
+            for begin, size in traffic.bernoulli_schedule(self.rng, start, stop, load, sizes,
+                                                          self.line_rate):
+                tc = self.rng.choice(classes)
+                extra = dict(ecn=self.rng.random() < ecn,
+                             error=self.rng.random() < error_rate)
+                if self.rng.random() < fraction:
+                    pkt = self.make_multicast(port, self.rng.choice(groups), size=size, tc=tc,
+                                              start=begin, **extra)
+                else:
+                    dest = traffic.uniform_dest(self.rng, self.num_ports, port)
+                    pkt = self.make_packet(port, dest, size, tc=tc, start=begin, **extra)
+                self.send(pkt)
                 count += 1
         return count
 
@@ -515,7 +548,7 @@ class Env:
                     if in_window:
                         self.rx_window_bytes[port] += size
             for port in ports:
-                if self.line_rate:
+                if self.line_rate and port not in self.bus_rate_ports:
                     credit = min(self.rx_credit[port] + LINE_BYTES_PER_CYCLE, CREDIT_CAP)
                     self.rx_credit[port] = credit
                     self.sources[port].pause = credit < 0
@@ -657,6 +690,12 @@ class Env:
                     if value:
                         self.scoreboard.error(f"{name}[{port}][{entry}] is {value} after drain")
 
+    async def check_pending_idle(self):
+        """After drain the pending queue holds no entry."""
+        value = await self.regs.read("PEND_USED")
+        if value:
+            self.scoreboard.error(f"PEND_USED is {value} after drain")
+
     async def check_drops(self, allow_congestion=False):
         """Every copy not delivered is counted in exactly one drop counter.
 
@@ -675,6 +714,10 @@ class Env:
             else:
                 unexplained.append((pkt, port))
         for pkt in self.scoreboard.sent.values():
+            # a multicast packet to an empty group has no copy to miss
+            if pkt.expect_drop and not pkt.destinations and pkt.key not in dropped:
+                dropped.add(pkt.key)
+                expected[pkt.expect_drop] += 1
             if pkt.expect_drop and pkt.delivered:
                 self.scoreboard.error(f"packet {pkt.key} should have been dropped as "
                                       f"{DROP_NAMES[pkt.expect_drop]} but left on "
