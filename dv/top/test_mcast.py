@@ -13,7 +13,7 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent))
 
 import traffic  # noqa: E402
-from regs import DROP_NAMES, NUM_DROP_REASONS  # noqa: E402
+from regs import DROP_NAMES, IRQ_BITS, NUM_DROP_REASONS  # noqa: E402
 from tn_env import FULL, SMALL, Env, Observer  # noqa: E402
 from traffic import SizeDist  # noqa: E402
 from model.tn_model import (  # noqa: E402
@@ -30,7 +30,6 @@ from model.tn_model import (  # noqa: E402
 STORM_SIZE = 8
 LOSSY_CLASS = 0
 LOSSLESS_CLASS = 1
-FLUSH_DONE_BIT = 1 << 1
 
 # the decision follows the last beat by the write grant and admission pipelines;
 # this margin is far above both, so a packet taken earlier was surely decided earlier
@@ -104,8 +103,8 @@ async def program(env, model, pg_cfg=None, q_cfg=None, glb=None, groups=None):
             await regs.write("PG_DESC_XOFF", cfg.desc_xoff, group)
             await regs.write("PG_DESC_XON", cfg.desc_xon, group)
             if (cfg.pend_xoff, cfg.pend_xon) != (PgCfg.pend_xoff, PgCfg.pend_xon):
-                await regs.write("PG_PEND_XOFF", cfg.pend_xoff, group)
-                await regs.write("PG_PEND_XON", cfg.pend_xon, group)
+                await regs.write("PEND_XOFF", cfg.pend_xoff, group)
+                await regs.write("PEND_XON", cfg.pend_xon, group)
     if q_cfg is not None:
         for cls, cfg in enumerate(q_cfg):
             await regs.write("Q_LOSSLESS", int(cfg.lossless), cls)
@@ -432,7 +431,7 @@ async def mcast_flush_pending_copy(dut):
     await wait_fed(env)
 
     pending = await env.regs.read("PEND_USED")
-    await env.regs.write("IRQ_MASK", FLUSH_DONE_BIT)
+    await env.regs.write("IRQ_MASK", IRQ_BITS["FLUSH_DONE"])
     await env.regs.write("FLUSH", 1 << victim)
     flush_cycle = env.cycle
     if not pending:
@@ -479,7 +478,7 @@ async def mcast_flush_pending_copy(dut):
                  f"cycle {done_cycle}, {final} copies discarded, {sent} sent")
 
     await env.regs.write("FLUSH", 0)
-    await env.regs.write("IRQ_STATUS", FLUSH_DONE_BIT)
+    await env.regs.write("IRQ_STATUS", IRQ_BITS["FLUSH_DONE"])
     after = env.cycle + 10
     for port in range(num_ports):
         env.send(env.make_multicast(port, 1, size=200, start=after))
@@ -655,6 +654,9 @@ async def mcast_pending_full(dut):
     lost = [pkt for pkt in lossless if len(pkt.delivered) != len(pkt.copies)]
     if lost:
         env.scoreboard.error(f"{len(lost)} of {len(lossless)} lossless packets lost copies")
+    if await env.regs.read("IRQ_STATUS") & IRQ_BITS["PENDING_FULL"]:
+        env.scoreboard.error("IRQ_STATUS.PENDING_FULL set, but no lossless packet lacked an "
+                             "entry")
     counts = await env.regs.drop_counts()
     if not counts[Drop.PENDING_FULL]:
         env.scoreboard.error("no lossy packet was dropped as DROP_PENDING_FULL")
