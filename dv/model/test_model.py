@@ -754,3 +754,34 @@ def test_random_multicast_drain():
         model.discard(port)
     assert model.idle()
     assert model.drop_count(9) == 0
+
+
+def test_broadcast_losses_add_up():
+    rng = random.Random(9)
+    model = TnModel(num_ports=4, num_cells=4096, num_classes=4, num_groups=256)
+    model.commit(q_cfg=[QCfg(min=8, alpha=(3, 3, 3))] * 4,
+                 glb=GlbCfg(shared_size=600, desc_reserve=3900, pend_reserve=1000))
+    model.write_group(1, 0xF)
+    delivered = [0] * 4
+    sent = 0
+    for _ in range(3000):
+        verdict = model.admit(rng.randrange(4), Meta(mcast=True, dest=1), rng.choice([8, 200]))
+        sent += 1
+        if rng.random() < 0.3:
+            model.replicate(rng.randrange(1, 4))
+        egress = rng.randrange(4)
+        if (queue := model.select(egress)) is not None:
+            model.send(queue)
+            delivered[egress] += 1
+    for egress in range(4):
+        while (queue := model.select(egress)) is not None:
+            model.send(queue)
+            delivered[egress] += 1
+    packet_drops = sum(model.drop_count(r) for r in (Drop.INGRESS, Drop.PENDING_FULL,
+                                                     Drop.DESC_POOL))
+    assert packet_drops and model.drop_count(Drop.QUEUE_CELLS)
+    for egress in range(4):
+        assert sent - delivered[egress] == model.q_drop_count(egress * 4) + packet_drops
+    assert sum(model.q_drop_count(e * 4) for e in range(4)) == (
+        model.drop_count(Drop.QUEUE_CELLS) + model.drop_count(Drop.QUEUE_DESC))
+    assert model.idle()

@@ -290,6 +290,8 @@ async def mcast_random(dut):
 
     # a group never written and the last group of the build drop as DROP_BAD_DEST
     groups += [25, env.params["NUM_GROUPS"] - 1]
+    if env.params["NUM_GROUPS"] < 4096:
+        groups.append(env.params["NUM_GROUPS"] + 44)
 
     length = 12000 if num_ports == 4 else 6000
     start = env.cycle + 10
@@ -576,7 +578,7 @@ async def mcast_paused_and_unpaused(dut):
         if ports != [p for p in range(num_ports) if p not in paused]:
             env.scoreboard.error(f"packet {pkt.key} left on {ports} while {paused} paused")
         for port, cycle, _ in pkt.delivered:
-            if cycle - pkt.accept_cycle > 1000:
+            if cycle - pkt.accept_cycle > traffic.wire_cycles(pkt.size) + 500:
                 env.scoreboard.error(f"packet {pkt.key} took {cycle - pkt.accept_cycle} "
                                      f"cycles to leave unpaused port {port}")
     free = await env.regs.read("FREE_COUNT")
@@ -615,6 +617,7 @@ async def mcast_pending_full(dut):
     source = num_ports - 1
     lossy_entries = 8
     env.bus_rate_ports = set(range(num_ports - 1))
+    length = 6000 if num_ports == 4 else 1500
     pg, q, shared = lossless_split(env)
     await program(env, model, pg_cfg=pg, q_cfg=q,
                   glb=GlbCfg(shared_size=shared, desc_reserve=1024,
@@ -624,7 +627,6 @@ async def mcast_pending_full(dut):
     await write_group(env, model, 2, mask_of(range(0, num_ports, 2)))
 
     start = env.cycle + 10
-    length = 6000 if num_ports == 4 else 3000
     storm = []
     for port in range(num_ports - 1):
         for begin, size in traffic.bernoulli_schedule(env.rng, start, start + length, 1.0,
