@@ -304,6 +304,64 @@ async def mcast_random(dut):
 
 
 @cocotb.test()
+async def mcast_hot_spot(dut):
+    """Multicast copy sets that favour one hot port, beside hot-spot unicast; only the
+    hot port's queues drop, and each of its lost copies is in its queue's counter."""
+    env, model = make_env(dut, seed=89, hook=False)
+    env.watchdog(120000)
+    await env.start()
+    num_ports = env.num_ports
+    classes = env.num_classes
+    hot = 1
+    q_cfg = [QCfg(min=16, alpha=(0, 0, 0)) for _ in range(classes)]
+    await program(env, model, q_cfg=q_cfg)
+    probability = 1.0 / num_ports
+    groups = list(range(1, 33))
+    for group in groups:
+        copies = traffic.hot_spot_copy_set(env.rng, num_ports, hot, 0.9, probability)
+        await write_group(env, model, group, mask_of(copies))
+
+    start = env.cycle + 10
+    length = 10000 if num_ports == 4 else 5000
+    sizes = SizeDist(mix=traffic.IMIX)
+    for port in range(num_ports):
+        for begin, size in traffic.bernoulli_schedule(env.rng, start, start + length, 0.5,
+                                                      sizes):
+            tc = env.rng.randrange(classes)
+            if env.rng.random() < 0.5:
+                pkt = env.make_multicast(port, env.rng.choice(groups), size=size, tc=tc,
+                                         start=begin)
+            else:
+                dest = traffic.hot_spot_dest(env.rng, num_ports, hot, 0.5)
+                pkt = env.make_packet(port, dest, size, tc=tc, start=begin)
+            env.send(pkt)
+    await ClockCycles(dut.clk, start + length - env.cycle + 1)
+    await env.drain()
+
+    missing = [0] * classes
+    for pkt, port in env.scoreboard.missing():
+        if port != hot:
+            env.scoreboard.error(f"packet {pkt.key} never left port {port}, which is not hot")
+        else:
+            missing[pkt.tc] += 1
+    counts = await env.regs.drop_counts()
+    for cls in range(classes):
+        value = await env.regs.read("Q_DROP_COUNT", port=hot, entry=cls)
+        if value != missing[cls]:
+            env.scoreboard.error(f"Q_DROP_COUNT[{hot}][{cls}] is {value}, {missing[cls]} "
+                                 f"copies missing")
+    if sum(counts) != sum(missing) or counts[Drop.QUEUE_CELLS] != sum(missing):
+        shown = [(DROP_NAMES.get(c, c), n) for c, n in enumerate(counts) if n]
+        env.scoreboard.error(f"drop counters {shown}, {sum(missing)} copies missing on the "
+                             f"hot port")
+    if not sum(missing):
+        env.scoreboard.error("the hot port dropped nothing, so its queues never filled")
+    env.log.info(f"hot spot: {len(env.scoreboard.sent)} packets, {sum(missing)} hot copies "
+                 f"dropped")
+    await finish_counted(env, "hot_spot")
+
+
+@cocotb.test()
 async def mcast_order_behind_pending(dut):
     """Multicast then unicast from one port and class to one egress port while the
     pending queue is backlogged by a broadcast burst from every other port."""
@@ -544,7 +602,8 @@ async def mcast_group_rewrite(dut):
     env.log.info(f"group rewrite: {seen}")
     counts = await env.regs.drop_counts()
     if sum(counts):
-        env.scoreboard.error(f"drops {[(DROP_NAMES.get(c, c), n) for c, n in enumerate(counts) if n]}")
+        shown = [(DROP_NAMES.get(c, c), n) for c, n in enumerate(counts) if n]
+        env.scoreboard.error(f"drops {shown} where none were expected")
     await finish_counted(env, "group_rewrite")
 
 
@@ -775,12 +834,13 @@ async def mcast_group_readback(dut):
 # pytest entry points; the builds are shared with the other top-level tests
 
 ROOT = Path(__file__).resolve().parents[2]
-SMALL_TESTS = ["mcast_random", "mcast_order_behind_pending", "mcast_storm_beside_lossless",
-               "mcast_sixteen_copies", "mcast_flush_pending_copy", "mcast_group_rewrite",
-               "mcast_paused_and_unpaused", "mcast_pending_full", "mcast_flush_shared_copies",
-               "mcast_error_after_cells", "mcast_group_readback"]
-FULL_TESTS = ["mcast_random", "mcast_order_behind_pending", "mcast_storm_beside_lossless",
-              "mcast_sixteen_copies", "mcast_flush_pending_copy", "mcast_pending_full"]
+SMALL_TESTS = ["mcast_random", "mcast_hot_spot", "mcast_order_behind_pending",
+               "mcast_storm_beside_lossless", "mcast_sixteen_copies", "mcast_flush_pending_copy",
+               "mcast_group_rewrite", "mcast_paused_and_unpaused", "mcast_pending_full",
+               "mcast_flush_shared_copies", "mcast_error_after_cells", "mcast_group_readback"]
+FULL_TESTS = ["mcast_random", "mcast_hot_spot", "mcast_order_behind_pending",
+              "mcast_storm_beside_lossless", "mcast_sixteen_copies", "mcast_flush_pending_copy",
+              "mcast_pending_full"]
 
 
 def run_build(monkeypatch, params, name, testcase):

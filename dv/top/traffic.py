@@ -161,6 +161,16 @@ def bernoulli_copy_set(rng, num_ports, p):
             return members
 
 
+def hot_spot_copy_set(rng, num_ports, hot, fraction, p):
+    """The hot port joins with probability fraction, every other port with p, redrawn
+    until at least one joins."""
+    while True:
+        members = tuple(q for q in range(num_ports)
+                        if rng.random() < (fraction if q == hot else p))
+        if members:
+            return members
+
+
 def constant_fanout_copy_set(rng, num_ports, fanout):
     return tuple(sorted(rng.sample(range(num_ports), fanout)))
 
