@@ -350,7 +350,8 @@ async def mcast_hot_spot(dut):
         if value != missing[cls]:
             env.scoreboard.error(f"Q_DROP_COUNT[{hot}][{cls}] is {value}, {missing[cls]} "
                                  f"copies missing")
-    if sum(counts) != sum(missing) or counts[Drop.QUEUE_CELLS] != sum(missing):
+    queue_drops = counts[Drop.QUEUE_CELLS] + counts[Drop.QUEUE_DESC]
+    if sum(counts) != sum(missing) or queue_drops != sum(missing):
         shown = [(DROP_NAMES.get(c, c), n) for c, n in enumerate(counts) if n]
         env.scoreboard.error(f"drop counters {shown}, {sum(missing)} copies missing on the "
                              f"hot port")
