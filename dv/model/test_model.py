@@ -785,3 +785,42 @@ def test_broadcast_losses_add_up():
     assert sum(model.q_drop_count(e * 4) for e in range(4)) == (
         model.drop_count(Drop.QUEUE_CELLS) + model.drop_count(Drop.QUEUE_DESC))
     assert model.idle()
+
+
+def test_profiles_select_settings_per_port_and_queue():
+    model = small_model()
+    model.commit(pg_cfg=[PgCfg()] * 5 + [PgCfg(min=2)],
+                 pg_profile=[[0, 1, 2, 3], [5, 1, 2, 3], [0, 1, 2, 3], [0, 1, 2, 3]])
+    model.admit(1, Meta(dest=0), 128 * 3)
+    model.admit(0, Meta(dest=0), 128 * 3)
+    assert model.ing_parts(1, 0) == (2, 1, 0)
+    assert model.ing_parts(0, 0) == (3, 0, 0)
+
+    model.commit(q_cfg=[QCfg()] * 6 + [QCfg(min=1, alpha=(0, 0, 0))],
+                 q_profile=[6 if q == 2 * 4 else q % 4 for q in range(16)])
+    model.write_group(1, 0x5)
+    model.admit(0, Meta(dest=2), 64)
+    verdict = model.admit(0, Meta(mcast=True, dest=1), 64)
+    assert verdict.admitted == [0]
+    assert verdict.copies[2].reason == Drop.QUEUE_CELLS
+
+
+def test_descriptor_reserve_applies_unless_every_copy_is_lossless():
+    model = small_model()
+    lossless = QCfg(lossless=True)
+    model.commit(q_cfg=[QCfg(min=1 << 20, desc_min=1 << 20)] * 4 + [lossless],
+                 pg_cfg=[PgCfg(min=1 << 20)] * 4,
+                 glb=GlbCfg(shared_size=0, desc_reserve=model.desc_cap))
+    model.commit(q_profile=[4 if q // 4 in (0, 1) else q % 4 for q in range(16)])
+    model.write_group(1, 0x3)
+    model.write_group(2, 0x6)
+    assert model.admit(0, Meta(mcast=True, dest=1), 64).admitted == [0, 1]
+    assert model.admit(0, Meta(mcast=True, dest=2), 64).reason == Drop.DESC_POOL
+
+
+def test_pending_reserve_above_depth_drops_lossy_entries():
+    model = mcast_model()
+    model.commit(glb=GlbCfg(shared_size=0, pend_reserve=PEND_DEPTH + 5))
+    model.write_group(1, 0x1)
+    assert model.admit(0, Meta(mcast=True, dest=1), 64).reason == Drop.PENDING_FULL
+    assert model.admit(0, Meta(dest=1), 64).admit

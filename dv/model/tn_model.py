@@ -18,6 +18,7 @@ BEAT_BYTES = 8
 WIRE_OVERHEAD = 20
 PFC_FRAME_BYTES = 84
 PEND_DEPTH = 1024
+NUM_PROFILES = 8
 PEND_COUNT_MAX = (1 << PEND_DEPTH.bit_length()) - 1
 
 
@@ -257,8 +258,10 @@ class TnModel:
         self.desc_cap = num_cells - self.num_queues
         self.defer_release = defer_release
 
-        self.pg_cfg = [PgCfg() for _ in range(num_classes)]
-        self.q_cfg = [QCfg() for _ in range(num_classes)]
+        self.pg_cfg = [PgCfg() for _ in range(NUM_PROFILES)]
+        self.q_cfg = [QCfg() for _ in range(NUM_PROFILES)]
+        self.pg_profile = [list(range(num_classes)) for _ in range(num_ports)]
+        self.q_profile = [q % num_classes for q in range(self.num_queues)]
         self.glb = GlbCfg(shared_size=num_cells - 16 * self.num_queues - MAX_PKT_CELLS * num_ports)
         self.sch_cfg = [[SchCfg() for _ in range(num_classes)] for _ in range(num_ports)]
 
@@ -287,18 +290,36 @@ class TnModel:
 
     # configuration
 
-    def commit(self, pg_cfg=None, q_cfg=None, glb=None, sch_cfg=None):
-        """Apply a new active configuration, as a register commit does."""
+    def commit(self, pg_cfg=None, q_cfg=None, glb=None, sch_cfg=None, pg_profile=None,
+               q_profile=None):
+        """Apply a new active configuration, as a register commit does.
+
+        pg_cfg and q_cfg list profiles from 0 up, and profiles not listed keep
+        their settings. pg_profile is indexed [port][group] and q_profile by queue.
+        """
         if pg_cfg is not None:
-            self.pg_cfg = [replace(c) for c in pg_cfg[:self.num_classes]]
+            for index, cfg in enumerate(pg_cfg[:NUM_PROFILES]):
+                self.pg_cfg[index] = replace(cfg)
         if q_cfg is not None:
-            self.q_cfg = [replace(c) for c in q_cfg[:self.num_classes]]
+            for index, cfg in enumerate(q_cfg[:NUM_PROFILES]):
+                self.q_cfg[index] = replace(cfg)
+        if pg_profile is not None:
+            self.pg_profile = [list(row[:self.num_classes])
+                               for row in pg_profile[:self.num_ports]]
+        if q_profile is not None:
+            self.q_profile = list(q_profile[:self.num_queues])
         if glb is not None:
             self.glb = replace(glb)
         if sch_cfg is not None:
             self.sch_cfg = [[replace(c) for c in row[:self.num_classes]]
                             for row in sch_cfg[:self.num_ports]]
         self._update_xoff()
+
+    def pg_of(self, port, pg):
+        return self.pg_cfg[self.pg_profile[port][pg]]
+
+    def q_of(self, queue):
+        return self.q_cfg[self.q_profile[queue]]
 
     def normalize(self, meta):
         mask = self.num_classes - 1
@@ -323,7 +344,7 @@ class TnModel:
     # ingress accounting
 
     def _xoff_set(self, port, pg):
-        cfg = self.pg_cfg[pg]
+        cfg = self.pg_of(port, pg)
         grp = self.groups[port][pg]
         limit = min(cfg.xoff, alpha(cfg.alpha, self.free_shared()))
         return ((grp.imin >= cfg.min and grp.ishr >= limit)
@@ -333,7 +354,7 @@ class TnModel:
     def _update_xoff(self):
         for port in range(self.num_ports):
             for pg in range(self.num_classes):
-                cfg = self.pg_cfg[pg]
+                cfg = self.pg_of(port, pg)
                 grp = self.groups[port][pg]
                 if not cfg.lossless:
                     grp.xoff = False
@@ -351,7 +372,7 @@ class TnModel:
 
     def charge(self, port, pg):
         """One cell written for (port, group)."""
-        cfg = self.pg_cfg[pg]
+        cfg = self.pg_of(port, pg)
         grp = self.groups[port][pg]
         if grp.imin < cfg.min:
             grp.imin += 1
@@ -380,7 +401,7 @@ class TnModel:
         self._update_xoff()
 
     def doomed(self, port, pg):
-        cfg = self.pg_cfg[pg]
+        cfg = self.pg_of(port, pg)
         grp = self.groups[port][pg]
         if cfg.lossless:
             return grp.xoff and grp.ihdr >= cfg.headroom
@@ -444,8 +465,7 @@ class TnModel:
         meta = self.normalize(meta)
         pg = meta.pg
         cls = meta.tc
-        pcfg = self.pg_cfg[pg]
-        qcfg = self.q_cfg[cls]
+        pcfg = self.pg_of(port, pg)
         unicast_queue = self.queue_of(meta)
 
         # packet checks
@@ -485,7 +505,8 @@ class TnModel:
 
         needs_entry = meta.mcast or self.pend_class[port][cls] > 0
         entry_limit = PEND_DEPTH if pcfg.lossless else PEND_DEPTH - self.glb.pend_reserve
-        desc_limit = self.desc_cap if qcfg.lossless else self.desc_cap - self.glb.desc_reserve
+        lossless = all(self.q_of(e * self.num_classes + cls).lossless for e in remaining)
+        desc_limit = self.desc_cap if lossless else self.desc_cap - self.glb.desc_reserve
         if needs_entry and len(self.pend) >= entry_limit:
             if pcfg.lossless:
                 self.pending_full_irq = True
@@ -504,6 +525,7 @@ class TnModel:
         admitted = []
         for egress in remaining:
             queue = egress * self.num_classes + cls
+            qcfg = self.q_of(queue)
             cell_limit = qcfg.min + alpha(qcfg.alpha[min(meta.color, Color.RED)], free_shared)
             desc_count_limit = qcfg.desc_min + alpha(qcfg.desc_alpha, free_desc)
             if qcfg.lossless:
@@ -522,7 +544,7 @@ class TnModel:
         descs = []
         for egress in admitted:
             queue = egress * self.num_classes + cls
-            mark = bool(meta.ecn) and self.queue_cells[queue] >= qcfg.mark
+            mark = bool(meta.ecn) and self.queue_cells[queue] >= self.q_of(queue).mark
             copies[egress] = Copy(True, Drop.NONE, mark)
             desc = Desc(port, pg, queue, nbytes, cells, mark, tag, stored, needs_entry)
             descs.append(desc)
@@ -573,7 +595,7 @@ class TnModel:
 
     def queue_limit(self, queue, color, free_shared=None):
         """Largest cell count the queue may reach: its threshold plus one packet."""
-        qcfg = self.q_cfg[queue % self.num_classes]
+        qcfg = self.q_of(queue)
         free = self.free_shared() if free_shared is None else free_shared
         return qcfg.min + alpha(qcfg.alpha[min(color, Color.RED)], free) - 1 + MAX_PKT_CELLS
 
