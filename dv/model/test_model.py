@@ -797,7 +797,8 @@ def test_profiles_select_settings_per_port_and_queue():
     assert model.ing_parts(0, 0) == (3, 0, 0)
 
     model.commit(q_cfg=[QCfg()] * 6 + [QCfg(min=1, alpha=(0, 0, 0))],
-                 q_profile=[6 if q == 2 * 4 else q % 4 for q in range(16)])
+                 q_profile=[6 if q == 2 * 4 else q % 4 for q in range(16)],
+                 glb=GlbCfg(shared_size=0))
     model.write_group(1, 0x5)
     model.admit(0, Meta(dest=2), 64)
     verdict = model.admit(0, Meta(mcast=True, dest=1), 64)
