@@ -391,6 +391,10 @@ async def mcast_order_behind_pending(dut):
     if probe.largest < 8:
         env.scoreboard.error(f"PEND_USED reached only {probe.largest}, so the pending queue "
                              f"was never backlogged")
+    watermark = await env.regs.read("PEND_WATERMARK")
+    if not probe.largest <= watermark <= PEND_DEPTH:
+        env.scoreboard.error(f"PEND_WATERMARK is {watermark}, PEND_USED was read as high as "
+                             f"{probe.largest}")
     await finish_exact(env, model, "mcast_order_behind_pending")
 
 
