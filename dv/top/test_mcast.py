@@ -859,8 +859,6 @@ def run_build(monkeypatch, params, name, testcase):
                   test_name=f"{testcase}_{name}")
 
 
-# tn_top does not instantiate tn_mcr yet, so no multicast copy is replicated and
-# the group table commands are never answered
 NOT_WIRED = pytest.mark.xfail(strict=False, reason="tn_mcr is not instantiated in tn_top, so "
                               "multicast copies are never replicated")
 
