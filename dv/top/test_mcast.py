@@ -35,6 +35,7 @@ LOSSLESS_CLASS = 1
 # this margin is far above both, so a packet taken earlier was surely decided earlier
 DECISION_MARGIN = 200
 GROUP_WRITE_DELAY = 16
+RELEASE_BUDGET = 4000
 
 
 def meta_of(pkt):
@@ -464,6 +465,7 @@ async def mcast_sixteen_copies(dut):
     num_ports = env.num_ports
     await write_group(env, model, 7, mask_of(range(num_ports)))
     highest = 0
+    lags = []
 
     for sizes in ((64,), (9216,), (128, 129, 1518, 7, 256, 9216, 8, 4000)):
         start = env.cycle + 10
@@ -476,9 +478,22 @@ async def mcast_sixteen_copies(dut):
                 env.scoreboard.error(f"FREE_COUNT is {free}, above NUM_CELLS")
                 break
         await env.drain()
+
+        # the last copy hands its cells to the release path, whose rate the
+        # specification leaves open, so the lag is measured and bounded loosely
+        quiet = env.last_tx_cycle
         free = await env.regs.read("FREE_COUNT")
+        while free != env.num_cells and env.cycle - quiet < RELEASE_BUDGET:
+            if free > env.num_cells:
+                env.scoreboard.error(f"FREE_COUNT is {free}, above NUM_CELLS")
+                break
+            free = await env.regs.read("FREE_COUNT")
+        lag = env.cycle - quiet
+        lags.append(lag)
         if free != env.num_cells:
-            env.scoreboard.error(f"FREE_COUNT is {free} after broadcast of {sizes}")
+            env.scoreboard.error(f"FREE_COUNT is {free} {lag} cycles after the last copy of "
+                                 f"{sizes} left")
+    env.log.info(f"FREE_COUNT back at NUM_CELLS {lags} cycles after the last copy left")
     await finish_exact(env, model, "sixteen_copies")
 
 
@@ -641,10 +656,21 @@ async def mcast_paused_and_unpaused(dut):
         ports = sorted(d[0] for d in pkt.delivered)
         if ports != [p for p in range(num_ports) if p not in paused]:
             env.scoreboard.error(f"packet {pkt.key} left on {ports} while {paused} paused")
-        for port, cycle, _ in pkt.delivered:
-            if cycle - pkt.accept_cycle > traffic.wire_cycles(pkt.size) + 500:
-                env.scoreboard.error(f"packet {pkt.key} took {cycle - pkt.accept_cycle} "
-                                     f"cycles to leave unpaused port {port}")
+
+    # a copy may wait for the one ahead of it on its port, never for a paused port
+    for port in range(num_ports):
+        if port in paused:
+            continue
+        ready = 0
+        for pkt in packets:
+            cycle = next((c for e, c, _ in pkt.delivered if e == port), None)
+            if cycle is None:
+                continue
+            waited = cycle - max(pkt.accept_cycle, ready)
+            if waited > traffic.wire_cycles(pkt.size) + 500:
+                env.scoreboard.error(f"packet {pkt.key} took {waited} cycles to leave "
+                                     f"unpaused port {port}")
+            ready = cycle
     free = await env.regs.read("FREE_COUNT")
     if free != env.num_cells - held_cells:
         env.scoreboard.error(f"FREE_COUNT is {free} with the paused copies queued, "
