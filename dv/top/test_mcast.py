@@ -315,7 +315,7 @@ async def mcast_hot_spot(dut):
     classes = env.num_classes
     hot = 1
     q_cfg = [QCfg(min=16, alpha=(0, 0, 0)) for _ in range(classes)]
-    await program(env, model, q_cfg=q_cfg)
+    await program(env, model, q_cfg=q_cfg, glb=GlbCfg(shared_size=2048))
     probability = 1.0 / num_ports
     groups = list(range(1, 33))
     for group in groups:
