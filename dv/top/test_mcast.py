@@ -885,17 +885,11 @@ def run_build(monkeypatch, params, name, testcase):
                   test_name=f"{testcase}_{name}")
 
 
-NOT_WIRED = pytest.mark.xfail(strict=False, reason="tn_mcr is not instantiated in tn_top, so "
-                              "multicast copies are never replicated")
-
-
-@NOT_WIRED
 @pytest.mark.parametrize("testcase", SMALL_TESTS)
 def test_mcast_small(monkeypatch, testcase):
     run_build(monkeypatch, SMALL, "top_small", testcase)
 
 
-@NOT_WIRED
 @pytest.mark.slow
 @pytest.mark.parametrize("testcase", FULL_TESTS)
 def test_mcast_full(monkeypatch, testcase):
