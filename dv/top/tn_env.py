@@ -739,3 +739,42 @@ class Env:
             / self.num_ports,
         }
 
+
+
+# shared by the test modules below dv/top
+
+def record_result(name, figures):
+    """Merge figures into results.json beside the build folders of the tests."""
+    import fcntl
+    import json
+    from pathlib import Path
+
+    # the runner starts each simulator in its own folder, and several may write at once
+    path = Path.cwd().parent / "results.json"
+    with open(path.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        results = json.loads(path.read_text()) if path.exists() else {}
+        results[name] = figures
+        path.write_text(json.dumps(results, indent=2, sort_keys=True) + "\n")
+
+
+def run_top_module(monkeypatch, module, build, testcase):
+    """Run one cocotb test of a dv/top module on the shared build of its parameter set."""
+    from pathlib import Path
+
+    import tn_runner
+
+    here = Path(__file__).resolve().parent
+    params = {"small": SMALL, "full": FULL}[build]
+    for name, value in params.items():
+        monkeypatch.setenv(f"TN_{name}", str(value))
+    tn_runner.run(
+        toplevel="tn_tb",
+        sources=tn_runner.file_list() + [here / "tn_tb.sv"],
+        test_module=module,
+        build_name=f"top_{build}",
+        parameters=params,
+        testcase=testcase,
+        test_dirs=[here],
+        test_name=f"{module}_{testcase}",
+    )
