@@ -1,0 +1,227 @@
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import traffic
+from regs import (ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS, PG_FIELDS, PORT_ARRAYS,
+                  Q_FIELDS, SCH_FIELDS, address, default_shared_size)
+from test_admission import make_env, program
+from tn_env import record_result, run_top_module
+from model.tn_model import GlbCfg, PgCfg, QCfg, SchCfg
+
+ID_VALUE = 0x544E0100
+WRITE_WAIT_STATES = 1
+
+PG_RESET = {"PG_LOSSLESS": 0, "PG_MIN": 16, "PG_HEADROOM": 0, "PG_XOFF": 0xFFFF,
+            "PG_XON": 0xFFFF, "PG_ALPHA": 7, "PG_DESC_XOFF": 0xFFFF, "PG_DESC_XON": 0xFFFF}
+Q_RESET = {"Q_LOSSLESS": 0, "Q_MIN": 16, "Q_ALPHA_GREEN": 7, "Q_ALPHA_YELLOW": 6,
+           "Q_ALPHA_RED": 5, "Q_DESC_MIN": 16, "Q_DESC_ALPHA": 7, "Q_MARK": 0xFFFF}
+SCH_RESET = {"QUANTUM": 1536, "GROUP": 0}
+MAX_PORTS = 16
+
+
+def global_reset_values(env):
+    """Reset values of the global block once the sweep has ended and the block is idle."""
+    params = env.params
+    return {
+        "ID": ID_VALUE,
+        "PARAMS": (params["NUM_PORTS"] | (params["NUM_CLASSES"] << 8)
+                   | ((params["NUM_CELLS"].bit_length() - 1) << 16)
+                   | ((params["NUM_GROUPS"].bit_length() - 1) << 24)),
+        "STATUS": 1,
+        "CTRL": 0,
+        "IRQ_STATUS": 1,
+        "IRQ_MASK": 0,
+        "FLUSH": 0,
+        "FLUSH_DONE": 0,
+        "SHARED_SIZE": default_shared_size(env.num_ports, env.num_cells, env.num_classes),
+        "DESC_RESERVE": 0,
+        "FREE_COUNT": env.num_cells,
+        "SHARED_USED": 0,
+        "HEADROOM_USED": 0,
+        "DESC_USED": 0,
+    }
+
+
+async def apb_timed(env, addr, write=False, value=0):
+    """One APB access driven by hand from the current cycle; returns (data, error, waits)."""
+    dut = env.dut
+    dut.apb_paddr.value = addr
+    dut.apb_pwrite.value = int(write)
+    dut.apb_pwdata.value = value
+    dut.apb_pstrb.value = 0xF if write else 0
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    waits = 0
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.apb_pready.value):
+            break
+        waits += 1
+        if waits > 64:
+            raise AssertionError(f"APB access to {addr:#06x} not answered in 64 cycles")
+    data = int(dut.apb_prdata.value)
+    error = int(dut.apb_pslverr.value)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_pstrb.value = 0
+    await ClockCycles(dut.clk, 2)
+    return data, error, waits
+
+
+async def check_reset_values(env, skip=()):
+    """Every mapped register against its reset value; returns the number read."""
+    regs = env.regs
+    num_ports = env.num_ports
+    num_classes = env.num_classes
+    count = 0
+
+    async def expect(name, value, **where):
+        nonlocal count
+        got = await regs.read(name, **where)
+        count += 1
+        if got != value:
+            env.scoreboard.error(f"{name} {list(where.values())} reads {got:#x} after reset, "
+                                 f"expected {value:#x}")
+
+    for name, value in global_reset_values(env).items():
+        if name not in skip:
+            await expect(name, value)
+    for code in range(NUM_DROP_REASONS):
+        await expect("DROP_COUNT", 0, index=code)
+    for group in range(8):
+        for name, value in PG_RESET.items():
+            await expect(name, value if group < num_classes else 0, index=group)
+        for name, value in Q_RESET.items():
+            await expect(name, value if group < num_classes else 0, index=group)
+    for port in range(MAX_PORTS):
+        for entry in range(ENTRIES_PER_PORT):
+            present = port < num_ports and entry < num_classes
+            for name, value in SCH_RESET.items():
+                await expect(name, value if present else 0, port=port, entry=entry)
+            for name in PORT_ARRAYS:
+                await expect(name, 0, port=port, entry=entry)
+    return count
+
+
+def busy_profile(env):
+    """Settings away from reset in every block, with a lossless class that reaches XOFF."""
+    lossless = 1
+    pg = [PgCfg(min=24, headroom=5, xoff=300, xon=200, alpha=9, desc_xoff=900,
+                desc_xon=800)] * env.num_classes
+    pg[lossless] = PgCfg(lossless=True, min=8, headroom=400, xoff=16, xon=8, alpha=6)
+    q = [QCfg(min=48, alpha=(9, 8, 4), desc_min=20, desc_alpha=8, mark=20)] * env.num_classes
+    q[lossless] = QCfg(lossless=True, mark=30)
+    sch = [[SchCfg(quantum=700 + 100 * c, group=c % 3) for c in range(env.num_classes)]
+           for _ in range(env.num_ports)]
+    glb = GlbCfg(shared_size=default_shared_size(env.num_ports, env.num_cells,
+                                                 env.num_classes) - 100, desc_reserve=50)
+    return pg, q, sch, glb
+
+
+@cocotb.test()
+async def reset_restores_everything(dut):
+    """A reset in mid-traffic with every block away from reset: accesses in the first
+    cycle after it, every register back at its reset value, and clean traffic after."""
+    env, model, _ = make_env(dut, seed=53)
+    env.watchdog(150000)
+    await env.start()
+    pg, q, sch, glb = busy_profile(env)
+    await program(env, model, pg_cfg=pg, q_cfg=q, glb=glb, sch_cfg=sch)
+    await env.regs.write("IRQ_MASK", 0x7)
+    await env.regs.write("FLUSH", 1 << (env.num_ports - 1))
+
+    # traffic into a paused port, so that queues, counters, XOFF and watermarks move
+    paused = 0
+    for cls in range(env.num_classes):
+        env.set_pause(paused, cls, 1)
+    start = env.cycle + 10
+    env.send_uniform(start, start + 8000, 0.9, traffic.SizeDist(mix=traffic.IMIX),
+                     classes=tuple(range(env.num_classes)), error_rate=0.02)
+    await ClockCycles(dut.clk, 5000 + env.rng.randrange(1000))
+    cells = await env.regs.read("Q_CELLS", port=paused, entry=1)
+    xoff_seen = bool(env.xoff_history())
+    irq_seen = int(dut.irq.value)
+    if not cells:
+        env.scoreboard.error("the paused port holds nothing before the reset")
+
+    # a write and a read in the first cycles after reset, during the sweep
+    for cls in range(env.num_classes):
+        env.set_pause(paused, cls, 0)
+    await env.reset(cycles=5, wait_init=False)
+    probe = 0x155
+    _, error, waits = await apb_timed(env, GLOBAL["SHARED_SIZE"], write=True, value=probe)
+    if error or waits != WRITE_WAIT_STATES:
+        env.scoreboard.error(f"write in the first cycle after reset: pslverr {error}, "
+                             f"{waits} wait states")
+    data, error, _ = await apb_timed(env, GLOBAL["SHARED_SIZE"])
+    if error or data != probe:
+        env.scoreboard.error(f"SHARED_SIZE reads {data:#x} right after writing {probe:#x}")
+    data, error, _ = await apb_timed(env, address("Q_MIN", 1))
+    if error or data != Q_RESET["Q_MIN"]:
+        env.scoreboard.error(f"Q_MIN[1] reads {data} during the sweep")
+    await env.regs.wait_init()
+    if int(dut.xoff_all.value) or int(dut.irq.value):
+        env.scoreboard.error("o_xoff or o_irq high after reset")
+    await env.regs.write("SHARED_SIZE", global_reset_values(env)["SHARED_SIZE"])
+    count = await check_reset_values(env)
+
+    start = env.cycle + 10
+    env.send_uniform(start, start + 4000, 0.8, traffic.SizeDist(mix=traffic.RANDOM_MIX),
+                     classes=tuple(range(env.num_classes)))
+    await env.finish()
+    record_result(f"reset_restores_everything_{env.num_ports}ports", {
+        "registers_checked": count, "paused_cells_before_reset": cells,
+        "xoff_before_reset": xoff_seen, "irq_before_reset": irq_seen})
+
+
+@cocotb.test()
+async def reset_pulses(dut):
+    """A one-cycle reset in mid-traffic, and a second reset inside the sweep that follows."""
+    env, model, _ = make_env(dut, seed=59)
+    env.watchdog(150000)
+    await env.start()
+    classes = tuple(range(env.num_classes))
+    sizes = traffic.SizeDist(mix=traffic.RANDOM_MIX)
+    bound = env.num_cells // 8 + 64
+    sweeps = []
+
+    for round_index, (cycles, again) in enumerate(((1, False), (2, True))):
+        start = env.cycle + 10
+        env.send_uniform(start, start + 3000, 0.9, sizes, classes=classes)
+        await ClockCycles(dut.clk, 1500 + env.rng.randrange(500))
+        if not env.last_rx_cycle:
+            env.scoreboard.error(f"round {round_index}: no traffic before the reset")
+        await env.reset(cycles=cycles, wait_init=False)
+        if again:
+            await ClockCycles(dut.clk, env.num_cells // 64)
+            await env.reset(cycles=cycles, wait_init=False)
+
+        # poll STATUS to time the sweep; a read takes four cycles
+        released = env.release_cycle
+        for _ in range(bound):
+            if await env.regs.read("STATUS") & 1:
+                break
+        sweep = env.cycle - released
+        sweeps.append(sweep)
+        if sweep > bound + 8:
+            env.scoreboard.error(f"round {round_index}: INIT_DONE seen {sweep} cycles after "
+                                 f"reset, bound {bound}")
+        free = await env.regs.read("FREE_COUNT")
+        if free != env.num_cells:
+            env.scoreboard.error(f"round {round_index}: FREE_COUNT {free} after the sweep")
+
+    start = env.cycle + 10
+    env.send_uniform(start, start + 4000, 0.8, sizes, classes=classes)
+    await env.finish()
+    record_result(f"reset_pulses_{env.num_ports}ports", {"sweep_cycles": sweeps,
+                                                         "bound": bound})
+
+
+@pytest.mark.parametrize("build", ("small", "full"))
+@pytest.mark.parametrize("testcase", ("reset_restores_everything", "reset_pulses"))
+def test_reset(monkeypatch, build, testcase):
+    run_top_module(monkeypatch, "test_reset", build, testcase)
