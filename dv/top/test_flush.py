@@ -1,0 +1,163 @@
+from types import SimpleNamespace
+
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles
+
+import traffic
+from regs import DROP_REASONS
+from test_admission import make_env, program
+from tn_env import record_result, run_top_module
+from model.tn_model import QCfg
+
+VICTIM = 0
+TARGET = 0.99
+WARMUP = 2000
+FILL_SIZE = 1518
+
+# backlog of the flushed port before the flush, in cells, by build
+BACKLOG = {4: 2000, 16: 4000}
+
+
+def offered_ideal(packets, port, start, stop):
+    """Bytes an ideal output-queued switch sends on port in the window, with every packet
+    arriving when its last byte would have crossed a line-rate ingress port."""
+    arrivals = [SimpleNamespace(destinations=(pkt.dest,), size=pkt.size,
+                                accept_cycle=pkt.start_cycle + traffic.wire_cycles(pkt.size))
+                for pkt in packets if pkt.dest == port]
+    return traffic.ideal_output_queued(arrivals, start, stop)
+
+
+async def queued_cells(env, port):
+    total = 0
+    for cls in range(env.num_classes):
+        total += await env.regs.read("Q_CELLS", port=port, entry=cls)
+    return total
+
+
+@cocotb.test()
+async def flush_isolation(dut):
+    """A flush discards a large backlog as fast as the block allows while every other port runs
+    at line rate; each of them delivers at least 99% of its offered load meanwhile."""
+    env, model, _ = make_env(dut, seed=73)
+    env.watchdog(400000)
+    await env.start()
+    backlog = BACKLOG[env.num_ports]
+    others = [port for port in range(env.num_ports) if port != VICTIM]
+    classes = tuple(range(env.num_classes))
+    await program(env, model, q_cfg=[QCfg(min=backlog, alpha=(7, 7, 7), desc_min=backlog)]
+                  * env.num_classes)
+
+    # backlog on the paused port
+    for cls in classes:
+        env.set_pause(VICTIM, cls, 1)
+    begin = env.cycle + 10
+    fill = {port: traffic.bernoulli_schedule(env.rng, begin, begin + 40000, 1.0,
+                                             traffic.SizeDist(fixed=FILL_SIZE))
+            for port in others}
+    for port, arrivals in fill.items():
+        for start, size in arrivals:
+            env.send(env.make_packet(port, VICTIM, size, tc=env.rng.choice(classes),
+                                     start=start))
+    while await queued_cells(env, VICTIM) < backlog:
+        await ClockCycles(dut.clk, 200)
+    for port in others:
+        env.schedule[port].clear()
+    while env.feeding():
+        await ClockCycles(dut.clk, 16)
+    held = await queued_cells(env, VICTIM)
+
+    # line-rate traffic between the other ports, with a share still sent to the victim
+    # the specification gives no discard rate, so the traffic outlasts a slow flush
+    length = 8 * backlog + WARMUP
+    begin = env.cycle + 10
+    steady = []
+    for port in others:
+        for start, size in traffic.bernoulli_schedule(env.rng, begin, begin + length, 1.0,
+                                                      traffic.SizeDist(mix=traffic.IMIX)):
+            if env.rng.random() < 0.05:
+                dest = VICTIM
+            else:
+                dest = env.rng.choice([other for other in others if other != port])
+            pkt = env.make_packet(port, dest, size, tc=env.rng.choice(classes), start=start)
+            env.send(pkt)
+            steady.append(pkt)
+    await ClockCycles(dut.clk, begin + WARMUP - env.cycle)
+
+    flush_start = env.cycle
+    env.open_window(flush_start, length)
+    await env.regs.write("FLUSH", 1 << VICTIM)
+    done_cycle = None
+    progress = []
+    while env.cycle < begin + length:
+        if await env.regs.read("FLUSH_DONE") >> VICTIM & 1:
+            done_cycle = env.cycle
+            break
+        if len(progress) <= (env.cycle - flush_start) // 500:
+            progress.append((env.cycle - flush_start, await queued_cells(env, VICTIM),
+                             await env.regs.read("FREE_COUNT")))
+        await ClockCycles(dut.clk, 20)
+    env.log.info(f"flush progress (cycles, victim cells, free cells): {progress}")
+    stop = done_cycle if done_cycle is not None else env.cycle
+    rate = held / (stop - flush_start)
+    delivered = list(env.tx_window_bytes)
+    received = list(env.rx_window_bytes)
+    if done_cycle is None:
+        env.scoreboard.error(f"FLUSH_DONE not set {stop - flush_start} cycles into the flush")
+    await ClockCycles(dut.clk, begin + length - env.cycle + 10)
+    await env.drain()
+
+    # the others against an ideal switch fed at the offered times
+    rows = {}
+    for port in others:
+        ideal = offered_ideal(steady, port, flush_start, stop)
+        offered_in = sum(pkt.size for pkt in steady
+                         if pkt.port == port and flush_start <= pkt.start_cycle
+                         and pkt.start_cycle + traffic.wire_cycles(pkt.size) <= stop)
+        rows[port] = {"egress_ratio": delivered[port] / ideal if ideal else 1.0,
+                      "ingress_ratio": received[port] / offered_in if offered_in else 1.0}
+        if delivered[port] < TARGET * ideal:
+            env.scoreboard.error(f"egress {port} sent {delivered[port]} bytes during the flush, "
+                                 f"{delivered[port] / ideal:.4f} of the ideal {ideal:.0f}")
+
+    # a flush still running after the traffic has stopped is stuck, not slow
+    late = None
+    if done_cycle is None:
+        for _ in range(1000):
+            if await env.regs.read("FLUSH_DONE") >> VICTIM & 1:
+                late = env.cycle
+                break
+            await ClockCycles(dut.clk, 20)
+        left = [await env.regs.read("Q_CELLS", port=VICTIM, entry=cls) for cls in classes]
+        env.log.warning(f"FLUSH_DONE in cycle {late}, victim queues hold {left} cells")
+
+    # the flushed port's packets left whole or were counted as flushed
+    await env.regs.write("FLUSH", 0)
+    for cls in classes:
+        env.set_pause(VICTIM, cls, 0)
+    await env.drain()
+    flushed = [pkt for pkt, port in env.scoreboard.missing() if port == VICTIM]
+    for pkt in flushed:
+        pkt.expect_drop = DROP_REASONS["DROP_FLUSH"]
+    count = await env.regs.read("DROP_COUNT", DROP_REASONS["DROP_FLUSH"])
+    if count != len(flushed):
+        env.scoreboard.error(f"DROP_FLUSH is {count}, {len(flushed)} packets for the flushed "
+                             f"port were not delivered")
+    await env.check_drops()
+    await env.check_idle_counters()
+
+    worst = min(row["egress_ratio"] for row in rows.values())
+    env.log.info(f"flush of {held} cells took {stop - flush_start} cycles ({rate:.3f} cells "
+                 f"per cycle), slowest other "
+                 f"port {worst:.4f} of the ideal, ingress ratios "
+                 f"{[round(row['ingress_ratio'], 4) for row in rows.values()]}")
+    record_result(f"flush_isolation_{env.num_ports}ports", {
+        "backlog_cells": held, "flush_cycles": stop - flush_start, "flushed_packets": count,
+        "discard_cells_per_cycle": rate, "progress": progress,
+        "per_port": rows, "worst_egress_ratio": worst})
+    env.assert_clean()
+
+
+@pytest.mark.parametrize("build", ("small", "full"))
+def test_flush_isolation(monkeypatch, build):
+    run_top_module(monkeypatch, "test_flush", build, "flush_isolation")
