@@ -1,0 +1,158 @@
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles
+
+import traffic
+from regs import DROP_NAMES, DROP_REASONS
+from test_admission import make_env, program, snapshot
+from test_overload import (check_lossy_outputs, check_queue_drops, hot_queue_bound,
+                           hot_queue_floor, line_data_bytes, port_figures, sample_hot_queue)
+from tn_env import record_result, run_top_module
+from model.tn_model import GlbCfg, PgCfg, QCfg, cells_of
+
+HOT = 0
+HOT_FRACTION = 0.8
+FRAME = 1518
+WARMUP = 2000
+WINDOW = {4: 20000, 16: 26000}
+TARGET = 0.99
+
+INCAST_CLASS = 0
+TENANTS = {1: 100, 2: 200}
+TENANT_FRAME = 1024
+
+
+@cocotb.test()
+async def default_alpha_incast(dut):
+    """Every port at line rate, 80% onto one port, every setting at its reset value."""
+    env, model, _ = make_env(dut, seed=79)
+    env.watchdog(200000)
+    await env.start()
+    bound = hot_queue_bound(model, model.pg_cfg[0].min, FRAME)
+    window = WINDOW[env.num_ports]
+
+    start = env.cycle + 10
+    stop = start + WARMUP + window
+    for port in range(env.num_ports):
+        for begin, size in traffic.bernoulli_schedule(env.rng, start, stop, 1.0,
+                                                      traffic.SizeDist(fixed=FRAME)):
+            if env.rng.random() < HOT_FRACTION:
+                dest = HOT
+            else:
+                dest = traffic.uniform_dest(env.rng, env.num_ports, HOT, exclude_self=True)
+            env.send(env.make_packet(port, dest, size, tc=0, pg=0, start=begin))
+    env.open_window(start + WARMUP, window)
+    samples = []
+    sampler = cocotb.start_soon(sample_hot_queue(env, samples, bound, stop))
+    await ClockCycles(dut.clk, stop - env.cycle + 1)
+    await sampler
+    await env.drain()
+
+    counts = await env.check_drops(allow_congestion=True)
+    for code, count in enumerate(counts):
+        if count and code not in (DROP_REASONS["DROP_QUEUE_CELLS"], DROP_REASONS["DROP_INGRESS"]):
+            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] is {count}")
+    await check_queue_drops(env)
+    await env.check_idle_counters()
+    check_lossy_outputs(env)
+    watermark = await env.regs.read("Q_WATERMARK", port=HOT, entry=0)
+    if watermark > bound:
+        env.scoreboard.error(f"hot queue watermark {watermark} above its bound of {bound}")
+    used = max(env.num_cells - sample["free"] for sample in samples) + 128
+    floor = hot_queue_floor(model, used)
+    if sum(counts) and watermark < floor:
+        env.scoreboard.error(f"hot queue dropped at {watermark} cells, below its threshold of "
+                             f"at least {floor}")
+
+    rows = port_figures(env, *env.window)
+    neighbors = [row for row in rows if row["port"] != HOT]
+    for row in neighbors:
+        if row["ratio"] < TARGET:
+            env.scoreboard.error(f"egress {row['port']} delivered {row['ratio']:.4f} of offered")
+    hot_line = env.tx_window_bytes[HOT] / line_data_bytes(window, FRAME)
+    if hot_line < TARGET:
+        env.scoreboard.error(f"the backlogged hot port sent {hot_line:.4f} of line rate")
+    worst = min(row["ratio"] for row in neighbors)
+    env.log.info(f"default alpha incast: drops {sum(counts)}, watermark {watermark} (floor "
+                 f"{floor}, bound {bound}), worst neighbour {worst:.4f}, hot port {hot_line:.4f}")
+    record_result(f"default_alpha_incast_{env.num_ports}ports", {
+        "drops": {DROP_NAMES.get(c, str(c)): n for c, n in enumerate(counts) if n},
+        "hot_watermark": watermark, "hot_bound": bound, "hot_floor": floor,
+        "worst_neighbor_ratio": worst, "hot_line_ratio": hot_line})
+    env.assert_clean()
+    assert sum(counts), "the incast never reached the hot queue's threshold"
+
+
+@cocotb.test()
+async def tenant_minimums(dut):
+    """A third tenant's incast uses up the shared pool; two tenants with different queue
+    minimums still fill their queues to at least their minimum."""
+    env, model, _ = make_env(dut, seed=83)
+    env.watchdog(200000)
+    await env.start()
+    egress = HOT
+    pg = [PgCfg(min=16, alpha=10)] * env.num_classes
+    q = [QCfg(min=16, alpha=(10, 10, 10), desc_min=64)] * env.num_classes
+    for cls, minimum in TENANTS.items():
+        pg[cls] = PgCfg(min=minimum + cells_of(TENANT_FRAME) + 8, alpha=7)
+        q[cls] = QCfg(min=minimum, alpha=(7, 7, 7), desc_min=64)
+    await program(env, model, pg_cfg=pg, q_cfg=q, glb=GlbCfg(shared_size=1500))
+    for cls in range(env.num_classes):
+        env.set_pause(egress, cls, 1)
+
+    # the incast from every other port until the pool is used up, and on through the test
+    incast_ports = [port for port in range(env.num_ports) if port not in (egress, 1)]
+    begin = env.cycle + 10
+    for port in incast_ports:
+        for start, size in traffic.bernoulli_schedule(env.rng, begin, begin + 60000, 1.0,
+                                                      traffic.SizeDist(fixed=TENANT_FRAME)):
+            env.send(env.make_packet(port, egress, size, tc=INCAST_CLASS, pg=INCAST_CLASS,
+                                     start=start))
+    congestion = (DROP_REASONS["DROP_INGRESS"], DROP_REASONS["DROP_QUEUE_CELLS"])
+    while True:
+        await ClockCycles(dut.clk, 256)
+        if any([await env.regs.read("DROP_COUNT", code) for code in congestion]):
+            break
+    shared_full = await env.regs.read("SHARED_USED")
+
+    # both tenants send twice their minimum from port 1 into their paused queues
+    begin = env.cycle + 10
+    for cls, minimum in TENANTS.items():
+        count = 2 * minimum // cells_of(TENANT_FRAME)
+        for index in range(count):
+            env.send(env.make_packet(1, egress, TENANT_FRAME, tc=cls, pg=cls,
+                                     start=begin + index * 300))
+    await ClockCycles(dut.clk, 300 * 2 * max(TENANTS.values()) // cells_of(TENANT_FRAME) + 500)
+    free_shared = max(0, 1500 - await env.regs.read("SHARED_USED") - 16)
+    figures = {"shared_used_when_full": shared_full, "free_shared_after": free_shared}
+    for cls, minimum in TENANTS.items():
+        cells = await env.regs.read("Q_CELLS", port=egress, entry=cls)
+        drops = await env.regs.read("Q_DROP_COUNT", port=egress, entry=cls)
+        figures[f"class_{cls}"] = {"minimum": minimum, "cells": cells, "drops": drops}
+        if cells < minimum:
+            env.scoreboard.error(f"tenant class {cls} holds {cells} cells, below its minimum "
+                                 f"of {minimum}")
+        if not drops:
+            env.log.warning(f"tenant class {cls} dropped nothing, so the pool was not used up")
+    await snapshot(env, "tenants")
+
+    for port in incast_ports:
+        env.schedule[port].clear()
+    for cls in range(env.num_classes):
+        env.set_pause(egress, cls, 0)
+    await env.drain()
+    await env.check_drops(allow_congestion=True)
+    await env.check_idle_counters()
+    env.log.info(f"tenant minimums: {figures}")
+    record_result(f"tenant_minimums_{env.num_ports}ports", figures)
+    env.assert_clean()
+
+
+@pytest.mark.parametrize("build", ("small", "full"))
+def test_default_alpha_incast(monkeypatch, build):
+    run_top_module(monkeypatch, "test_profiles", build, "default_alpha_incast")
+
+
+@pytest.mark.parametrize("build", ("small",))
+def test_tenant_minimums(monkeypatch, build):
+    run_top_module(monkeypatch, "test_profiles", build, "tenant_minimums")
