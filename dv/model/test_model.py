@@ -825,3 +825,45 @@ def test_pending_reserve_above_depth_drops_lossy_entries():
     model.write_group(1, 0x1)
     assert model.admit(0, Meta(mcast=True, dest=1), 64).reason == Drop.PENDING_FULL
     assert model.admit(0, Meta(dest=1), 64).admit
+
+
+def test_shaper_codes_and_bucket():
+    from tn_model import (RATE_ONE, ShaperCfg, TokenBucket, min_burst, rate_code,
+                          shaped_bytes_bound)
+
+    assert rate_code(25e9) == 481882
+    assert rate_code(1e12) == (1 << 20) - 1
+    bucket = TokenBucket(ShaperCfg(rate=rate_code(25e9) // 100, burst=min_burst(4818)))
+    assert bucket.allows() and bucket.tokens == bucket.cfg.burst * RATE_ONE
+    bucket.take(9216)
+    assert bucket.allows()
+    bucket.take(64)
+    assert not bucket.allows()
+
+    # a backlogged queue sends at the programmed rate in the long run
+    sent = 0
+    cycles = 400000
+    for _ in range(cycles):
+        bucket.tick()
+        if bucket.allows():
+            bucket.take(64)
+            sent += 84
+    low, high = shaped_bytes_bound(bucket.cfg.rate, cycles, bucket.cfg.burst)
+    assert low <= sent <= high
+
+    # a zero rate holds the bucket full, and a smaller burst trims the tokens
+    bucket.configure(ShaperCfg(rate=0, burst=2000))
+    bucket.tick()
+    assert bucket.tokens == 2000 * RATE_ONE
+    bucket.configure(ShaperCfg(rate=100, burst=100))
+    assert bucket.tokens == 100 * RATE_ONE
+
+
+def test_watchdog_window():
+    from tn_model import watchdog_safe_length, watchdog_window
+
+    assert watchdog_window(1000, 0, 99) == (1001, 1001)
+    assert watchdog_window(1000, 1, 0) == (1002, 1002)
+    first, last = watchdog_window(1000, 4, 99)
+    assert (first, last) == (1302, 1401)
+    assert watchdog_safe_length(4, 99) + 1000 < first

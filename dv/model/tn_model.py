@@ -805,3 +805,100 @@ class PauseChecker:
         self.worst = max(self.worst, self.started[key])
         if self.started[key] > self.bound:
             self.violations.append((edge, port, cls, self.started[key]))
+
+
+# shapers and the PFC watchdog
+
+CLOCK_HZ = 425e6
+RATE_FRAC_W = 16
+RATE_ONE = 1 << RATE_FRAC_W
+RATE_MAX = (1 << 20) - 1
+LINE_RATE_BPS = 25e9
+MAX_WIRE_BYTES = MAX_PKT_BYTES + WIRE_OVERHEAD
+
+
+def rate_code(bits_per_second):
+    """Shaper rate setting for a rate in bits per second."""
+    return min(RATE_MAX, round(bits_per_second / 8 / CLOCK_HZ * RATE_ONE))
+
+
+def rate_bytes_per_cycle(code):
+    return code / RATE_ONE
+
+
+def rate_bps(code):
+    return code / RATE_ONE * 8 * CLOCK_HZ
+
+
+def min_burst(code):
+    """Smallest burst that keeps the long-run rate within 1%: one maximum packet plus
+    the tokens of 8 cycles."""
+    return MAX_WIRE_BYTES + -(-8 * code // RATE_ONE)
+
+
+@dataclass
+class ShaperCfg:
+    rate: int = 0
+    burst: int = 0
+
+
+class TokenBucket:
+    """One shaper in units of 1/65,536 byte. A bucket whose rate is zero is held full."""
+
+    def __init__(self, cfg=None):
+        self.cfg = cfg or ShaperCfg()
+        self.tokens = self.cfg.burst * RATE_ONE
+
+    def configure(self, cfg):
+        self.cfg = cfg
+        self.tokens = min(self.tokens, cfg.burst * RATE_ONE)
+
+    def tick(self, cycles=1):
+        full = self.cfg.burst * RATE_ONE
+        if self.cfg.rate == 0:
+            self.tokens = full
+        else:
+            self.tokens = min(full, self.tokens + self.cfg.rate * cycles)
+
+    def take(self, nbytes):
+        self.tokens -= (nbytes + WIRE_OVERHEAD) * RATE_ONE
+
+    def allows(self):
+        """A maximum or port shaper lets the queue be selected."""
+        return self.cfg.rate == 0 or self.tokens >= 0
+
+    def below_min(self):
+        """A minimum shaper asks for service."""
+        return self.cfg.rate != 0 and self.tokens > 0
+
+
+def shaped_bytes_bound(code, cycles, burst, packet_wire=MAX_WIRE_BYTES):
+    """Wire bytes a backlogged queue may send in an interval under a maximum shaper,
+    as (lowest, highest)."""
+    expected = code * cycles / RATE_ONE
+    slack = burst + packet_wire
+    return max(0.0, expected - slack), expected + slack
+
+
+@dataclass
+class WatchdogCfg:
+    enable: bool = False
+    drop: bool = False
+    time_limit: int = 0
+    recovery: int = 0
+
+
+def watchdog_window(start, ticks, prescale):
+    """First and last cycle in which a storm entered (or left) after a condition that holds
+    from cycle start can first be visible, for a time limit (or recovery) of ticks."""
+    if ticks == 0:
+        return start + 1, start + 1
+    period = prescale + 1
+    return start + (ticks - 1) * period + 2, start + ticks * period + 1
+
+
+def watchdog_safe_length(ticks, prescale):
+    """Longest condition, in cycles from its first cycle, that can never enter a storm."""
+    if ticks == 0:
+        return 0
+    return (ticks - 1) * (prescale + 1)
