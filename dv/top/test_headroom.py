@@ -18,17 +18,18 @@ class LineRateSender:
     """A link partner that sends 129-byte lossless frames back to back at line rate and,
     once o_xoff rises, still sends every frame that ends within the formula's wire bytes."""
 
-    def __init__(self, env, port, dest, stop_cycle, size=129):
+    def __init__(self, env, port, dest, stop_cycle, size=129, tc=LOSSLESS_CLASS,
+                 wire_after_xoff=WIRE_AFTER_XOFF):
         self.env = env
         self.port = port
+        self.tc = tc
         self.stops = 0
         self.wire = traffic.wire_cycles(size)
-        self.grace = WIRE_AFTER_XOFF / traffic.LINE_BYTES_PER_CYCLE
+        self.grace = wire_after_xoff / traffic.LINE_BYTES_PER_CYCLE
         begin = env.cycle + 10
         start = float(begin)
         while start < stop_cycle:
-            env.send(env.make_packet(port, dest, size, tc=LOSSLESS_CLASS, pg=LOSSLESS_CLASS,
-                                     start=int(start)))
+            env.send(env.make_packet(port, dest, size, tc=tc, pg=tc, start=int(start)))
             start += self.wire
 
     async def run(self):
@@ -36,7 +37,7 @@ class LineRateSender:
         queue = env.schedule[self.port]
         while queue:
             await RisingEdge(env.dut.clk)
-            edges = env.xoff_history(self.port, LOSSLESS_CLASS)
+            edges = env.xoff_history(self.port, self.tc)
             if not edges or not edges[-1][3]:
                 continue
             if env.cycle + self.wire > edges[-1][0] + self.grace:

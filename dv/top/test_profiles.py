@@ -7,8 +7,9 @@ from regs import DROP_NAMES, DROP_REASONS
 from test_admission import make_env, program, snapshot
 from test_overload import (check_lossy_outputs, check_queue_drops, hot_queue_bound,
                            hot_queue_floor, line_data_bytes, port_figures, sample_hot_queue)
+from test_headroom import LineRateSender
 from tn_env import record_result, run_top_module
-from model.tn_model import GlbCfg, PgCfg, QCfg, cells_of
+from model.tn_model import GlbCfg, PgCfg, QCfg, cells_of, headroom_cells
 
 HOT = 0
 HOT_FRACTION = 0.8
@@ -20,6 +21,12 @@ TARGET = 0.99
 INCAST_CLASS = 0
 TENANTS = {1: 100, 2: 200}
 TENANT_FRAME = 1024
+
+PROFILES_NOT_WIRED = "tn_top does not yet select admission thresholds through profiles"
+LOSSLESS_GROUP = 3
+RESPONSE_BYTES = 3840
+# (ingress port, cable in metres, ingress profile)
+CABLES = ((1, 10, 3), (2, 100, 5))
 
 
 @cocotb.test()
@@ -146,6 +153,92 @@ async def tenant_minimums(dut):
     env.log.info(f"tenant minimums: {figures}")
     record_result(f"tenant_minimums_{env.num_ports}ports", figures)
     env.assert_clean()
+
+
+async def cable_episode(env, swap):
+    """Two lossless partners with their own cable lengths into one paused class, each port on
+    an ingress profile whose headroom is the formula's for its cable, or with the two
+    profiles swapped."""
+    regs = env.regs
+    pg, q = roomy_lossless(env.num_classes)
+    await program(env, env.model, pg_cfg=pg, q_cfg=q, glb=GlbCfg(shared_size=1024))
+    headrooms = {}
+    for port, cable, profile in CABLES:
+        headroom = headroom_cells(cable, RESPONSE_BYTES)
+        headrooms[port] = headroom
+        for name, value in (("PG_LOSSLESS", 1), ("PG_MIN", 16), ("PG_HEADROOM", headroom),
+                            ("PG_XOFF", 64), ("PG_XON", 16), ("PG_ALPHA", 6)):
+            await regs.write(name, value, profile)
+    profiles = [profile for _, _, profile in CABLES]
+    if swap:
+        profiles.reverse()
+    for (port, _, _), profile in zip(CABLES, profiles):
+        await regs.write("PG_PROFILE", profile, port=port, entry=LOSSLESS_GROUP)
+    await regs.commit()
+
+    env.set_pause(HOT, LOSSLESS_GROUP, 1)
+    senders = []
+    for port, cable, _ in CABLES:
+        sender = LineRateSender(env, port, HOT, env.cycle + 8000, tc=LOSSLESS_GROUP,
+                                wire_after_xoff=wire_bytes(cable))
+        senders.append(sender)
+    tasks = [cocotb.start_soon(sender.run()) for sender in senders]
+    for task in tasks:
+        await task
+    while env.feeding():
+        await ClockCycles(env.dut.clk, 16)
+    await ClockCycles(env.dut.clk, 100)
+    used = {port: await regs.read("ING_CELLS", port=port, entry=LOSSLESS_GROUP)
+            for port, _, _ in CABLES}
+    drops = await regs.read("DROP_COUNT", DROP_REASONS["DROP_HEADROOM"])
+    env.set_pause(HOT, LOSSLESS_GROUP, 0)
+    await env.drain()
+    lost = [pkt for pkt, _ in env.scoreboard.missing() if pkt.tc == LOSSLESS_GROUP]
+    for pkt in lost:
+        pkt.expect_drop = DROP_REASONS["DROP_HEADROOM"]
+    if len(lost) != drops:
+        env.scoreboard.error(f"{len(lost)} lossless packets lost, DROP_HEADROOM is {drops}")
+    await env.check_drops()
+    await env.check_idle_counters()
+    return {"headroom": headrooms, "cells_used": used, "drops": drops}
+
+
+def wire_bytes(cable_m):
+    cable = -(-int(round(cable_m * 5.0 * 25.0 * 1000)) // 8000)
+    return 2 * cable + RESPONSE_BYTES + 2 * 9236 + 84
+
+
+def roomy_lossless(num_classes):
+    pg = [PgCfg(min=16, alpha=7)] * num_classes
+    q = [QCfg(min=16, alpha=(7, 6, 5))] * num_classes
+    q[LOSSLESS_GROUP] = QCfg(lossless=True)
+    return pg, q
+
+
+@cocotb.test()
+async def per_port_headroom(dut):
+    """Ports with 10 m and 100 m of cable on their own ingress profiles lose nothing under a
+    lossless incast, and with the profiles swapped the long cable's port drops."""
+    env, model, _ = make_env(dut, seed=89)
+    env.model = model
+    env.watchdog(200000)
+    await env.start()
+    matched = await cable_episode(env, swap=False)
+    if matched["drops"]:
+        env.scoreboard.error(f"{matched['drops']} drops with each port on its own headroom")
+    await env.reset()
+    swapped = await cable_episode(env, swap=True)
+    if not swapped["drops"]:
+        env.scoreboard.error("no drop with the 100 m port on the 10 m headroom, so the "
+                             "profile select had no effect")
+    record_result(f"per_port_headroom_{env.num_ports}ports",
+                  {"matched": matched, "swapped": swapped})
+    env.assert_clean()
+
+
+@pytest.mark.xfail(strict=False, reason=PROFILES_NOT_WIRED)
+def test_per_port_headroom(monkeypatch):
+    run_top_module(monkeypatch, "test_profiles", "small", "per_port_headroom")
 
 
 @pytest.mark.parametrize("build", ("small", "full"))
