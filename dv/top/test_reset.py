@@ -141,12 +141,18 @@ async def reset_restores_everything(dut):
     start = env.cycle + 10
     env.send_uniform(start, start + 8000, 0.9, traffic.SizeDist(mix=traffic.IMIX),
                      classes=tuple(range(env.num_classes)), error_rate=0.02)
+    for begin, size in traffic.bernoulli_schedule(env.rng, start, start + 3000, 0.5,
+                                                  traffic.SizeDist(fixed=512)):
+        env.send(env.make_packet(1, paused, size, tc=1, pg=1, start=begin))
+    env.schedule[1] = type(env.schedule[1])(sorted(env.schedule[1],
+                                                   key=lambda pkt: pkt.start_cycle))
     await ClockCycles(dut.clk, 5000 + env.rng.randrange(1000))
     cells = await env.regs.read("Q_CELLS", port=paused, entry=1)
     xoff_seen = bool(env.xoff_history())
     irq_seen = int(dut.irq.value)
-    if not cells:
-        env.scoreboard.error("the paused port holds nothing before the reset")
+    if not cells or not xoff_seen or not irq_seen:
+        env.scoreboard.error(f"before the reset: {cells} cells on the paused port, o_xoff "
+                             f"raised {xoff_seen}, o_irq {irq_seen}")
 
     # a write and a read in the first cycles after reset, during the sweep
     for cls in range(env.num_classes):
