@@ -3,11 +3,13 @@ import pytest
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
-from regs import (ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS, PG_FIELDS, PORT_ARRAYS,
-                  Q_FIELDS, SCH_FIELDS, address, default_shared_size)
+from regs import (CONFIG_ARRAYS, ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS, NUM_PROFILES,
+                  PG_EXTRA_FIELDS, PORT_ARRAYS, PORT_SHP_FIELDS, SHP_FIELDS, WD_CTRL_DROP,
+                  WD_CTRL_ENABLE, WD_FIELDS, address, default_shared_size)
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
-from model.tn_model import GlbCfg, PgCfg, QCfg, SchCfg
+from model.tn_model import (LINE_RATE_BPS, GlbCfg, PgCfg, QCfg, SchCfg, min_burst,
+                            rate_code)
 
 ID_VALUE = 0x544E0100
 WRITE_WAIT_STATES = 1
@@ -17,7 +19,11 @@ PG_RESET = {"PG_LOSSLESS": 0, "PG_MIN": 16, "PG_HEADROOM": 0, "PG_XOFF": 0xFFFF,
 Q_RESET = {"Q_LOSSLESS": 0, "Q_MIN": 16, "Q_ALPHA_GREEN": 7, "Q_ALPHA_YELLOW": 6,
            "Q_ALPHA_RED": 5, "Q_DESC_MIN": 16, "Q_DESC_ALPHA": 7, "Q_MARK": 0xFFFF}
 SCH_RESET = {"QUANTUM": 1536, "GROUP": 0}
+PEND_RESET = {"PEND_XOFF": 0x7FF, "PEND_XON": 0x7FF}
+NEW_GLOBAL = ("PEND_RESERVE", "PEND_USED", "PEND_WATERMARK", "GRP_INDEX", "GRP_PORTS",
+              "GRP_CMD", "GRP_RD_DATA", "WD_PRESCALE", "WD_STORM_COUNT", "ERROR_STATUS")
 MAX_PORTS = 16
+NOT_WIRED = "tn_top does not yet contain the profile selects, shapers and watchdog"
 
 
 def global_reset_values(env):
@@ -92,11 +98,11 @@ async def check_reset_values(env, skip=()):
             await expect(name, value)
     for code in range(NUM_DROP_REASONS):
         await expect("DROP_COUNT", 0, index=code)
-    for group in range(8):
+    for group in range(num_classes):
         for name, value in PG_RESET.items():
-            await expect(name, value if group < num_classes else 0, index=group)
+            await expect(name, value, index=group)
         for name, value in Q_RESET.items():
-            await expect(name, value if group < num_classes else 0, index=group)
+            await expect(name, value, index=group)
     for port in range(MAX_PORTS):
         for entry in range(ENTRIES_PER_PORT):
             present = port < num_ports and entry < num_classes
@@ -225,6 +231,111 @@ async def reset_pulses(dut):
     await env.finish()
     record_result(f"reset_pulses_{env.num_ports}ports", {"sweep_cycles": sweeps,
                                                          "bound": bound})
+
+
+async def check_new_reset_values(env):
+    """Profiles, profile selects, shapers, watchdog and pending registers at reset."""
+    regs = env.regs
+    num_ports = env.num_ports
+    num_classes = env.num_classes
+    count = 0
+
+    async def expect(name, value, **where):
+        nonlocal count
+        got = await regs.read(name, **where)
+        count += 1
+        if got != value:
+            env.scoreboard.error(f"{name} {list(where.values())} reads {got:#x} after reset, "
+                                 f"expected {value:#x}")
+
+    for name in NEW_GLOBAL:
+        await expect(name, 0)
+    for profile in range(NUM_PROFILES):
+        for name, value in {**PG_RESET, **PEND_RESET}.items():
+            await expect(name, value, index=profile)
+        for name, value in Q_RESET.items():
+            await expect(name, value, index=profile)
+    for cls in range(8):
+        for name in WD_FIELDS:
+            await expect(name, 0, index=cls)
+    for port in range(MAX_PORTS):
+        await expect("WD_STATE", 0, index=port)
+        for name in PORT_SHP_FIELDS:
+            await expect(name, 0, index=port)
+        for entry in range(ENTRIES_PER_PORT):
+            present = port < num_ports and entry < num_classes
+            for name in CONFIG_ARRAYS:
+                await expect(name, entry if present else 0, port=port, entry=entry)
+            for name in SHP_FIELDS:
+                await expect(name, 0, port=port, entry=entry)
+    return count
+
+
+@cocotb.test()
+async def reset_clears_new_state(dut):
+    """Shapers, profile selects and a watchdog storm set up in mid-traffic are all gone
+    after a reset, and a formerly shaped queue runs at line rate."""
+    env, model, _ = make_env(dut, seed=61)
+    env.watchdog(200000)
+    await env.start()
+    regs = env.regs
+    shaped = 0
+    stormed = 1
+    slow = rate_code(0.1 * LINE_RATE_BPS)
+    await regs.write("MAX_RATE", slow, port=0, entry=shaped)
+    await regs.write("MAX_BURST", min_burst(slow), port=0, entry=shaped)
+    await regs.write("PORT_RATE", slow, 1)
+    await regs.write("PORT_BURST", min_burst(slow), 1)
+    await regs.write("MIN_RATE", slow, port=2, entry=1)
+    await regs.write("MIN_BURST", min_burst(slow), port=2, entry=1)
+    for port in range(env.num_ports):
+        await regs.write("PG_PROFILE", 7, port=port, entry=0)
+        await regs.write("Q_PROFILE", 6, port=port, entry=0)
+    await regs.write("PEND_XOFF", 100, 7)
+    await regs.write("PEND_RESERVE", 12)
+    await regs.write("WD_PRESCALE", 9)
+    await regs.write("WD_TIME", 4, stormed)
+    await regs.write("WD_RECOVERY", 4, stormed)
+    await regs.write("WD_CTRL", WD_CTRL_ENABLE | WD_CTRL_DROP, stormed)
+    await regs.write("GRP_INDEX", 3)
+    await regs.write("GRP_PORTS", 0x5)
+    await regs.commit()
+
+    env.set_pause(0, stormed, 1)
+    start = env.cycle + 10
+    env.send_uniform(start, start + 6000, 0.8, traffic.SizeDist(mix=traffic.IMIX),
+                     classes=tuple(range(env.num_classes)))
+    await ClockCycles(dut.clk, 3000)
+    storm = await regs.read("WD_STATE", 0) >> stormed & 1
+    if not storm:
+        env.scoreboard.error("no storm on the paused class before the reset")
+    env.set_pause(0, stormed, 0)
+    await env.reset(cycles=4)
+    count = await check_new_reset_values(env)
+
+    # the formerly shaped queue is unlimited again
+    begin = env.cycle + 10
+    length = 8000
+    for start_cycle, size in traffic.bernoulli_schedule(env.rng, begin, begin + length, 1.0,
+                                                        traffic.SizeDist(fixed=512)):
+        env.send(env.make_packet(1, 0, size, tc=shaped, pg=shaped, start=start_cycle))
+    env.open_window(begin + 1000, length - 1000)
+    await ClockCycles(dut.clk, length + 10)
+    await env.finish()
+    line = (length - 1000) * traffic.LINE_BYTES_PER_CYCLE * 512 / (512 + traffic.WIRE_OVERHEAD)
+    ratio = env.tx_window_bytes[0] / line
+    if ratio < 0.99:
+        env.scoreboard.error(f"the formerly shaped queue sent {ratio:.4f} of line rate")
+    record_result(f"reset_clears_new_state_{env.num_ports}ports",
+                  {"registers_checked": count, "storm_before_reset": storm,
+                   "line_ratio_after": ratio})
+    env.assert_clean()
+
+
+@pytest.mark.xfail(strict=False, reason=NOT_WIRED)
+@pytest.mark.parametrize("build", ("small", "full"))
+def test_reset_new_state(monkeypatch, build):
+    run_top_module(monkeypatch, "test_reset", build, "reset_clears_new_state")
 
 
 @pytest.mark.parametrize("build", ("small", "full"))
