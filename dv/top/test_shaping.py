@@ -45,6 +45,10 @@ def feed(env, source, dest, cls, begin, stop, load=1.0, sizes=None):
     for start, size in traffic.bernoulli_schedule(env.rng, begin, stop, load, sizes):
         env.send(env.make_packet(source, dest, size, tc=cls, pg=cls, start=start))
 
+    # a port that feeds two queues takes their packets in time order
+    queue = env.schedule[source]
+    env.schedule[source] = type(queue)(sorted(queue, key=lambda pkt: pkt.start_cycle))
+
 
 def wire_rate(env, port, cls, start, stop):
     """Wire bits per second of one queue between two cycles, from the first to the last
@@ -142,9 +146,9 @@ async def min_guarantee(dut):
     env.assert_clean()
 
 
-@cocotb.test()
-async def port_shaper_dwrr(dut):
-    """A port shaper at half line rate over three DWRR queues with quanta 1:2:4."""
+async def dwrr_shares(dut, fraction):
+    """Three backlogged DWRR queues with quanta 1:2:4 on one port, under a port shaper at
+    the given fraction of line rate (none at 1)."""
     env, model, _ = make_env(dut, seed=107)
     env.watchdog(400000)
     await env.start()
@@ -153,9 +157,10 @@ async def port_shaper_dwrr(dut):
     sch = [[SchCfg(quantum=quanta.get(c, 1536)) for c in range(env.num_classes)]
            for _ in range(env.num_ports)]
     await program(env, model, pg_cfg=pg, q_cfg=q, sch_cfg=sch)
-    code = rate_code(0.5 * LINE_RATE_BPS)
-    await set_port_shaper(env, 0, code)
-    length = 150000
+    code = rate_code(fraction * LINE_RATE_BPS)
+    if fraction < 1:
+        await set_port_shaper(env, 0, code)
+    length = int(75000 / fraction)
     begin = env.cycle + 10
     mix = traffic.SizeDist(mix=((64, 2), (512, 2), (1518, 3)))
     for cls in quanta:
@@ -168,7 +173,8 @@ async def port_shaper_dwrr(dut):
                      for where, cycle, _ in pkt.delivered if where == 0 and start <= cycle < stop)
             for cls in quanta}
     total_rate = sum(wire_rate(env, 0, cls, start, stop)[0] for cls in quanta)
-    check_rate(env, "port shaper at 50%", total_rate, rate_bps(code), figures)
+    check_rate(env, f"port at {fraction:.0%}", total_rate, min(rate_bps(code), LINE_RATE_BPS),
+               figures)
     total = sum(sent.values())
     weights = sum(quanta.values())
     for cls, quantum in quanta.items():
@@ -178,8 +184,20 @@ async def port_shaper_dwrr(dut):
             env.scoreboard.error(f"class {cls} took {share:.4f} of the shaped port, weight "
                                  f"{quantum / weights:.4f}")
     await finish_shaped(env)
-    record_result(f"port_shaper_dwrr_{env.num_ports}ports", figures)
+    record_result(f"dwrr_shares_{fraction:.2f}_{env.num_ports}ports", figures)
     env.assert_clean()
+
+
+@cocotb.test()
+async def port_shaper_dwrr(dut):
+    """A port shaper at half line rate over three DWRR queues with quanta 1:2:4."""
+    await dwrr_shares(dut, 0.5)
+
+
+@cocotb.test()
+async def dwrr_line_rate(dut):
+    """Three DWRR queues with quanta 1:2:4 on an unshaped port."""
+    await dwrr_shares(dut, 1.0)
 
 
 @cocotb.test()
@@ -261,3 +279,7 @@ SHAPING_TESTS = ("max_shaper_rates", "min_guarantee", "port_shaper_dwrr", "shape
 @pytest.mark.parametrize("testcase", SHAPING_TESTS)
 def test_shaping(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_shaping", "small", testcase)
+
+
+def test_dwrr_line_rate(monkeypatch):
+    run_top_module(monkeypatch, "test_shaping", "small", "dwrr_line_rate")
