@@ -75,8 +75,17 @@ def check_rate(env, what, measured, expected, figures):
 
 
 async def finish_shaped(env):
+    """Stop the traffic, lift every shaper so that the backlogs drain at line rate, and run
+    the end-of-test checks."""
     for port in range(env.num_ports):
         env.schedule[port].clear()
+    regs = env.regs
+    for port in range(env.num_ports):
+        await regs.write("PORT_RATE", 0, port)
+        for cls in range(env.num_classes):
+            await regs.write("MIN_RATE", 0, port=port, entry=cls)
+            await regs.write("MAX_RATE", 0, port=port, entry=cls)
+    await regs.commit()
     await env.drain(budget=600000)
     await env.check_drops(allow_congestion=True)
     await env.check_idle_counters()
