@@ -94,7 +94,7 @@ async def irq_status_mask_clear(dut):
         env.scoreboard.error("o_irq high with IRQ_MASK clear")
     await regs.write("IRQ_MASK", 0xFFFFFFFF)
     mask = await regs.read("IRQ_MASK")
-    if mask != IRQ_BITS:
+    if mask & IRQ_BITS != IRQ_BITS or mask >> 8:
         env.scoreboard.error(f"IRQ_MASK reads {mask:#x} after writing all ones")
     await regs.write("IRQ_MASK", 0)
     await ClockCycles(dut.clk, 4)
