@@ -12,7 +12,7 @@ IRQ_FLUSH_DONE = 1 << 1
 IRQ_HEADROOM_DROP = 1 << 2
 IRQ_BITS = IRQ_INIT_DONE | IRQ_FLUSH_DONE | IRQ_HEADROOM_DROP
 
-# Values are read at a rising edge as they were before it. A write that completes at
+# values are read at a rising edge as they were before it. A write that completes at
 # edge E changes the mask after E, o_irq follows one cycle later, and the first edge
 # that reads the new level is E + 2.
 IRQ_EDGES = 2

@@ -241,7 +241,7 @@ def test_per_port_headroom(monkeypatch):
     run_top_module(monkeypatch, "test_profiles", "small", "per_port_headroom")
 
 
-# At full size the hot queue holds about 15,000 cells at alpha 1, which take over 250,000
+# at full size the hot queue holds about 15,000 cells at alpha 1, which take over 250,000
 # cycles to drain at line rate, so only the small build runs.
 def test_default_alpha_incast(monkeypatch):
     run_top_module(monkeypatch, "test_profiles", "small", "default_alpha_incast")

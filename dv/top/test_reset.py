@@ -4,8 +4,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
 from regs import (CONFIG_ARRAYS, ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS, NUM_PROFILES,
-                  PG_EXTRA_FIELDS, PORT_ARRAYS, PORT_SHP_FIELDS, SHP_FIELDS, WD_CTRL_DROP,
-                  WD_CTRL_ENABLE, WD_FIELDS, address, default_shared_size)
+                  PORT_ARRAYS, PORT_SHP_FIELDS, SHP_FIELDS, WD_CTRL_DROP, WD_CTRL_ENABLE,
+                  WD_FIELDS, address, default_shared_size)
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import (LINE_RATE_BPS, GlbCfg, PgCfg, QCfg, SchCfg, min_burst,

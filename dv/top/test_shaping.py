@@ -12,7 +12,6 @@ RATE_TOLERANCE = 0.01
 SHARE_TOLERANCE = 0.02
 WARMUP = 4000
 
-# not yet wired at the top of this branch
 NOT_WIRED = "tn_top does not yet connect the shapers of tn_sch to the register block"
 
 

@@ -17,7 +17,7 @@ NEIGHBOR_PORT = 1
 SOURCE = 2
 SIZE = 256
 
-# The storm state is read through o_irq: IRQ_STATUS is set at the end of the cycle in
+# the storm state is read through o_irq: IRQ_STATUS is set at the end of the cycle in
 # which the state changes and o_irq follows one cycle later. The edge that reads a cycle
 # comes one cycle after it. Counting from the edge that made the condition true, o_irq is
 # read high between two and three edges after the state, and one more edge is allowed at
