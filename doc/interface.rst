@@ -309,6 +309,16 @@ the egress port. From the first beat to the beat with ``o_tx_tlast``,
 ``i_tx_tready`` may be low at any time and for any number of cycles. Between
 packets ``o_tx_tvalid`` may be low.
 
+The egress stream can run at the bus rate, one 8-byte beat per cycle while
+``i_tx_tready`` is high, so a full cell lasts 16 cycles. No gap inside a
+packet is possible because every cell read of the buffer is granted within
+16 cycles of its request (``NUM_PORTS`` cycles, proven for up to 16 ports),
+which is no longer than one cell lasts. A port keeps two reads of its
+current packet in flight, holds up to three of its cells, and issues the
+read of a cell while the cell three places earlier is sent. Each read then
+has 32 cycles from issue to use, and it needs at most 22 (the grant bound,
+the buffer's return latency of 5 cycles and one cycle on each side).
+
 While packets are queued for a port that is not paused and ``i_tx_tready``
 is high, the port sends at no less than 25GbE line rate, counting 20 bytes of
 preamble and gap per packet.
@@ -338,11 +348,17 @@ by every admitted packet from its decision until it is dequeued.
 Configuration
 ~~~~~~~~~~~~~
 
-Admission is configured per priority group (shared by every ingress port),
-per class (shared by every egress port), and globally. The register map is
-in `Registers`_.
+Admission thresholds are grouped in eight ingress profiles and eight egress
+profiles. Each (ingress port ``p``, priority group ``g``) uses the ingress
+profile ``pg_cfg[pg_profile[p][g]]``, and each queue ``q`` uses the egress
+profile ``q_cfg[q_profile[q]]``. After reset ``pg_profile[p][g] = g`` and
+``q_profile[q]`` is the class of ``q``, so every port starts with the same
+setting per group and per class. In the rules below ``pg_cfg`` stands for the
+ingress profile of the (port, group) in question and ``q_cfg`` for the egress
+profile of the queue in question. A few settings are global. The register map
+is in `Registers`_.
 
-.. list-table:: Priority group profile ``pg_cfg[g]``
+.. list-table:: Ingress profile ``pg_cfg[i]``
    :header-rows: 1
    :widths: 16 10 74
 
@@ -354,10 +370,10 @@ in `Registers`_.
      - the group is lossless and uses XOFF and headroom
    * - ``min``
      - 16
-     - cells in the group's own minimum, per ingress port
+     - cells in the group's own minimum
    * - ``headroom``
      - 16
-     - headroom cells, per ingress port, lossless only
+     - headroom cells, lossless only
    * - ``xoff``
      - 16
      - static XOFF threshold on the shared part, in cells
@@ -373,8 +389,14 @@ in `Registers`_.
    * - ``desc_xon``
      - 16
      - XON threshold on the group's descriptors
+   * - ``pend_xoff``
+     - 11
+     - XOFF threshold on the group's pending entries
+   * - ``pend_xon``
+     - 11
+     - XON threshold on the group's pending entries
 
-.. list-table:: Queue class profile ``q_cfg[c]``
+.. list-table:: Egress profile ``q_cfg[i]``
    :header-rows: 1
    :widths: 16 10 74
 
@@ -383,7 +405,7 @@ in `Registers`_.
      - meaning
    * - ``lossless``
      - 1
-     - the class is lossless and skips the queue checks
+     - the queue is lossless and skips the queue checks
    * - ``min``
      - 16
      - queue minimum, in cells
@@ -413,9 +435,13 @@ in `Registers`_.
    * - ``desc_reserve``
      - 16
      - descriptors that lossy packets can never take
+   * - ``pend_reserve``
+     - 11
+     - pending entries that lossy groups can never take
 
-Software keeps the sum of every minimum, every headroom, the shared pool and
-one maximum packet (72 cells) per port within ``NUM_CELLS``. The headroom
+Software keeps the sum of the minimum and the headroom of every (ingress
+port, priority group), taken from its profile, the shared pool and one
+maximum packet (72 cells) per port within ``NUM_CELLS``. The headroom
 cells are then reserved, because lossy traffic can never take them. If
 software oversubscribes the buffer, ingress waits for free cells and holds
 ``o_rx_tready`` low, and nothing is corrupted.
@@ -471,6 +497,18 @@ that every part is zero.
      - egress port, class
      - descriptors of the queued packets
      - ``Q_DESC[8 * p + c]``
+   * - ``Pused``
+     - global
+     - pending-queue entries in use
+     - ``PEND_USED``
+   * - ``Ppg[p][g]``
+     - ingress port, group
+     - pending entries of the group's packets
+     - not readable
+   * - ``Pcnt[p][c]``
+     - ingress port, class
+     - pending entries of the port's packets of class ``c``
+     - not readable
    * - free cells
      - global
      - cells not in use
@@ -507,7 +545,7 @@ Charging and returning cells
 Each cell is charged to the (ingress port ``p``, priority group ``g``) of its
 packet as it is written. The first case that applies is taken:
 
-1. ``Imin < pg_cfg[g].min``: ``Imin += 1``.
+1. ``Imin < pg_cfg.min``: ``Imin += 1``.
 2. Otherwise, if the group is lossless and ``XOFF[p][g]`` (the state that
    drives ``o_xoff``) is set:
    ``Ihdr += 1`` and ``H += 1``.
@@ -530,8 +568,8 @@ the doom condition:
 
 ::
 
-   lossy group:     Imin >= pg_cfg[g].min  and  Ishr >= alpha(pg_cfg[g].alpha, FSc)
-   lossless group:  XOFF[p][g]  and  Ihdr >= pg_cfg[g].headroom
+   lossy group:     Imin >= pg_cfg.min  and  Ishr >= alpha(pg_cfg.alpha, FSc)
+   lossless group:  XOFF[p][g]  and  Ihdr >= pg_cfg.headroom
 
 The condition is checked for each cell of the packet before the cell is
 written, at or after the acceptance of the cell's last beat. The check sees
@@ -555,17 +593,19 @@ groups only. For a lossy group it is always low. The set condition is
 
 ::
 
-   set = (Imin >= pg_cfg[g].min  and  Ishr >= min(pg_cfg[g].xoff, alpha(pg_cfg[g].alpha, FSc)))
-         or  Dpg >= pg_cfg[g].desc_xoff
+   set = (Imin >= pg_cfg.min  and  Ishr >= min(pg_cfg.xoff, alpha(pg_cfg.alpha, FSc)))
+         or  Dpg >= pg_cfg.desc_xoff
+         or  Ppg >= pg_cfg.pend_xoff
 
 ``XOFF[p][g]`` rises when ``set`` is true. Once set, it is held until all of
 the following are true at once:
 
 ::
 
-   Ishr < pg_cfg[g].xon
+   Ishr < pg_cfg.xon
    Ihdr == 0
-   Dpg  < pg_cfg[g].desc_xon
+   Dpg  < pg_cfg.desc_xon
+   Ppg  < pg_cfg.pend_xon
    set is false
 
 XOFF is held until the headroom is empty so that a second XOFF episode never
@@ -598,7 +638,7 @@ Packet checks, where the first rule that matches drops the whole packet:
 
 1. A reason known before the decision (error, oversize or doom): drop with
    that reason. ``DROP_INGRESS`` becomes ``DROP_HEADROOM`` when
-   ``pg_cfg[g].lossless`` is set.
+   ``pg_cfg.lossless`` is set in the ingress profile of (``p``, ``g``).
 2. Unicast with ``dest >= NUM_PORTS``, multicast with
    ``dest >= NUM_GROUPS``, or an empty ``D``: drop, ``DROP_BAD_DEST``.
 
@@ -616,44 +656,61 @@ and it is counted by its copies only. Otherwise the packet checks go on:
    packet that is diverted as described under `Ordering`_), and
    ``Pused >= PEND_DEPTH - glb.pend_reserve`` for a lossy group, or
    ``Pused >= PEND_DEPTH`` for a lossless group: drop, ``DROP_PENDING_FULL``.
-6. ``Dused + |D'| > DESC_CAP`` for a lossless class, or
-   ``Dused + |D'| > DESC_CAP - glb.desc_reserve`` for a lossy class: drop,
+6. ``Dused + |D'| > DESC_CAP`` when the egress profile of every queue
+   ``q(e)`` with ``e`` in ``D'`` is lossless, or
+   ``Dused + |D'| > DESC_CAP - glb.desc_reserve`` otherwise: drop,
    ``DROP_DESC_POOL``. The right side is signed, so a reserve above
-   ``DESC_CAP`` drops every lossy packet.
+   ``DESC_CAP`` drops every packet with a lossy copy.
+
+The limit of rule 5 is signed in the same way, so a ``pend_reserve`` above
+``PEND_DEPTH`` drops every lossy packet that needs an entry.
 
 Queue checks, for each port ``e`` of ``D'`` with ``q = q(e)``, where the first
 rule that matches drops the copy for ``e``:
 
-7. Lossless class (``q_cfg[c].lossless``): admit the copy.
-8. ``Qc[q] >= q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)``:
+7. Lossless queue (``q_cfg.lossless`` in the egress profile of ``q``): admit
+   the copy.
+8. ``Qc[q] >= q_cfg.min + alpha(q_cfg.alpha[color], FSc)``:
    ``DROP_QUEUE_CELLS``. Color 3 uses the red alpha.
-9. ``Qd[q] >= q_cfg[c].desc_min + alpha(q_cfg[c].desc_alpha, FDc)``:
+9. ``Qd[q] >= q_cfg.desc_min + alpha(q_cfg.desc_alpha, FDc)``:
    ``DROP_QUEUE_DESC``.
 10. Otherwise admit the copy.
 
 The admitted copies form the set ``A``. When ``A`` is empty the packet is
-dropped and counted by its copies only. ``Qc``, ``Qd``, ``Dused`` and
-``Pused`` are the values before the packet, every sum is computed wide enough
-not to overflow, and ``|X|`` is the number of ports in ``X``.
+dropped and counted by its copies only. ``Qc``, ``Qd``, ``Dused``, ``Pused``
+and ``Pcnt`` are the values before the packet, every sum is computed wide
+enough not to overflow, and ``|X|`` is the number of ports in ``X``. A
+dequeue or the release of a pending entry may reach these values up to two
+cycles late. This can only make a decision stricter, or divert a unicast
+packet whose ``Pcnt`` has just returned to zero.
+
+Two packets decided in one cycle may come from one ingress port and may have
+overlapping destination sets. Lane 1 then sees the copies, cells and pending
+entry of lane 0 exactly as if it had been decided in the next cycle.
 
 On admission each copy gets its own mark, and the counts are updated:
 
 ::
 
-   mark(e)    = ecn and Qc[q(e)] >= q_cfg[c].mark      for e in A
+   mark(e)    = ecn and Qc[q(e)] >= q_cfg.mark      for e in A, with the profile of q(e)
    Qc[q(e)]  += cells                                   for e in A
    Qd[q(e)]  += 1                                       for e in A
    Dpg[p][g] += |A|
    Dused     += |A|
    Pused     += 1, Ppg[p][g] += 1, Pcnt[p][c] += 1      with a pending entry
 
-Each copy is appended to its queue and is sent with ``o_tx_tuser`` equal to
-its mark. A marked copy is counted in ``Q_MARK_COUNT`` of its queue.
+A packet that needs no pending entry is appended to its queue at once.
+Every other admitted packet takes one pending entry, and its copies are
+appended from there (see `Replication`_). Each copy is sent with
+``o_tx_tuser`` equal to its own mark. A marked copy is counted in
+``Q_MARK_COUNT`` of its queue.
 
 A packet dropped by a packet check is counted once under its reason
 (``DROP_COUNT``), and also in ``Q_DROP_COUNT`` of queue ``q(dest)`` when it
 is unicast with ``dest < NUM_PORTS``. A copy dropped by a copy or queue check
 is counted once under its reason and once in ``Q_DROP_COUNT`` of its queue.
+This holds for unicast packets too, which have one copy. The copies dropped
+by rules 3 and 4 stay counted when rule 5 or 6 then drops the packet.
 A packet with no admitted copy has its written cells, if any, released, and
 they return to (``p``, ``g``) as they are freed. Released cells are freed at
 up to two per cycle, shared with the frees of egress, so a sustained stream
@@ -696,7 +753,10 @@ code reason                  cause
 ==== ======================= ===============================================
 
 A ``DROP_HEADROOM`` drop also sets the ``HEADROOM_DROP`` interrupt status,
-because it means the headroom was sized too small.
+because it means the headroom was sized too small. A ``DROP_PENDING_FULL``
+drop of a packet of a lossless group sets the ``PENDING_FULL`` interrupt
+status, because the pending reserve or the pending XOFF thresholds are too
+small.
 
 Configuration changes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -732,13 +792,24 @@ The factor 2/149 is the worst-case number of cells per wire byte, since a
 cells of the ingress port, the write pipeline, and the beats accepted during
 the XOFF latency).
 
-As an example, take 100 m of cable at 5 ns/m and a response of 3,840 bytes.
-The one-way delay of 500 ns is 1,563 bytes at 25 Gb/s, rounded up.
+Because the headroom is part of the ingress profile, ports with different
+cable lengths use different profiles. As an example, take lossless group 3,
+a response of 3,840 bytes and cable at 5 ns/m. Port 0 has 10 m of cable, so
+its one-way delay of 50 ns is 157 bytes at 25 Gb/s, rounded up. Port 1 has
+100 m, so its delay of 500 ns is 1,563 bytes.
 
 ::
 
-   W        = 2 * 1563 + 3840 + 2 * 9236 + 84 = 25522
-   headroom = ceil(51044 / 149) + 8 = 343 + 8 = 351 cells
+   port 0:  W = 2 * 157  + 3840 + 2 * 9236 + 84 = 22710
+            headroom = ceil(45420 / 149) + 8 = 305 + 8 = 313 cells
+   port 1:  W = 2 * 1563 + 3840 + 2 * 9236 + 84 = 25522
+            headroom = ceil(51044 / 149) + 8 = 343 + 8 = 351 cells
+
+Port 0 keeps its default ``pg_profile[0][3] = 3``, and ``pg_cfg[3]`` is
+programmed lossless with a headroom of 313. Profile 5, when group 5 is not
+used, is programmed as a copy of profile 3 with a headroom of 351, and
+``pg_profile[1][3] = 5`` moves port 1 onto it. The buffer then reserves 664
+headroom cells for group 3 of the two ports instead of 702.
 
 Ordering
 --------
@@ -761,19 +832,34 @@ Scheduling
 ----------
 
 Each egress port has its own scheduler over the ``NUM_CLASSES`` queues of the
-port. Every queue has two settings in the scheduler registers:
+port. Every queue has a scheduling group, a DWRR quantum and two shapers in
+the scheduler registers, and every port has one shaper (see `Shaping`_):
 
-=========== ====== =========================================================
-setting     width  meaning
-=========== ====== =========================================================
-``group``   3      scheduling group, a larger number is served first
-``quantum`` 16     DWRR quantum, in bytes
-=========== ====== =========================================================
+================ ====== ====================================================
+setting          width  meaning
+================ ====== ====================================================
+``group``        3      scheduling group, a larger number is served first
+``quantum``      16     DWRR quantum, in bytes
+``min_shaper``   40     minimum rate of the queue
+``max_shaper``   40     maximum rate of the queue
+================ ====== ====================================================
 
-A queue is eligible when it holds a packet and its class is not paused. The
-scheduler serves the highest group that has an eligible queue, with strict
-priority between groups. Within a group, the queues are served by deficit
-round robin in bytes, one packet per turn: the turn passes to the next
+A queue is eligible when it holds a packet, its class is not paused (see
+`Pause`_) or the watchdog forwards it, neither its maximum shaper nor its
+port shaper is below zero, and no earlier selection waits for its charge
+(see `Shaping`_). A queue of a port under flush, or a queue that the
+watchdog drains, is eligible whenever it holds a packet, regardless of pause
+and tokens.
+
+Among the eligible queues of a port, the scheduler selects in this order:
+
+1. Queues below their minimum rate, the highest group first. Within one
+   group the turn rotates among them after every selection.
+2. The other queues, the highest group first, with strict priority between
+   groups.
+3. Within a group, deficit round robin in bytes.
+
+Deficit round robin serves one packet per turn. The turn passes to the next
 eligible queue of the group with a positive deficit after every selection,
 so the packets of a round are interleaved rather than sent a quantum at a
 time. When no eligible queue of the group has a positive deficit, the round
@@ -781,18 +867,75 @@ ends and every queue of the group that holds packets and whose deficit is at
 most its quantum adds its quantum. The bytes of a packet are charged to the
 deficit after the packet is selected, so a deficit can become negative, and
 the debt is carried into the next round. A queue that becomes empty loses a
-positive deficit. The exact order between the queues of one group is not
-specified beyond the shares below.
+positive deficit and keeps a negative one. A queue that holds packets never
+loses its deficit, including while its next packet is being fetched. A
+packet selected under the minimum rate (step 1) is charged to the minimum
+shaper and not to the deficit. The exact order between the queues of one
+group is not specified beyond the shares below.
 
 Backlogged queues of one group receive byte shares in proportion to their
 quanta. Over every window of 256 KB sent on a port, the share of each
 backlogged queue of the group differs from ``quantum / sum of quanta`` by at
-most 0.02, measured with packets of 64 to 1,518 bytes. Software must program
-a quantum of at least 1. With a quantum of zero the order of service within
-the group is undefined, although no packet is lost.
+most 0.02, measured with packets of 64 to 1,518 bytes and quanta whose ratio
+is at most 1:16. The same holds inside a port shaper below line rate.
+Software must program a quantum of at least 1. With a quantum of zero the
+order of service within the group is undefined, although no packet is lost.
 
-Shapers (minimum and maximum rates per queue, and a port shaper) are not part
-of this build.
+Shaping
+-------
+
+Every queue has a minimum and a maximum shaper, and every egress port has a
+port shaper. Each is a token bucket that counts bytes on the wire, that is
+the packet's bytes plus 20 bytes of preamble and gap, and has two settings:
+
+========= ====== ==========================================================
+setting   width  meaning
+========= ====== ==========================================================
+``rate``  20     tokens added per cycle, in units of 1/65,536 byte
+``burst`` 20     bucket size, in bytes
+========= ====== ==========================================================
+
+A rate of ``R`` bits per second is programmed as
+``round(R / 8 / 425e6 * 65536)``. Line rate (25 Gb/s) is 481,882. The largest
+code, 1,048,575, is about 54 Gb/s. A rate of zero turns a minimum shaper off
+and removes the limit of a maximum or port shaper.
+
+Tokens are added in every cycle, up to the burst size. A bucket whose rate
+is zero is held full, so a shaper that is turned on starts with its burst.
+The bytes of a packet are taken from the buckets that apply to it once its
+descriptor has been read, after the packet is selected:
+
+* the port shaper and the maximum shaper of the queue, for every packet,
+* the minimum shaper of the queue, for a packet selected below the minimum
+  rate,
+* none of them, for a packet selected while its port is under flush or its
+  queue is drained by the watchdog.
+
+A queue is below its minimum rate while its minimum shaper is on and holds
+more than zero tokens. A maximum or port shaper with a nonzero rate stops
+selection while it holds fewer than zero tokens. Until a selection from a
+queue with a maximum shaper, or from a port with a port shaper, has been
+charged, no other packet of that queue or port is selected. A maximum or
+port bucket therefore falls below zero by at most one packet of 9,236 wire
+bytes, and a shaped queue or port is selected at most once every four
+cycles. The minimum shaper does not wait for its charges, so a minimum
+bucket falls below zero by at most two packets.
+
+Over any interval in which a queue stays backlogged and eligible apart from
+its maximum shaper, the bytes it sends differ from
+``rate * cycles / 65536`` by no more than the burst plus one packet. The
+burst must be at least one maximum packet plus the tokens of 8 cycles,
+otherwise the tokens that arrive while a selection is pending are lost at
+the bucket limit and the rate falls short. With such a burst the long-run
+rate is within 1% of the programmed rate from zero to line rate. A port
+cannot send more than line rate, so a shaper above line rate has no effect.
+
+A minimum rate is guaranteed only when the port has the capacity for it
+after the minimum rates of higher groups. A queue served through its
+minimum rate is still held by its maximum shaper and by the port shaper.
+
+A change to a shaper takes effect at the commit. Tokens above a new, smaller
+burst are removed in the next cycle.
 
 Pause
 -----
@@ -805,7 +948,10 @@ begins when its first beat is presented. Packets already selected are never
 held back, so a paused class never blocks another class. A packet that is
 being sent when pause rises completes.
 
-Pause has no effect on a port under flush.
+Pause has no effect on a port under flush, or on a queue that the watchdog
+forwards or drains (see `PFC watchdog`_). Pause takes precedence over the
+shapers: a paused queue is never selected because of its minimum rate, and
+its tokens keep filling up to the burst while it waits.
 
 Egress port flush
 -----------------
@@ -819,6 +965,17 @@ register. While the bit is set:
 * new packets for port ``p`` are dropped at admission as ``DROP_FLUSH``,
 * egress port ``p`` emits nothing for a discarded packet.
 
+A queue that the PFC watchdog drops (see `PFC watchdog`_) is drained in the
+same way, while the other queues of its port keep sending. A packet of that queue
+that has not begun when it reaches the front of its egress port is discarded
+whole and counted as ``DROP_WATCHDOG``, and a packet that has begun is sent
+whole.
+
+Discarded packets are freed through the release path that also frees dropped
+packets. A flush never stops admission on the other ports, because
+discarded packets may fill at most the part of the release path that
+admission does not need.
+
 A packet whose first beat has been presented is completed before the flush
 takes the port. A packet that was selected but has not begun is either sent
 whole or discarded and counted, never both, and which one happens is not
@@ -830,6 +987,70 @@ empty and no admitted packet for the port is still in flight between the
 decision and its queue. Bit ``p`` of ``FLUSH_DONE`` is then set, together with
 the ``FLUSH_DONE`` interrupt status. Clearing the flush bit returns the port
 to normal operation, and packets admitted from then on are sent as usual.
+
+PFC watchdog
+------------
+
+The watchdog detects a queue that a pause storm holds back. Each queue
+``q`` of port ``p`` and class ``c`` has a timer that counts prescaler ticks
+while all of the following hold, and restarts from zero as soon as one of
+them does not:
+
+* ``wd_cfg[c].enable`` is set,
+* ``i_pause[p][c]`` is high,
+* the queue holds a packet,
+* port ``p`` is not under flush.
+
+The prescaler is shared by every queue. It ticks once every
+``wd_prescale + 1`` cycles, counting from the end of reset, where
+``wd_prescale`` is a 16-bit setting that takes effect at the commit. Every
+class has these settings:
+
+=============== ====== ====================================================
+setting         width  meaning
+=============== ====== ====================================================
+``enable``      1      the watchdog runs for the class
+``drop``        1      action in the storm state: 1 drains the queue,
+                       0 forwards it regardless of pause
+``time_limit``  16     ticks until the storm state is entered
+``recovery``    16     ticks without pause until the storm state is left
+=============== ====== ====================================================
+
+With ``wd_prescale = 424`` a tick is one microsecond, so the time limit
+ranges from 1 us to 65 ms. The largest prescaler, 65,535, gives about
+154 us per tick and 10 s for the largest time limit.
+
+When the timer has counted ``time_limit`` ticks and the condition still
+holds in the next cycle, the queue enters the storm state. Let the condition
+hold from cycle ``s`` on, and let ``t`` be the cycle of the
+``time_limit``-th tick counted from ``s`` (the tick in cycle ``s`` counts).
+The storm state, with its action, is visible from cycle ``t + 2``. Because
+the prescaler phase is free, ``t + 2`` lies between
+``s + (time_limit - 1) * (wd_prescale + 1) + 2`` and
+``s + time_limit * (wd_prescale + 1) + 1``. No storm is entered unless the
+condition holds in every cycle from ``s`` to ``t + 1``. A ``time_limit`` of
+zero makes the storm state visible from cycle ``s + 1``.
+
+The action is taken from ``drop`` when the storm state is entered and is
+kept until it is left:
+
+* Drop: the scheduler drains the queue as it drains a flushed port, every
+  packet of the queue is discarded and counted as ``DROP_WATCHDOG``, and new
+  copies for the queue are dropped at admission as ``DROP_WATCHDOG``.
+* Forward: the queue is scheduled as if its class were not paused. Its
+  shapers still apply.
+
+The storm state is left when the queue's pause has been low for
+``recovery`` ticks and is still low in the next cycle, counted in the same
+way as the time limit, so the state ends in cycle ``t + 2`` after the
+``recovery``-th tick ``t``. With a recovery of zero it ends in the cycle after
+the first cycle in which pause is low. A pause that rises again during
+recovery restarts the count. Clearing ``enable`` ends the storm state in the
+next cycle. A port flush does not end a storm. A packet that has begun is
+always completed, because egress decides at the first beat of a packet
+whether it is sent or discarded. Entering and leaving
+the storm state are both counted per queue by the register block, which can
+also raise an interrupt for them (see the register map).
 
 Reset and initialization
 ------------------------
@@ -921,7 +1142,7 @@ The block guarantees the following at its ports:
 * Lossy traffic is dropped or marked only at the decision, never mid-packet.
 * At every decision of a lossy packet to queue ``q``, the queue after the
   decision holds at most
-  ``q_cfg[c].min + alpha(q_cfg[c].alpha[color], FSc)`` cells plus the cells of
+  ``q_cfg.min + alpha(q_cfg.alpha[color], FSc)`` cells plus the cells of
   one packet.
 
 Performance
@@ -984,8 +1205,8 @@ copy has reached its queue.
 The last ``glb.pend_reserve`` entries can be taken only by packets of
 lossless priority groups. Each (ingress port, priority group) counts its
 entries in ``Ppg[p][g]``, and for a lossless group XOFF also rises when
-``Ppg[p][g] >= pg_cfg[g].pend_xoff`` and is released only when
-``Ppg[p][g] < pg_cfg[g].pend_xon`` as well as the other XON conditions (see
+``Ppg[p][g] >= pg_cfg.pend_xoff`` and is released only when
+``Ppg[p][g] < pg_cfg.pend_xon`` as well as the other XON conditions (see
 `XOFF`_). Lossy multicast can therefore never take the entries that a
 lossless port needs, and no packet ever waits in its ingress port for an
 entry: a lossy packet without an entry is dropped at its decision as
