@@ -22,7 +22,8 @@ INCAST_CLASS = 0
 TENANTS = {1: 100, 2: 200}
 TENANT_FRAME = 1024
 
-PROFILES_NOT_WIRED = "tn_top does not yet select admission thresholds through profiles"
+PROFILE_CASE = ("headroom follows the group's own profile, not PG_PROFILE, on the integrated "
+                "top (case in adm)")
 LOSSLESS_GROUP = 3
 RESPONSE_BYTES = 3840
 # (ingress port, cable in metres, ingress profile)
@@ -175,6 +176,12 @@ async def cable_episode(env, swap):
     for (port, _, _), profile in zip(CABLES, profiles):
         await regs.write("PG_PROFILE", profile, port=port, entry=LOSSLESS_GROUP)
     await regs.commit()
+    for (port, _, profile), selected in zip(CABLES, profiles):
+        back = await regs.read("PG_PROFILE", port=port, entry=LOSSLESS_GROUP)
+        headroom = await regs.read("PG_HEADROOM", profile)
+        if back != selected or headroom != headrooms[port]:
+            env.scoreboard.error(f"PG_PROFILE[{port}][{LOSSLESS_GROUP}] reads {back}, "
+                                 f"PG_HEADROOM[{profile}] reads {headroom}")
 
     env.set_pause(HOT, LOSSLESS_GROUP, 1)
     senders = []
@@ -236,7 +243,7 @@ async def per_port_headroom(dut):
     env.assert_clean()
 
 
-@pytest.mark.xfail(strict=False, reason=PROFILES_NOT_WIRED)
+@pytest.mark.xfail(strict=False, reason=PROFILE_CASE)
 def test_per_port_headroom(monkeypatch):
     run_top_module(monkeypatch, "test_profiles", "small", "per_port_headroom")
 

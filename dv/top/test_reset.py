@@ -23,7 +23,6 @@ PEND_RESET = {"PEND_XOFF": 0x7FF, "PEND_XON": 0x7FF}
 NEW_GLOBAL = ("PEND_RESERVE", "PEND_USED", "PEND_WATERMARK", "GRP_INDEX", "GRP_PORTS",
               "GRP_CMD", "GRP_RD_DATA", "WD_PRESCALE", "WD_STORM_COUNT", "ERROR_STATUS")
 MAX_PORTS = 16
-NOT_WIRED = "tn_top does not yet contain the profile selects, shapers and watchdog"
 
 
 def global_reset_values(env):
@@ -332,7 +331,6 @@ async def reset_clears_new_state(dut):
     env.assert_clean()
 
 
-@pytest.mark.xfail(strict=False, reason=NOT_WIRED)
 @pytest.mark.parametrize("build", ("small", "full"))
 def test_reset_new_state(monkeypatch, build):
     run_top_module(monkeypatch, "test_reset", build, "reset_clears_new_state")

@@ -12,8 +12,6 @@ RATE_TOLERANCE = 0.01
 SHARE_TOLERANCE = 0.02
 WARMUP = 4000
 
-NOT_WIRED = "tn_top does not yet connect the shapers of tn_sch to the register block"
-
 
 def roomy_profile(num_classes):
     """Thresholds high enough that backlogged queues seldom drop."""
@@ -246,7 +244,7 @@ async def shaper_commit(dut):
 
 @cocotb.test()
 async def shapers_together(dut):
-    """A port shaper at 60% over a queue capped at 20%, a queue with a 10% minimum and an
+    """A port shaper at 60% over a queue capped at 10%, a queue with a 10% minimum and an
     unshaped queue, all backlogged in one DWRR group."""
     env, model, _ = make_env(dut, seed=113)
     env.watchdog(400000)
@@ -254,7 +252,7 @@ async def shapers_together(dut):
     pg, q = roomy_profile(env.num_classes)
     await program(env, model, pg_cfg=pg, q_cfg=q)
     port_code = rate_code(0.6 * LINE_RATE_BPS)
-    cap = rate_code(0.2 * LINE_RATE_BPS)
+    cap = rate_code(0.1 * LINE_RATE_BPS)
     floor = rate_code(0.1 * LINE_RATE_BPS)
     await set_queue_shaper(env, 0, 0, max_rate=cap, commit=False)
     await set_queue_shaper(env, 0, 1, min_rate=floor, commit=False)
@@ -269,11 +267,16 @@ async def shapers_together(dut):
     start, stop = begin + WARMUP, begin + length
     rates = {cls: wire_rate(env, 0, cls, start, stop)[0] for cls in (0, 1, 2)}
     check_rate(env, "port total", sum(rates.values()), rate_bps(port_code), figures)
+
+    # Packets sent under the minimum rate are not charged to the deficit, so the queue
+    # with a minimum gets its floor on top of an even DWRR share of the rest, and the
+    # cap binds because it is below that share.
+    rest = rate_bps(port_code) - rate_bps(floor)
+    assert rate_bps(cap) < rest / 3
+    even = (rest - rate_bps(cap)) / 2
     check_rate(env, "capped queue", rates[0], rate_bps(cap), figures)
-    # the remaining 40% is split evenly, which also meets the 10% minimum
-    remaining = rate_bps(port_code) - rate_bps(cap)
-    check_rate(env, "queue with a minimum", rates[1], remaining / 2, figures)
-    check_rate(env, "unshaped queue", rates[2], remaining / 2, figures)
+    check_rate(env, "queue with a minimum", rates[1], rate_bps(floor) + even, figures)
+    check_rate(env, "unshaped queue", rates[2], even, figures)
     await finish_shaped(env)
     record_result(f"shapers_together_{env.num_ports}ports", figures)
     env.assert_clean()
@@ -283,7 +286,6 @@ SHAPING_TESTS = ("max_shaper_rates", "min_guarantee", "port_shaper_dwrr", "shape
                  "shapers_together")
 
 
-@pytest.mark.xfail(strict=False, reason=NOT_WIRED)
 @pytest.mark.parametrize("testcase", SHAPING_TESTS)
 def test_shaping(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_shaping", "small", testcase)

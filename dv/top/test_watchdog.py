@@ -9,7 +9,6 @@ from test_irq import timed_write
 from tn_env import record_result, run_top_module
 from model.tn_model import PgCfg, QCfg, watchdog_safe_length, watchdog_window
 
-NOT_WIRED = "tn_top does not yet contain the PFC watchdog"
 WATCHED = 3
 NEIGHBOR_CLASS = 1
 EGRESS = 0
@@ -296,7 +295,6 @@ WATCHDOG_TESTS = ("watchdog_drop", "watchdog_forward", "watchdog_short_pause",
                   "watchdog_flush")
 
 
-@pytest.mark.xfail(strict=False, reason=NOT_WIRED)
 @pytest.mark.parametrize("testcase", WATCHDOG_TESTS)
 def test_watchdog(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_watchdog", "small", testcase)
