@@ -14,6 +14,7 @@ VICTIM = 0
 TARGET = 0.99
 WARMUP = 2000
 FILL_SIZE = 1518
+MIN_WINDOW = 10000
 
 # backlog of the flushed port before the flush, in cells, by build
 BACKLOG = {4: 2000, 16: 4000}
@@ -100,6 +101,12 @@ async def flush_isolation(dut):
     env.log.info(f"flush progress (cycles, victim cells, free cells): {progress}")
     stop = done_cycle if done_cycle is not None else env.cycle
     rate = held / (stop - flush_start)
+
+    # a short flush is measured over a longer window, so that the latency through the
+    # block does not count against the other ports
+    window_end = max(stop, flush_start + MIN_WINDOW)
+    if window_end > env.cycle:
+        await ClockCycles(dut.clk, window_end - env.cycle)
     delivered = list(env.tx_window_bytes)
     received = list(env.rx_window_bytes)
     if done_cycle is None:
@@ -110,10 +117,10 @@ async def flush_isolation(dut):
     # the others against an ideal switch fed at the offered times
     rows = {}
     for port in others:
-        ideal = offered_ideal(steady, port, flush_start, stop)
+        ideal = offered_ideal(steady, port, flush_start, window_end)
         offered_in = sum(pkt.size for pkt in steady
                          if pkt.port == port and flush_start <= pkt.start_cycle
-                         and pkt.start_cycle + traffic.wire_cycles(pkt.size) <= stop)
+                         and pkt.start_cycle + traffic.wire_cycles(pkt.size) <= window_end)
         rows[port] = {"egress_ratio": delivered[port] / ideal if ideal else 1.0,
                       "ingress_ratio": received[port] / offered_in if offered_in else 1.0}
         if delivered[port] < TARGET * ideal:
@@ -153,6 +160,7 @@ async def flush_isolation(dut):
                  f"{[round(row['ingress_ratio'], 4) for row in rows.values()]}")
     record_result(f"flush_isolation_{env.num_ports}ports", {
         "backlog_cells": held, "flush_cycles": stop - flush_start, "flushed_packets": count,
+        "window_cycles": window_end - flush_start,
         "discard_cells_per_cycle": rate, "progress": progress,
         "per_port": rows, "worst_egress_ratio": worst})
     env.assert_clean()
