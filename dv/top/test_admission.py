@@ -893,14 +893,11 @@ async def test_flush_during_traffic(dut):
 # pytest entry points
 
 ROOT = Path(__file__).resolve().parents[2]
-COPY_DROPS_UNCOUNTED = pytest.mark.xfail(
-    strict=False, reason="copy drops at admission (flush, queue cells, queue descriptors) leave "
-    "tn_adm on o_copy_drop, which tn_csr does not count yet")
-SMALL_TESTS = [pytest.param("test_exact_admission", marks=COPY_DROPS_UNCOUNTED),
+SMALL_TESTS = ["test_exact_admission",
                "test_lossy_pool_then_lossless", "test_lossless_incast_129",
                "test_repeated_xoff_paused", "test_pause_offsets",
                "test_register_access_during_traffic",
-               pytest.param("test_flush_during_traffic", marks=COPY_DROPS_UNCOUNTED)]
+               "test_flush_during_traffic"]
 
 
 def run_build(monkeypatch, params, name, testcase):
@@ -920,9 +917,7 @@ def test_admission_small(monkeypatch, testcase):
 
 
 @pytest.mark.slow
-@pytest.mark.parametrize("testcase", [pytest.param("test_exact_admission",
-                                                   marks=COPY_DROPS_UNCOUNTED),
-                                      "test_hot_spot_incast"])
+@pytest.mark.parametrize("testcase", ["test_exact_admission", "test_hot_spot_incast"])
 def test_admission_full(monkeypatch, testcase):
     monkeypatch.setenv("TN_EXACT_COUNT", "120")
     run_build(monkeypatch, FULL, "top_full", testcase)

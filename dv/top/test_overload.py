@@ -342,9 +342,6 @@ def run_overload(monkeypatch, params, build_name, testcase):
     )
 
 
-@pytest.mark.xfail(strict=False,
-                   reason="queue drops at admission leave tn_adm on o_copy_drop, which tn_csr "
-                   "does not count yet")
 @pytest.mark.parametrize("build", ("small", "full"))
 def test_lossy_overload(monkeypatch, build):
     params = {"small": SMALL, "full": FULL}[build]

@@ -22,8 +22,6 @@ INCAST_CLASS = 0
 TENANTS = {1: 100, 2: 200}
 TENANT_FRAME = 1024
 
-PROFILE_CASE = ("headroom follows the group's own profile, not PG_PROFILE, on the integrated "
-                "top (case in adm)")
 LOSSLESS_GROUP = 3
 RESPONSE_BYTES = 3840
 # (ingress port, cable in metres, ingress profile)
@@ -243,7 +241,6 @@ async def per_port_headroom(dut):
     env.assert_clean()
 
 
-@pytest.mark.xfail(strict=False, reason=PROFILE_CASE)
 def test_per_port_headroom(monkeypatch):
     run_top_module(monkeypatch, "test_profiles", "small", "per_port_headroom")
 
