@@ -1048,9 +1048,10 @@ the first cycle in which pause is low. A pause that rises again during
 recovery restarts the count. Clearing ``enable`` ends the storm state in the
 next cycle. A port flush does not end a storm. A packet that has begun is
 always completed, because egress decides at the first beat of a packet
-whether it is sent or discarded. Entering and leaving
-the storm state are both counted per queue by the register block, which can
-also raise an interrupt for them (see the register map).
+whether it is sent or discarded. Every entry into the storm state is
+counted in ``WD_STORM_COUNT``, the storm state of each queue reads in
+``WD_STATE``, and entering and leaving the storm state set the ``WD_STORM``
+and ``WD_RESTORE`` interrupt status bits (see `Registers`_).
 
 Reset and initialization
 ------------------------

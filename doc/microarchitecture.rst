@@ -89,13 +89,17 @@ Admission
 
 tn_adm takes two descriptors per cycle. It charges ingress cells from
 ``i_charge`` as they are written and returns them from ``i_free`` as they
-are freed. At the packet's decision it drops the packet or emits one
-``tn_enq_t`` per admitted copy on ``o_enq`` (lane order kept), and one
-``tn_rel_t`` for every dropped packet with at least one written cell on
-``o_rel``. Every drop gives one ``o_drop_evt`` (``queue_valid`` set when the
-packet had a valid unicast queue). Every admitted copy that is marked gives
-one ``o_mark_evt``. ``i_enq_ready`` (tn_qm) and ``i_rel_ready`` (tn_egr)
-follow the ``PKT_SKID`` rule.
+are freed. At the packet's decision it drops the packet, or sends a unicast
+packet straight to tn_qm on ``o_enq`` (lane order kept), or pushes a
+multicast or diverted unicast packet into the pending queue of tn_mcr on
+``o_pend``. A dropped packet with at least one written cell gives one
+``tn_rel_t`` on ``o_rel``. A drop of the whole packet gives one
+``o_drop_evt`` (``queue_valid`` set for a unicast packet with a valid
+destination port), and copies dropped at the egress ports are reported as
+port masks per reason on ``o_copy_drop``. Marked copies are reported as a
+port mask on ``o_mark_evt``. ``i_enq_ready`` (tn_qm) and ``i_rel_ready``
+(tn_egr) follow the ``PKT_SKID`` rule, and ``i_hold`` (tn_mcr) lowers
+``o_pkt_ready`` like them.
 
 ``i_deq`` carries every dequeued descriptor from tn_qm. At that point
 tn_adm returns the queue's cells (``desc.cells``) and one descriptor to the
@@ -103,13 +107,14 @@ queue, to the ingress (port, group) of the descriptor, and to the global
 descriptor count.
 
 ``o_port_busy[p]`` is set while a packet for egress port ``p`` is between
-tn_adm's decision and its enqueue output.
+tn_adm's flush check and its output. ``i_pend_done`` from tn_mcr returns
+pending entries to the counts ``Pused``, ``Ppg`` and ``Pcnt``.
 
 Queues
 ------
 
-tn_qm takes four enqueue lanes (0 and 1 from tn_adm, 2 and 3 reserved for
-multicast copies) and keeps lane order for enqueues to one queue in one
+tn_qm takes four enqueue lanes (0 and 1 from tn_adm, 2 and 3 from tn_mcr)
+and keeps lane order for enqueues to one queue in one
 cycle. ``o_enq_ready`` follows the ``PKT_SKID`` rule; when it must stall,
 all lanes stall together, so a later packet never overtakes an earlier one.
 
@@ -221,6 +226,7 @@ tn_fl.
 Initialization
 --------------
 
-tn_fl and tn_qm rebuild their free lists after reset and raise
-``o_init_done`` when they are finished. Until both are done, tn_ing keeps
-``o_rx_tready`` and ``o_meta_ready`` low.
+tn_fl and tn_qm rebuild their free lists after reset, and tn_mcr clears the
+group table and the reference counts. Each raises ``o_init_done`` when it is
+finished. Until all three are done, tn_ing keeps ``o_rx_tready`` and
+``o_meta_ready`` low.
