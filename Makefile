@@ -33,7 +33,7 @@ elab:
 	YOSYS_ELAB_SMALL=1 yosys -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
 
 formal:
-	bash dv/formal/run.sh
+	JOBS=$(JOBS) bash dv/formal/run.sh
 
 mutants:
 	python3 dv/mutants/run_mutants.py
