@@ -110,7 +110,7 @@ def main():
             next_id += 1
 
     with TABLE.open("w", newline="") as fh:
-        writer = csv.DictWriter(fh, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(fh, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows + new_rows)
     print(f"added {len(new_rows)} rows for {args.unit}")
