@@ -37,9 +37,19 @@ splitnets on
 {gold}
 [gate]
 {gate}
-{match}{collect}[strategy sat]
+{match}{collect}{partition}{strategies}"""
+
+STRATEGY_SAT = """[strategy sat]
 use sat
 depth 5
+"""
+
+# abc hashes the identical gold and gate cones together before pdr runs, so a partition the
+# fault cannot reach is proved at once; the sat strategy takes minutes on the wide queue cones
+STRATEGY_PDR = """[strategy pdr]
+use sby
+engine abc pdr
+timeout 300
 """
 
 # the ram wrappers stay black boxes, so their ports are compared and their contents are not
@@ -57,6 +67,11 @@ UNMATCHED = {
 BOUND = {
     "20": ("o_init_done",),
 }
+
+# rows too slow with one partition per bit and sat alone get one partition per net and pdr
+# first; the cut points stay those of the bit-wise run
+MERGED = {"20"}
+MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
@@ -96,9 +111,13 @@ def eqy_script(row, rtl):
                               files=" ".join(str(folder / n) for n in names))
                   for folder in (ROOT / "rtl", rtl))
     bound = "".join(f"bind {n}\n" for n in BOUND.get(row["id"], ()))
+    merged = row["id"] in MERGED
+    partition = f"[partition {row['test']}]\n{MERGE_BITS}\n\n" if merged else ""
     return EQY_SCRIPT.format(gold=gold, gate=gate,
                              match=f"[match {row['test']}]\n{match}\n" if match else "",
-                             collect=f"[collect {row['test']}]\n{bound}\n" if bound else "")
+                             collect=f"[collect {row['test']}]\n{bound}\n" if bound else "",
+                             partition=partition,
+                             strategies=(STRATEGY_PDR + "\n" if merged else "") + STRATEGY_SAT)
 
 
 def run_one(row):
