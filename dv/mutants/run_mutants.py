@@ -3,6 +3,7 @@
 
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -159,7 +160,10 @@ def run_one(row):
     except subprocess.TimeoutExpired:
         return row, "timed out" + moved
     (work / "pytest.log").write_text(test.stdout + test.stderr)
-    if test.returncode == 1:
+    # a kill needs a cocotb testcase that ran and failed, so a failed build or a misspelt
+    # testcase name is reported as an error
+    failed = set(re.findall(r"\*\* \S+?\.(\w+) +FAIL ", test.stdout))
+    if test.returncode == 1 and failed and (not cases or failed & set(cases.split(","))):
         return row, "killed" + moved
     if test.returncode == 0:
         return row, "survived" + moved
