@@ -69,9 +69,16 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
                 timescale=("1ns", "1ps"),
             )
             stamp_file.write_text(stamp)
-    # the mutation runner narrows a unit test to the testcase that kills its mutant
-    if testcase is None and os.environ.get("TN_TESTCASE"):
-        testcase = os.environ["TN_TESTCASE"].split(",")
+    # the mutation runner narrows a unit test to the testcases that kill its mutant, also
+    # when the test gives its own list
+    if os.environ.get("TN_TESTCASE"):
+        named = os.environ["TN_TESTCASE"].split(",")
+        if testcase is not None:
+            listed = [testcase] if isinstance(testcase, str) else list(testcase)
+            named = [name for name in named if name in listed]
+            if not named:
+                raise RuntimeError(f"TN_TESTCASE names none of {listed}")
+        testcase = named
     test_dir = build_dir / "runs" / test_name if test_name else build_dir
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join(

@@ -187,8 +187,10 @@ def main():
         print("no mutants enabled")
         return 1
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
+    # the proofs are the longest jobs, so they start first
+    order = sorted(rows, key=lambda r: r["ci"] != "eqy")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        results = sorted(pool.map(run_one, order), key=lambda result: int(result[0]["id"]))
     bad = 0
     for row, outcome in results:
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {outcome}")
