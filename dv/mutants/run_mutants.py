@@ -3,6 +3,7 @@
 
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -37,9 +38,19 @@ splitnets on
 {gold}
 [gate]
 {gate}
-{match}{collect}[strategy sat]
+{match}{collect}{partition}{strategies}"""
+
+STRATEGY_SAT = """[strategy sat]
 use sat
 depth 5
+"""
+
+# abc hashes the identical gold and gate cones together before pdr runs, so a partition the
+# fault cannot reach is proved at once; the sat strategy takes minutes on the wide queue cones
+STRATEGY_PDR = """[strategy pdr]
+use sby
+engine abc pdr
+timeout 300
 """
 
 # the ram wrappers stay black boxes, so their ports are compared and their contents are not
@@ -57,6 +68,11 @@ UNMATCHED = {
 BOUND = {
     "20": ("o_init_done",),
 }
+
+# rows too slow with one partition per bit and sat alone get one partition per net and pdr
+# first; the cut points stay those of the bit-wise run
+MERGED = {"20"}
+MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
@@ -96,9 +112,13 @@ def eqy_script(row, rtl):
                               files=" ".join(str(folder / n) for n in names))
                   for folder in (ROOT / "rtl", rtl))
     bound = "".join(f"bind {n}\n" for n in BOUND.get(row["id"], ()))
+    merged = row["id"] in MERGED
+    partition = f"[partition {row['test']}]\n{MERGE_BITS}\n\n" if merged else ""
     return EQY_SCRIPT.format(gold=gold, gate=gate,
                              match=f"[match {row['test']}]\n{match}\n" if match else "",
-                             collect=f"[collect {row['test']}]\n{bound}\n" if bound else "")
+                             collect=f"[collect {row['test']}]\n{bound}\n" if bound else "",
+                             partition=partition,
+                             strategies=(STRATEGY_PDR + "\n" if merged else "") + STRATEGY_SAT)
 
 
 def run_one(row):
@@ -140,7 +160,10 @@ def run_one(row):
     except subprocess.TimeoutExpired:
         return row, "timed out" + moved
     (work / "pytest.log").write_text(test.stdout + test.stderr)
-    if test.returncode == 1:
+    # a kill needs a cocotb testcase that ran and failed, so a failed build or a misspelt
+    # testcase name is reported as an error
+    failed = set(re.findall(r"\*\* \S+?\.(\w+) +FAIL ", test.stdout))
+    if test.returncode == 1 and failed and (not cases or failed & set(cases.split(","))):
         return row, "killed" + moved
     if test.returncode == 0:
         return row, "survived" + moved
@@ -164,8 +187,10 @@ def main():
         print("no mutants enabled")
         return 1
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
+    # the proofs are the longest jobs, so they start first
+    order = sorted(rows, key=lambda r: r["ci"] != "eqy")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        results = sorted(pool.map(run_one, order), key=lambda result: int(result[0]["id"]))
     bad = 0
     for row, outcome in results:
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {outcome}")
