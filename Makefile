@@ -36,7 +36,7 @@ formal:
 	JOBS=$(JOBS) bash dv/formal/run.sh
 
 mutants:
-	python3 dv/mutants/run_mutants.py
+	MUTANT_JOBS=$(JOBS) python3 dv/mutants/run_mutants.py
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }

@@ -140,7 +140,8 @@ def run_one(row):
         script = work / "mutant.eqy"
         script.write_text(eqy_script(row, rtl))
         try:
-            proof = subprocess.run(["eqy", "-f", "-j", "4", "-d", str(work / "eqy"),
+            jobs = str(min(4, int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))))
+            proof = subprocess.run(["eqy", "-f", "-j", jobs, "-d", str(work / "eqy"),
                                     str(script)], cwd=work, capture_output=True, text=True,
                                    timeout=EQY_TIME_LIMIT)
         except subprocess.TimeoutExpired:
