@@ -15,7 +15,10 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-check: lint test elab formal mutants
+# the three long targets run side by side, so one's tail fills the others' idle cores
+check:
+	$(MAKE) lint elab
+	$(MAKE) -j3 --output-sync=target test formal mutants
 
 lint:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
