@@ -10,7 +10,7 @@ BUILD     := build
 JOBS      ?= $(shell nproc)
 ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check lint test elab formal mutants synth pnr clean
+.PHONY: all check lint test elab formal mutants synth synth-units pnr clean
 
 all: lint test elab
 
@@ -42,6 +42,16 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
 	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
 	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl RUN_LOG_NAME_STEM=1_3_timing run
+
+# each unit synthesized and timed on its own at the small size, one at a time
+# on two threads, summary in build/units/logs/asap7/<unit>/small/1_4_unit.log
+UNITS     := tn_arb tn_wd tn_fl tn_sch tn_mcr tn_csr tn_ing tn_adm tn_buf tn_egr tn_qm
+UNIT_FLOW  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_UNIT=$(unit)
+
+synth-units:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	$(foreach unit,$(UNITS),$(UNIT_FLOW) synth && \
+	  $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run &&) true
 
 # small end of every range (4 ports, 4,096 cells, 4 classes, 256 groups)
 # stops at global route because detailed routing of this many cells does not

@@ -1,7 +1,15 @@
 TN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM    = asap7
+
+# TN_UNIT names one unit to synthesize or lay out on its own at the small size
+TN_UNIT ?=
+ifneq ($(TN_UNIT),)
+export DESIGN_NAME = $(TN_UNIT)
+TN_SIZE = small
+else
 export DESIGN_NAME = tn_top
+endif
 
 export VERILOG_FILES   = $(addprefix $(TN_ROOT)/,$(shell grep -v '^//' $(TN_ROOT)/rtl/tn_top.f))
 export SDC_FILE        = $(TN_ROOT)/syn/constraint.sdc
@@ -11,7 +19,9 @@ export VERILOG_DEFINES = -D TN_ASAP7
 TN_SIZE ?= full
 export FLOW_VARIANT = $(TN_SIZE)
 ifeq ($(TN_SIZE),small)
-export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CELLS 4096 NUM_CLASSES 4 NUM_GROUPS 256
+# slang ignores a parameter the top module does not have, so every unit takes
+# the same list, NUM_REQ sizes tn_arb as tn_top does
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CELLS 4096 NUM_CLASSES 4 NUM_GROUPS 256 NUM_REQ 4
 else
 export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUPS 4096
 # map each unit on its own with the single-pass area script, because abc on

@@ -1,5 +1,3 @@
-current_design tn_top
-
 # the flow reads clk_period to give abc its delay target
 set clk_period 2353
 set input_delay_max [expr {$clk_period * 0.20}]

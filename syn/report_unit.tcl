@@ -1,0 +1,59 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# depth counts the cells a path passes through between its start and end points
+proc path_summary {label path_end} {
+  if {$path_end eq ""} {
+    puts "$label none"
+    return
+  }
+  set start_pin [get_property $path_end startpoint]
+  set start_inst ""
+  if {![get_property $start_pin is_port]} {
+    set start_inst [get_full_name [$start_pin instance]]
+  }
+  set depth 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin is_port] || [get_property $pin direction] ne "output"} {
+      continue
+    }
+    if {[get_full_name [$pin instance]] ne $start_inst} {
+      incr depth
+    }
+  }
+  puts "$label slack (ps) [format %.0f [get_property $path_end slack]]"
+  puts "$label start [get_full_name $start_pin]"
+  puts "$label end [get_full_name [get_property $path_end endpoint]]"
+  puts "$label depth $depth"
+}
+
+set cells 0
+set flops 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [[$inst getMaster] getName]
+  incr cells
+  if {[string match "DFF*" $master]} {
+    incr flops
+  }
+  if {[string match "fake*" $master]} {
+    incr macros
+  }
+}
+
+puts "unit $::env(DESIGN_NAME)"
+puts "cells $cells"
+puts "flops $flops"
+puts "macros $macros"
+report_design_area
+
+set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
+path_summary "worst path" $worst
+
+# register to register, the inputs and outputs carry the 20% budget of the sdc
+set internal [lindex [find_timing_paths -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
+path_summary "internal path" $internal
+
+report_checks -path_delay max -fields {fanout} -digits 0
