@@ -53,12 +53,13 @@ synth-units:
 	$(foreach unit,$(UNITS),$(UNIT_FLOW) synth && \
 	  $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run &&) true
 
-# small end of every range (4 ports, 4,096 cells, 4 classes, 256 groups)
-# stops at global route because detailed routing of this many cells does not
-# finish on the build machines, see syn/README
+# every partition laid out on its own to global route at the small size,
+# PARTITIONS=<module> runs one, the top assembly is not set up (syn/README)
+PARTITIONS ?= tn_fl tn_sch tn_mcr tn_csr tn_adm tn_buf tn_qm tn_ing_port tn_egr_port
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
-	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr TN_SIZE=small grt
+	$(foreach unit,$(PARTITIONS),$(UNIT_FLOW) grt &&) true
 
 clean:
 	rm -rf $(BUILD)

@@ -15,7 +15,7 @@ export VERILOG_FILES   = $(addprefix $(TN_ROOT)/,$(shell grep -v '^//' $(TN_ROOT
 export SDC_FILE        = $(TN_ROOT)/syn/constraint.sdc
 export VERILOG_DEFINES = -D TN_ASAP7
 
-# top-level parameters, make pnr selects the small end of every range
+# parameters, TN_SIZE=small selects the small end of every range
 TN_SIZE ?= full
 export FLOW_VARIANT = $(TN_SIZE)
 ifeq ($(TN_SIZE),small)
