@@ -55,7 +55,7 @@ synth-units:
 
 # every partition laid out on its own to global route at the small size,
 # PARTITIONS=<module> runs one, the top assembly is not set up (syn/README)
-PARTITIONS ?= tn_ing_port tn_egr_port tn_fl tn_sch tn_qm tn_egr_rel
+PARTITIONS ?= tn_ing_port tn_egr_port tn_fl tn_sch tn_egr_rel
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
