@@ -346,19 +346,27 @@ module tn_qm
   end
 
   // occupancy, counted from the enqueue lanes so that nothing held inside is missed
+  // Each queue counts its own lane matches, because a chain of eight indexed
+  // updates through one array was the longest path of the unit.
   always_comb begin
     desc_count_nxt = desc_count_r;
-    held_nxt = held_r;
     for (int k = 0; k < 4; k++) begin
-      if (append_valid_r[k]) begin
-        desc_count_nxt = desc_count_nxt + (SLOT_W + 1)'(1);
-        held_nxt[append_qid_r[k]] = held_nxt[append_qid_r[k]] - HELD_W'(1);
-      end
-      if (i_enq[k].valid)
-        held_nxt[i_enq[k].qid[Q_W-1:0]] = held_nxt[i_enq[k].qid[Q_W-1:0]] + HELD_W'(1);
+      if (append_valid_r[k]) desc_count_nxt = desc_count_nxt + (SLOT_W + 1)'(1);
     end
     for (int k = 0; k < 2; k++) begin
       if (i_deq[k].valid) desc_count_nxt = desc_count_nxt - (SLOT_W + 1)'(1);
+    end
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [2:0] arrived;
+      logic [2:0] appended;
+      arrived  = '0;
+      appended = '0;
+      for (int k = 0; k < 4; k++) begin
+        arrived = arrived + 3'(i_enq[k].valid && i_enq[k].qid[Q_W-1:0] == Q_W'(q));
+        appended = appended + 3'(append_valid_r[k] && append_qid_r[k] == Q_W'(q));
+      end
+      held_nxt[q] = held_r[q] + HELD_W'(arrived) - HELD_W'(appended);
     end
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
