@@ -107,16 +107,20 @@ First review
      - medium
      - Two reads in flight per port, two cells held before a packet starts,
        a stated read-grant bound, and bus-rate bursts absorbed by ``tready``.
-     - ``dv/unit/test_buf.py`` (``one_bank_grant_bound``); formal
-       ``tn_buf_grant_n4`` and ``tn_buf_grant_n16``; egress gap check in every
-       top-level test
+     - ``dv/unit/test_buf.py`` (``one_bank_grant_bound``);
+       ``dv/unit/test_egr.py`` (``same_bank_reads``, every port reading one
+       bank); ``dv/top/test_egress_gap.py``; formal ``tn_buf_grant_n4`` and
+       ``tn_buf_grant_n16``; egress gap check in every top-level test
    * - 10
      - Headroom sized in bytes misses cell packing (a 129-byte frame fills
        two cells) and the cells the block holds before charging them.
      - high
      - The specification gives the headroom formula in cells with the
        worst-case packing and the block's own uncharged cells.
-     - ``dv/top/test_admission.py`` (``test_lossless_incast_129``)
+     - ``dv/top/test_admission.py`` (``test_lossless_incast_129``);
+       ``dv/top/test_headroom.py`` (no drop at the formula, and none at one
+       cell below it either, because the formula proved about 9 cells
+       generous, which the README lists)
 
 Second review
 -------------
