@@ -160,7 +160,7 @@ Second review
        count raises XOFF, and a lossy packet without an entry is dropped at
        its decision, so no packet waits in its cellizer for an entry.
      - ``dv/top/test_mcast.py`` (``mcast_pending_full``);
-       ``dv/unit/test_adm.py`` (``test_pending_full``, ``test_pending_xoff``)
+       ``dv/unit/test_adm.py`` (``test_pending_full``, ``test_pend_xoff``)
    * - 4
      - A bank conflict stalls one enqueue lane and a later packet of the
        same flow overtakes the stalled one.
