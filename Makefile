@@ -15,10 +15,11 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the three long targets run side by side, so one's tail fills the others' idle cores
+# the proofs run beside the tests, whose long top-level runs leave cores idle at the end
 check:
 	$(MAKE) lint elab
-	$(MAKE) -j3 --output-sync=target test formal mutants
+	$(MAKE) -j2 --output-sync=target test formal
+	$(MAKE) mutants
 
 lint:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
