@@ -212,9 +212,8 @@ Missed targets and failing checks:
    run on a two-core machine; its parts used about 6,800 CPU-seconds for
    `make test`, 2,700 for `make mutants` and 470 for `make formal` on a
    shared eight-core machine, about 83 minutes of two-core time. The
-   mutants now run only their killing testcases, the proofs run in parallel,
-   and `make check` runs tests, proofs and mutants side by side, but the
-   top-level tests at 16 ports dominate.
+   mutants now run only their killing testcases, the proofs run in parallel
+   and beside the tests, but the top-level tests at 16 ports dominate.
 
 Weaknesses:
 
