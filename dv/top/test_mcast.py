@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE.parent))
 
 import traffic  # noqa: E402
 from regs import DROP_NAMES, IRQ_BITS, NUM_DROP_REASONS  # noqa: E402
-from tn_env import FULL, SMALL, Env, Observer  # noqa: E402
+from tn_env import Env, Observer, run_top_module  # noqa: E402
 from traffic import SizeDist  # noqa: E402
 from model.tn_model import (  # noqa: E402
     PEND_DEPTH,
@@ -864,7 +864,6 @@ async def mcast_group_readback(dut):
 
 # pytest entry points; the builds are shared with the other top-level tests
 
-ROOT = Path(__file__).resolve().parents[2]
 SMALL_TESTS = ["mcast_random", "mcast_hot_spot", "mcast_order_behind_pending",
                "mcast_storm_beside_lossless", "mcast_sixteen_copies", "mcast_flush_pending_copy",
                "mcast_group_rewrite", "mcast_paused_and_unpaused", "mcast_pending_full",
@@ -874,23 +873,12 @@ FULL_TESTS = ["mcast_random", "mcast_hot_spot", "mcast_order_behind_pending",
               "mcast_pending_full"]
 
 
-def run_build(monkeypatch, params, name, testcase):
-    import tn_runner
-
-    for key, value in params.items():
-        monkeypatch.setenv(f"TN_{key}", str(value))
-    sources = tn_runner.file_list() + [ROOT / "dv" / "top" / "tn_tb.sv"]
-    tn_runner.run("tn_tb", sources, "test_mcast", build_name=name, parameters=params,
-                  testcase=testcase, test_dirs=[ROOT / "dv" / "top"],
-                  test_name=f"{testcase}_{name}")
-
-
 @pytest.mark.parametrize("testcase", SMALL_TESTS)
 def test_mcast_small(monkeypatch, testcase):
-    run_build(monkeypatch, SMALL, "top_small", testcase)
+    run_top_module(monkeypatch, "test_mcast", "small", testcase)
 
 
 @pytest.mark.slow
 @pytest.mark.parametrize("testcase", FULL_TESTS)
 def test_mcast_full(monkeypatch, testcase):
-    run_build(monkeypatch, FULL, "top_full", testcase)
+    run_top_module(monkeypatch, "test_mcast", "full", testcase)
