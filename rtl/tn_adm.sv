@@ -46,7 +46,8 @@ module tn_adm
     output logic          [  NUM_QUEUES-1:0][    COUNT_W-1:0]                o_q_desc,
     output logic          [     COUNT_W-1:0]                                 o_shared_used,
     output logic          [     COUNT_W-1:0]                                 o_headroom_used,
-    output logic          [     COUNT_W-1:0]                                 o_desc_used
+    output logic          [     COUNT_W-1:0]                                 o_desc_used,
+    output logic                                                             o_error
 );
 
   localparam int unsigned NUM_LANES = 2;
@@ -849,4 +850,7 @@ module tn_adm
         | out_info_r[l].over_cells | out_info_r[l].over_desc)) == '0)
       && ((out_info_r[l].mark & ~out_info_r[l].copies) == '0));
   end
+  // detected errors
+  assign o_error = 1'b0;
+
 endmodule

@@ -18,7 +18,8 @@ module tn_buf
     output logic        [          1:0][CELL_DATA_W-1:0] o_rd_data,
     input  tn_lnk_req_t [          1:0]                  i_lnk_req,
     output logic        [          1:0]                  o_lnk_gnt,
-    output tn_lnk_ret_t [          1:0]                  o_lnk_ret
+    output tn_lnk_ret_t [          1:0]                  o_lnk_ret,
+    output logic                                         o_error
 );
 
   localparam int unsigned ROWS = NUM_CELLS / NUM_BANKS;
@@ -434,5 +435,8 @@ module tn_buf
 
   write_lanes_distinct_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_writes == bank_wr_count);
+
+  // detected errors
+  assign o_error = 1'b0;
 
 endmodule

@@ -32,7 +32,8 @@ module tn_egr
     output logic         [            NUM_PORTS-1:0][     DATA_W-1:0] o_tx_tdata,
     output logic         [            NUM_PORTS-1:0][     KEEP_W-1:0] o_tx_tkeep,
     output logic         [            NUM_PORTS-1:0]                  o_tx_tlast,
-    output logic         [            NUM_PORTS-1:0]                  o_tx_tuser
+    output logic         [            NUM_PORTS-1:0]                  o_tx_tuser,
+    output logic                                                      o_error
 );
 
   localparam int unsigned CLASS_BITS = $clog2(NUM_CLASSES);
@@ -275,5 +276,8 @@ module tn_egr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_deq_desc[0].valid || 32'(i_deq_desc[0].qid >> CLASS_BITS) < NUM_PORTS)
     && (!i_deq_desc[1].valid || 32'(i_deq_desc[1].qid >> CLASS_BITS) < NUM_PORTS));
+
+  // detected errors
+  assign o_error = 1'b0;
 
 endmodule

@@ -12,7 +12,8 @@ module tn_fl
     output logic     [          1:0][CELL_W-1:0] o_alloc_cell,
     input  logic     [          1:0]             i_alloc_take,
     input  tn_free_t [          1:0]             i_free,
-    output logic     [  COUNT_W-1:0]             o_free_count
+    output logic     [  COUNT_W-1:0]             o_free_count,
+    output logic                                 o_error
 );
 
   localparam int unsigned NUM_ROWS = NUM_CELLS / NUM_BANKS;
@@ -221,5 +222,8 @@ module tn_fl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_done_r || free_count_r == COUNT_W'(NUM_CELLS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r == COUNT_W'(bank_total));
+
+  // detected errors
+  assign o_error = 1'b0;
 
 endmodule

@@ -22,7 +22,8 @@ module tn_mcr
     output tn_pend_done_t [          1:0]                o_pend_done,
     output logic          [NUM_PORTS-1:0]                o_port_busy,
     input  tn_ref_upd_t   [          1:0]                i_ref_upd,
-    output tn_ref_ret_t   [          1:0]                o_ref_ret
+    output tn_ref_ret_t   [          1:0]                o_ref_ret,
+    output logic                                         o_error
 );
 
   logic grp_init_done;
@@ -68,5 +69,8 @@ module tn_mcr
   );
 
   assign o_init_done = grp_init_done && ref_init_done;
+
+  // detected errors
+  assign o_error = 1'b0;
 
 endmodule

@@ -15,7 +15,8 @@ module tn_qm
     output logic    [NUM_QUEUES-1:0] o_q_backlog,
     input  tn_deq_t [           1:0] i_deq,
     output tn_enq_t [           1:0] o_deq_desc,
-    output logic    [ NUM_PORTS-1:0] o_port_empty
+    output logic    [ NUM_PORTS-1:0] o_port_empty,
+    output logic                     o_error
 );
   localparam int unsigned Q_W = $clog2(NUM_QUEUES);
   localparam int unsigned SLOT_W = $clog2(NUM_CELLS);
@@ -363,7 +364,7 @@ module tn_qm
       arrived  = '0;
       appended = '0;
       for (int k = 0; k < 4; k++) begin
-        arrived = arrived + 3'(i_enq[k].valid && i_enq[k].qid[Q_W-1:0] == Q_W'(q));
+        arrived  = arrived + 3'(i_enq[k].valid && i_enq[k].qid[Q_W-1:0] == Q_W'(q));
         appended = appended + 3'(append_valid_r[k] && append_qid_r[k] == Q_W'(q));
       end
       held_nxt[q] = held_r[q] + HELD_W'(arrived) - HELD_W'(appended);
@@ -487,4 +488,7 @@ module tn_qm
     a_length_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(len_r[q]) <= DESC_CAP);
   end
+  // detected errors
+  assign o_error = 1'b0;
+
 endmodule

@@ -118,6 +118,25 @@ module tn_top
 
   assign init_done = fl_init_done & qm_init_done & mcr_init_done;
 
+  // detected errors, one bit per unit
+  logic fl_error;
+  logic buf_error;
+  logic adm_error;
+  logic mcr_error;
+  logic qm_error;
+  logic egr_error;
+  logic [ERROR_W-1:0] error;
+
+  always_comb begin
+    error                = '0;
+    error[ERR_ADM_COUNT] = adm_error;
+    error[ERR_FL]        = fl_error;
+    error[ERR_BUF_LINK]  = buf_error;
+    error[ERR_QM]        = qm_error;
+    error[ERR_MCR]       = mcr_error;
+    error[ERR_EGR]       = egr_error;
+  end
+
   tn_ing #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_CLASSES)
@@ -171,7 +190,8 @@ module tn_top
       .o_alloc_cell    (alloc_cell),
       .i_alloc_take    (alloc_take),
       .i_free          (cell_free),
-      .o_free_count    (free_count)
+      .o_free_count    (free_count),
+      .o_error         (fl_error)
   );
 
   tn_buf #(
@@ -192,7 +212,8 @@ module tn_top
       .o_rd_data          (rd_data),
       .i_lnk_req          (lnk_req),
       .o_lnk_gnt          (lnk_gnt),
-      .o_lnk_ret          (lnk_ret)
+      .o_lnk_ret          (lnk_ret),
+      .o_error            (buf_error)
   );
 
   // watchdog and shapers
@@ -270,7 +291,8 @@ module tn_top
       .o_q_desc       (q_desc),
       .o_shared_used  (shared_used),
       .o_headroom_used(headroom_used),
-      .o_desc_used    (desc_used)
+      .o_desc_used    (desc_used),
+      .o_error        (adm_error)
   );
 
   tn_mcr #(
@@ -295,7 +317,8 @@ module tn_top
       .o_pend_done  (pend_done),
       .o_port_busy  (mcr_port_busy),
       .i_ref_upd    (ref_upd),
-      .o_ref_ret    (ref_ret)
+      .o_ref_ret    (ref_ret),
+      .o_error      (mcr_error)
   );
 
   assign qm_enq[1:0] = adm_enq;
@@ -316,7 +339,8 @@ module tn_top
       .o_q_backlog (q_backlog),
       .i_deq       (deq),
       .o_deq_desc  (deq_desc),
-      .o_port_empty(port_empty)
+      .o_port_empty(port_empty),
+      .o_error     (qm_error)
   );
 
   tn_sch #(
@@ -387,7 +411,8 @@ module tn_top
       .o_tx_tdata  (o_tx_tdata),
       .o_tx_tkeep  (o_tx_tkeep),
       .o_tx_tlast  (o_tx_tlast),
-      .o_tx_tuser  (o_tx_tuser)
+      .o_tx_tuser  (o_tx_tuser),
+      .o_error     (egr_error)
   );
 
   tn_csr #(
@@ -424,7 +449,7 @@ module tn_top
       .i_wd_storm_evt  (wd_storm_evt),
       .i_wd_restore_evt(wd_restore_evt),
       .i_wd_state      (wd_drop | wd_fwd),
-      .i_error         ('0),
+      .i_error         (error),
       .i_drop_evt      (drop_evt),
       .i_disc_evt      (disc_evt),
       .i_copy_drop     (copy_drop),
