@@ -10,15 +10,15 @@ BUILD     := build
 JOBS      ?= $(shell nproc)
 ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check lint test elab formal mutants synth synth-units pnr clean
+.PHONY: all check lint test measure coverage elab formal mutants synth synth-units pnr clean
 
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the proofs run beside the tests, whose long top-level runs leave cores idle at the end
+# the tests run once, with coverage on, and the proofs run beside them
 check:
 	$(MAKE) lint elab
-	$(MAKE) -j2 --output-sync=target test formal
+	$(MAKE) -j2 --output-sync=target coverage formal
 	$(MAKE) mutants
 
 lint:
@@ -28,8 +28,21 @@ lint:
 	slang -q -f $(FILELIST) --top $(TOP) $(SMALL)
 	cc -fsyntax-only -Wall -Werror -x c sw/tn_regs.h
 
+# compiler cache for the Verilator models, used when ccache is installed
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+PYTEST    := python3 -m pytest -q -n $(JOBS) --durations=25
+
 test:
-	python3 -m pytest -q -n $(JOBS) dv
+	$(PYTEST) -m "not measure" dv
+
+# the full-length measurement runs that the README's figures name
+measure:
+	$(PYTEST) -m measure dv
+
+coverage:
+	rm -rf $(BUILD)/coverage/data
+	TN_COVERAGE=1 $(PYTEST) -m "not measure" dv
+	python3 dv/coverage/report.py
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -4,9 +4,14 @@ import fcntl
 import hashlib
 import json
 import os
+import re
+import resource
+import shlex
+import shutil
+import time
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parent.parent
 # the mutation runner points this at a faulted copy of rtl/
@@ -14,11 +19,65 @@ RTL = Path(os.environ.get("TN_RTL_DIR", ROOT / "rtl"))
 # simulation-only checker, bound into tn_fl by its own file
 CELL_OWNER_CHECK = ROOT / "dv" / "check" / "tn_cell_owner_check.sv"
 
+# make coverage sets TN_COVERAGE=1; toggles are counted on signals of at most 8 bits,
+# which keeps the data buses out
+COVERAGE = os.environ.get("TN_COVERAGE") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--coverage-toggle",
+                 "--coverage-max-width", "8"]
+COVERAGE_DIR = ROOT / "build" / "coverage"
+
 
 def file_list(name="tn_top.f"):
     """Sources of an .f list; its lines name files under rtl/."""
     lines = (RTL / name).read_text().split()
     return [RTL / Path(line).name for line in lines if not line.startswith("//")]
+
+
+class _Verilator(Verilator):
+    """Verilator runner whose make step takes extra variables."""
+
+    make_args = ()
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[-1] += list(self.make_args)
+        return commands
+
+
+def _make_args():
+    jobs = min(4, len(os.sched_getaffinity(0)))
+    args = [f"-j{jobs}", *shlex.split(os.environ.get("TN_EXP_MAKE", ""))]
+    if shutil.which("ccache"):
+        os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        args.append("OBJCACHE=ccache")
+    return args
+
+
+def _cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def _log_time(build_root, build_name, step, cpu, wall):
+    """Append the CPU and wall seconds of one build or run to times.tsv in the build folder."""
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    with open(build_root / "times.tsv", "a") as log:
+        fcntl.flock(log, fcntl.LOCK_EX)
+        log.write(f"{node}\t{build_name}\t{step}\t{cpu:.1f}\t{wall:.1f}\n")
+
+
+def _coverage_file(build_name, test_module, testcase, test_name, seed):
+    """Name a data file for this run and leave a marker, so that the report sees a lost run."""
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    digest = hashlib.sha256(json.dumps(
+        [node, build_name, test_module, testcase, test_name, seed]).encode()).hexdigest()[:10]
+    stem = re.sub(r"[^\w.-]+", "_", node or build_name).strip("_")[-120:] + "-" + digest
+    data_dir = Path(os.environ.get("TN_COVERAGE_DATA", COVERAGE_DIR / "data"))
+    data_dir.mkdir(parents=True, exist_ok=True)
+    (data_dir / f"{stem}.expect").touch()
+    data = data_dir / f"{stem}.dat"
+    data.unlink(missing_ok=True)
+    return data
 
 
 def _stamp(toplevel, sources, parameters, build_args):
@@ -38,7 +97,9 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     parallel workers from building it twice, and each test runs in its own
     folder when it gives a test_name.
     """
-    build_dir = Path(os.environ.get("TN_BUILD_DIR", ROOT / "build")) / build_name
+    build_root = Path(os.environ.get("TN_BUILD_DIR",
+                                     COVERAGE_DIR / "models" if COVERAGE else ROOT / "build"))
+    build_dir = build_root / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
     parameters = parameters or {}
     if any(Path(source).name == "tn_fl.sv" for source in sources):
@@ -51,15 +112,21 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         "-O2",
         "--x-assign", "unique",
         "--x-initial", "unique",
+        *(COVERAGE_ARGS if COVERAGE else []),
         *extra_args,
+        *shlex.split(os.environ.get("TN_EXP_ARGS", "")),
     ]
-    runner = get_runner("verilator")
-    stamp = _stamp(toplevel, sources, parameters, build_args)
+    runner = _Verilator()
+    runner.make_args = _make_args()
+    # the job count and the cache do not change the model
+    flags = [arg for arg in runner.make_args if not arg.startswith(("-j", "OBJCACHE="))]
+    stamp = _stamp(toplevel, sources, parameters, build_args + flags)
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = build_dir / "build.stamp"
         if not stamp_file.exists() or stamp_file.read_text() != stamp:
             stamp_file.unlink(missing_ok=True)
+            began, cpu = time.monotonic(), _cpu_seconds()
             runner.build(
                 sources=[str(s) for s in sources],
                 hdl_toplevel=toplevel,
@@ -68,6 +135,8 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
                 build_dir=build_dir,
                 timescale=("1ns", "1ps"),
             )
+            _log_time(build_root, build_name, "build", _cpu_seconds() - cpu,
+                      time.monotonic() - began)
             stamp_file.write_text(stamp)
     # the mutation runner narrows a unit test to the testcases that kill its mutant, also
     # when the test gives its own list
@@ -84,6 +153,11 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     env = {"PYTHONPATH": os.pathsep.join(
         [str(ROOT / "dv")] + [str(d) for d in test_dirs]
         + [os.environ.get("PYTHONPATH", "")])}
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        data = _coverage_file(build_name, test_module, testcase, test_name, seed)
+        plusargs.append(f"+verilator+coverage+file+{data}")
+    began, cpu = time.monotonic(), _cpu_seconds()
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -93,8 +167,9 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         test_dir=test_dir,
         seed=seed,
         extra_env=env,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
     )
+    _log_time(build_root, build_name, "run", _cpu_seconds() - cpu, time.monotonic() - began)
     total, failed = get_results(results)
     assert total > 0, "no test ran"
     assert failed == 0, f"{failed} of {total} tests failed"
