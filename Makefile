@@ -17,7 +17,7 @@ all: lint test elab
 # the README's test command, run by continuous integration
 # the tests run once, with coverage on, and the proofs run beside them
 check:
-	$(MAKE) lint elab
+	$(MAKE) -j2 --output-sync=target lint elab
 	$(MAKE) -j2 --output-sync=target coverage formal
 	$(MAKE) mutants
 

@@ -6,7 +6,6 @@ import json
 import os
 import re
 import resource
-import shlex
 import shutil
 import time
 from pathlib import Path
@@ -45,8 +44,9 @@ class _Verilator(Verilator):
 
 
 def _make_args():
-    jobs = min(4, len(os.sched_getaffinity(0)))
-    args = [f"-j{jobs}", *shlex.split(os.environ.get("TN_EXP_MAKE", ""))]
+    # the models spend their time in cocotb, not in the C++, and -O1 compiles about a third
+    # faster than the default -Os with the same run time; -O0 doubles the run time
+    args = [f"-j{min(4, len(os.sched_getaffinity(0)))}", "OPT_FAST=-O1"]
     if shutil.which("ccache"):
         os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
         args.append("OBJCACHE=ccache")
@@ -114,7 +114,6 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         "--x-initial", "unique",
         *(COVERAGE_ARGS if COVERAGE else []),
         *extra_args,
-        *shlex.split(os.environ.get("TN_EXP_ARGS", "")),
     ]
     runner = _Verilator()
     runner.make_args = _make_args()

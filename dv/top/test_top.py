@@ -271,8 +271,11 @@ def test_uniform_small():
     run_top("uniform", "small")
 
 
-# one simulator per size at full size, so that xdist runs them side by side
-@pytest.mark.parametrize("size", UNIFORM_SIZES)
+# one simulator per size at full size, so that xdist runs them side by side; make test keeps
+# the random mix, make measure runs the fixed sizes
+@pytest.mark.parametrize("size", [
+    size if size == "mix" else pytest.param(size, marks=pytest.mark.measure)
+    for size in UNIFORM_SIZES])
 def test_uniform_full(size):
     run_top(f"uniform/size={size}", "full", label=f"uniform_{size}")
 
