@@ -157,18 +157,20 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         data = _coverage_file(build_name, test_module, testcase, test_name, seed)
         plusargs.append(f"+verilator+coverage+file+{data}")
     began, cpu = time.monotonic(), _cpu_seconds()
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog",
-        testcase=testcase,
-        build_dir=build_dir,
-        test_dir=test_dir,
-        seed=seed,
-        extra_env=env,
-        plusargs=plusargs,
-    )
-    _log_time(build_root, build_name, "run", _cpu_seconds() - cpu, time.monotonic() - began)
+    try:
+        results = runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            testcase=testcase,
+            build_dir=build_dir,
+            test_dir=test_dir,
+            seed=seed,
+            extra_env=env,
+            plusargs=plusargs,
+        )
+    finally:
+        _log_time(build_root, build_name, "run", _cpu_seconds() - cpu, time.monotonic() - began)
     total, failed = get_results(results)
     assert total > 0, "no test ran"
     assert failed == 0, f"{failed} of {total} tests failed"
