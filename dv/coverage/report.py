@@ -14,6 +14,7 @@ HERE = Path(__file__).resolve().parent
 TARGET = 0.90
 GATED = ("line", "branch")
 METRICS = {"v_line": "line", "v_branch": "branch", "v_toggle": "toggle", "v_user": "cover"}
+STATEMENT = re.compile(r"\b(always\w*|assign|initial|function|task)\b")
 POINT = re.compile(r"C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)")
 
 
@@ -47,11 +48,12 @@ def read_points(path, files, points):
                 raise ReportError(f"{path}:{number}: point without {sorted(missing)}")
             source = Path(keys["f"])
             page = keys["page"].split("/")[0]
-            # points of the testbench, the checkers and the macro models are not the product's
-            if source.parent.name != "rtl" or source.name not in files:
-                continue
             if page not in METRICS:
                 raise ReportError(f"{path}:{number}: unknown coverage page {keys['page']!r}")
+            # cover points count wherever they are, the other points only in the product
+            product = source.parent.name == "rtl" and source.name in files
+            if page != "v_user" and not product:
+                continue
             key = (source.name, METRICS[page], int(keys["l"]), keys.get("n", ""),
                    keys.get("o", ""))
             points[key] = points.get(key, 0) + int(match.group(2))
@@ -138,7 +140,10 @@ def main():
         read_points(path, files, points)
 
     counts = defaultdict(lambda: [0, 0])
+    covers = {key: count for key, count in points.items() if key[1] == "cover"}
     for key, count in points.items():
+        if key[1] == "cover":
+            continue
         if excluded(key, entries, sources):
             continue
         total = counts[(unit_of(key[0]), key[1])]
@@ -149,15 +154,21 @@ def main():
     if stale:
         raise ReportError(f"exclusions that match no point: {', '.join(stale)}")
 
+    # a unit without points is lost data, unless its files hold declarations only
     units = sorted({unit_of(name) for name in files})
+    code = {unit_of(name) for name in files
+            if any(STATEMENT.search(line) for line in sources[name])}
     silent = [unit for unit in units if not any(counts[(unit, m)][1] for m in GATED)]
+    lost = [unit for unit in silent if unit in code]
+    if lost:
+        raise ReportError(f"no line or branch points for {', '.join(lost)}")
 
     rows = []
     failed = []
     for unit in units:
         row = [unit]
         notes = []
-        for metric in ("line", "branch", "toggle", "cover"):
+        for metric in ("line", "branch", "toggle"):
             hit, total = counts[(unit, metric)]
             row.append(f"{hit}/{total}")
             row.append(percent(hit, total))
@@ -172,17 +183,20 @@ def main():
             elif (unit, metric) in misses:
                 notes.append(f"{metric} met, listed as a miss")
         if unit in silent:
-            notes.append("no points")
+            notes.append("declarations only")
         row.append(", ".join(notes) or "ok")
         rows.append(row)
 
-    head = ["unit", "lines", "%", "branches", "%", "toggles", "%", "cover points", "%",
-            "result"]
+    head = ["unit", "lines", "%", "branches", "%", "toggles", "%", "result"]
     table = [head, ["---"] * len(head), *rows]
     text = "\n".join("| " + " | ".join(row) + " |" for row in table) + "\n"
     args.out.mkdir(parents=True, exist_ok=True)
     (args.out / "report.md").write_text(text)
     print(text, end="")
+    hit = sum(count > 0 for count in covers.values())
+    print(f"cover points: {hit} of {len(covers)} hit")
+    for key in sorted(key for key, count in covers.items() if not count):
+        print(f"  never hit: {key[0]}:{key[2]} {key[4]}")
     print(f"{len(data_files)} runs, {len(points)} points, {len(entries)} exclusions")
 
     # merged data and annotated sources for finding the missed points
