@@ -15,10 +15,11 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the tests run once, with coverage on, and the proofs run beside them
+# the tests run once, with coverage on, and the proofs run beside them; toggle coverage is
+# left out here because it costs a fifth of the simulation time and is not a pass criterion
 check:
 	$(MAKE) -j2 --output-sync=target lint elab
-	$(MAKE) -j2 --output-sync=target coverage formal
+	$(MAKE) -j2 --output-sync=target coverage formal COVERAGE_TOGGLE=0
 	$(MAKE) mutants
 
 lint:
@@ -39,9 +40,11 @@ test:
 measure:
 	$(PYTEST) -m measure dv
 
+COVERAGE_TOGGLE ?= 1
+
 coverage:
 	rm -rf $(BUILD)/coverage/data
-	TN_COVERAGE=1 $(PYTEST) -m "not measure" dv
+	TN_COVERAGE=1 TN_COVERAGE_TOGGLE=$(COVERAGE_TOGGLE) $(PYTEST) -m "not measure" dv
 	python3 dv/coverage/report.py
 
 elab:

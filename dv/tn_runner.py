@@ -21,8 +21,9 @@ CELL_OWNER_CHECK = ROOT / "dv" / "check" / "tn_cell_owner_check.sv"
 # make coverage sets TN_COVERAGE=1; toggles are counted on signals of at most 8 bits,
 # which keeps the data buses out
 COVERAGE = os.environ.get("TN_COVERAGE") == "1"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--coverage-toggle",
-                 "--coverage-max-width", "8"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+if os.environ.get("TN_COVERAGE_TOGGLE", "1") == "1":
+    COVERAGE_ARGS += ["--coverage-toggle", "--coverage-max-width", "8"]
 COVERAGE_DIR = ROOT / "build" / "coverage"
 
 

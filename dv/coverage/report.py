@@ -150,7 +150,10 @@ def main():
         total[0] += count > 0
         total[1] += 1
 
-    stale = [entry["where"] for entry in entries if not entry["used"]]
+    # make check leaves toggle coverage out, and with it the use of the toggle exclusions
+    toggles = any(key[1] == "toggle" for key in points)
+    stale = [entry["where"] for entry in entries
+             if not entry["used"] and (toggles or entry["metric"] != "toggle")]
     if stale:
         raise ReportError(f"exclusions that match no point: {', '.join(stale)}")
 
@@ -170,6 +173,9 @@ def main():
         notes = []
         for metric in ("line", "branch", "toggle"):
             hit, total = counts[(unit, metric)]
+            if metric == "toggle" and not toggles:
+                row += ["not collected", "-"]
+                continue
             row.append(f"{hit}/{total}")
             row.append(percent(hit, total))
             if metric not in GATED or not total:
