@@ -1,6 +1,9 @@
 import inspect
+import os
 import sys
 from pathlib import Path
+
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
@@ -15,3 +18,19 @@ def pytest_pycollect_makeitem(collector, name, obj):
 def pytest_collection_modifyitems(config, items):
     """Start the runs at 16 ports first, so that the short unit tests fill the cores at the end."""
     items.sort(key=lambda item: not ("full" in item.nodeid or item.get_closest_marker("slow")))
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    """Forget the coverage markers of an expected failure whose simulator wrote no data."""
+    outcome = yield
+    report = outcome.get_result()
+    if report.when != "call" or not hasattr(report, "wasxfail"):
+        return
+    if os.environ.get("TN_COVERAGE") != "1":
+        return
+    import tn_runner
+
+    for marker in tn_runner.coverage_data_dir().glob(tn_runner.coverage_prefix(item.nodeid) + "*"):
+        if marker.suffix == ".expect" and not marker.with_suffix(".dat").exists():
+            marker.unlink()

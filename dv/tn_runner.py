@@ -67,13 +67,21 @@ def _log_time(build_root, build_name, step, cpu, wall):
         log.write(f"{node}\t{build_name}\t{step}\t{cpu:.1f}\t{wall:.1f}\n")
 
 
+def coverage_data_dir():
+    return Path(os.environ.get("TN_COVERAGE_DATA", COVERAGE_DIR / "data"))
+
+
+def coverage_prefix(node):
+    return re.sub(r"[^\w.-]+", "_", node).strip("_")[-120:] + "-"
+
+
 def _coverage_file(build_name, test_module, testcase, test_name, seed):
     """Name a data file for this run and leave a marker, so that the report sees a lost run."""
     node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
     digest = hashlib.sha256(json.dumps(
         [node, build_name, test_module, testcase, test_name, seed]).encode()).hexdigest()[:10]
-    stem = re.sub(r"[^\w.-]+", "_", node or build_name).strip("_")[-120:] + "-" + digest
-    data_dir = Path(os.environ.get("TN_COVERAGE_DATA", COVERAGE_DIR / "data"))
+    stem = coverage_prefix(node or build_name) + digest
+    data_dir = coverage_data_dir()
     data_dir.mkdir(parents=True, exist_ok=True)
     (data_dir / f"{stem}.expect").touch()
     data = data_dir / f"{stem}.dat"
