@@ -15,11 +15,12 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the tests run once, with coverage on, and the proofs run beside them; toggle coverage is
-# left out here because it costs a fifth of the simulation time and is not a pass criterion
+# the tests run once, with coverage on, and the elaboration and proofs run beside them;
+# toggle coverage is left out here because it costs a fifth of the simulation time and is
+# not a pass criterion
 check:
-	$(MAKE) -j2 --output-sync=target lint elab
-	$(MAKE) -j2 --output-sync=target coverage formal COVERAGE_TOGGLE=0
+	$(MAKE) lint
+	$(MAKE) -j3 --output-sync=target elab coverage formal COVERAGE_TOGGLE=0
 	$(MAKE) mutants
 
 lint:
