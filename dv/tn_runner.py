@@ -45,8 +45,8 @@ class _Verilator(Verilator):
 
 
 def _make_args():
-    # the models spend their time in cocotb, not in the C++, and -O1 compiles about a third
-    # faster than the default -Os with the same run time; -O0 doubles the run time
+    # the models spend their time in cocotb, not in the C++, and -O1 takes about 30% less
+    # compile time than the default -Os at the same run time; -O0 doubles the run time
     args = [f"-j{min(4, len(os.sched_getaffinity(0)))}", "OPT_FAST=-O1"]
     if shutil.which("ccache"):
         os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
