@@ -580,8 +580,8 @@ of a port's slots is granted within 8 cycles. A port holds at most two
 complete cells, so a cell is granted at most 16 cycles after its last beat is
 accepted. The check therefore always sees the cells completed at least 28
 cycles earlier, and a change inside that window may or may not be seen.
-Once a packet is doomed, it writes no further cell, and its remaining beats are accepted and discarded at the port's rate
-up to ``i_rx_tlast``. A doomed packet is dropped at its decision as
+Once a packet is doomed, it writes no further cell, and its remaining beats
+are accepted and discarded at the port's rate up to ``i_rx_tlast``. A doomed packet is dropped at its decision as
 ``DROP_INGRESS`` in a lossy group or ``DROP_HEADROOM`` in a lossless group,
 and the cells it wrote before it was doomed are released.
 
