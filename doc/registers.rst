@@ -371,24 +371,44 @@ status bit.
 Errors
 ~~~~~~
 
-``i_error`` carries one-cycle error pulses from the units. Each bit sets the
-same bit of ``ERROR_STATUS`` and sets ``IRQ_STATUS.ERROR``. An error means
-that the block's state can no longer be trusted, and software resets the
-block.
+Each unit watches its own counts and queues for states that correct
+operation never reaches. A unit that finds one asserts its bit of
+``i_error`` from a register for at least one cycle. The bit sets the same bit
+of ``ERROR_STATUS`` and ``IRQ_STATUS.ERROR`` at the clock edge that ends that
+cycle. ``ERROR_STATUS`` bits are sticky and stay set until software writes a
+one to them or the block is reset. A bit asserted in the same cycle as its
+W1C clear stays set. ``ERROR_STATUS`` and ``IRQ_STATUS.ERROR`` are cleared
+separately.
 
-=== ================== ==========================================================
-bit name               source and condition
-=== ================== ==========================================================
-0   ``ERR_ADM_COUNT``  tn_adm, an accounting count would pass zero or its width
-1   ``ERR_FL``         tn_fl, a free list would overflow or underflow
-2   ``ERR_BUF_LINK``   tn_buf, a link write queue overflowed
-3   ``ERR_QM``         tn_qm, a descriptor free list or queue count error
-4   ``ERR_MCR``        tn_mcr, a pending queue overflow or a reference count
-                       error
-5   ``ERR_EGR``        tn_egr, a read return or release with no owner
-=== ================== ==========================================================
+No error stops a unit. The block goes on as the table below says, but its
+lists and counts can no longer be trusted, so software resets the block
+after any error.
 
-Bits 6 to 15 are not used and are tied to zero.
+=== ================== ======= ========================================= ========================================
+bit name               unit    condition                                 afterwards
+=== ================== ======= ========================================= ========================================
+0   ``ERR_ADM_COUNT``  tn_adm  an ingress or queue accounting count      the count saturates at zero or at its
+                               would pass zero or its width              largest value and admission goes on
+1   ``ERR_FL``         tn_fl   a bank free list would hold more cells    the free that does not fit, or the
+                               than its bank, or an allocation would     allocation from the empty list, is
+                               take from an empty list                   dropped, and the lists go on
+2   ``ERR_BUF_LINK``   tn_buf  a link or skip write queue of a bank      the newest write overwrites a waiting
+                               would hold more entries than its depth    entry, whose link is lost, and the
+                               (16 and 32)                               buffer goes on
+3   ``ERR_QM``         tn_qm   a stripe of the descriptor free list      the queues go on with the wrong slot or
+                               would hold more slots than its share,     count
+                               a slot is taken from an empty stripe,
+                               an empty queue is dequeued, or the
+                               descriptor count would pass zero or
+                               ``NUM_CELLS - NUM_PORTS * NUM_CLASSES``
+4   ``ERR_MCR``        tn_mcr  the pending queue would overflow, or a    the entry that does not fit is dropped,
+                               reference count would pass zero           the count stays at zero, and
+                                                                         replication goes on
+5   ``ERR_EGR``        tn_egr  a read return or a release finds no       the return or release is dropped and
+                               owner                                     egress goes on
+=== ================== ======= ========================================= ========================================
+
+Bits 6 to 15 are not used and read as zero.
 
 Port flush
 ~~~~~~~~~~

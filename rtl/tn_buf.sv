@@ -97,6 +97,7 @@ module tn_buf
   logic        [ NUM_BANKS-1:0][            1:0] skip_wr;
   logic        [           1:0][  ROW_IDX_W-1:0] skip_wr_row;
   logic        [ NUM_BANKS-1:0][     CELL_W-1:0] skip_next;
+  logic        [ NUM_BANKS-1:0][            2:0] queue_overflow;
 
   // last two cells written by each ingress port, for the skip links
   logic        [ NUM_PORTS-1:0][     CELL_W-1:0] last_cell_r;
@@ -304,7 +305,8 @@ module tn_buf
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
         .i_rd_en   (bank_rd[b]),
         .i_rd_row  (bank_rd_row[b]),
-        .o_rd_next (link_next[b])
+        .o_rd_next (link_next[b]),
+        .o_overflow(queue_overflow[b][0])
     );
 
     // a bank can owe a skip to the last two cells of every port, so its queue is twice as deep
@@ -319,7 +321,8 @@ module tn_buf
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
         .i_rd_en   (bank_rd[b]),
         .i_rd_row  (bank_rd_row[b]),
-        .o_rd_next (skip_next[b])
+        .o_rd_next (skip_next[b]),
+        .o_overflow(queue_overflow[b][1])
     );
 
     tn_buf_link #(
@@ -332,7 +335,8 @@ module tn_buf
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
         .i_rd_en   (copy_rd[b]),
         .i_rd_row  (copy_rd_row[b]),
-        .o_rd_next (copy_next[b])
+        .o_rd_next (copy_next[b]),
+        .o_overflow(queue_overflow[b][2])
     );
 
     always_ff @(posedge i_clk) begin
@@ -354,6 +358,16 @@ module tn_buf
       o_lnk_ret[lane].next  = copy_next[bank_of(lnk_pipe_r[RET_STAGE][lane].addr)];
     end
   end
+
+  // detected errors
+  logic error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) error_r <= 1'b0;
+    else error_r <= |queue_overflow;
+  end
+
+  assign o_error = error_r;
 
   // assertions
   logic [NUM_PORTS-1:0][PORT_IDX_W:0] rd_wait_r;
@@ -435,8 +449,5 @@ module tn_buf
 
   write_lanes_distinct_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_writes == bank_wr_count);
-
-  // detected errors
-  assign o_error = 1'b0;
 
 endmodule

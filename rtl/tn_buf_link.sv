@@ -4,7 +4,8 @@ module tn_buf_link
     parameter  int unsigned ROWS        = 4096,
     parameter  int unsigned QUEUE_DEPTH = MAX_PORTS,
     localparam int unsigned ROW_IDX_W   = $clog2(ROWS),
-    localparam int unsigned QUEUE_IDX_W = $clog2(QUEUE_DEPTH)
+    localparam int unsigned QUEUE_IDX_W = $clog2(QUEUE_DEPTH),
+    localparam int unsigned COUNT_IDX_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -13,10 +14,9 @@ module tn_buf_link
     input  logic [          1:0][   CELL_W-1:0] i_wr_next,
     input  logic                                i_rd_en,
     input  logic [ROW_IDX_W-1:0]                i_rd_row,
-    output logic [   CELL_W-1:0]                o_rd_next
+    output logic [   CELL_W-1:0]                o_rd_next,
+    output logic                                o_overflow
 );
-
-  localparam int unsigned COUNT_IDX_W = $clog2(QUEUE_DEPTH + 1);
 
   // write queue
   logic [QUEUE_DEPTH-1:0]                  valid_r;
@@ -94,6 +94,9 @@ module tn_buf_link
       count_r <= count_nxt;
     end
   end
+
+  // A write that finds the queue full overwrites a waiting entry, whose link is lost.
+  assign o_overflow = count_nxt > COUNT_IDX_W'(QUEUE_DEPTH);
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < 2; lane++) begin

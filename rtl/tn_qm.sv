@@ -58,6 +58,7 @@ module tn_qm
   logic     [           3:0][     SLOT_W-1:0] slot;
   logic     [           1:0]                  free;
   logic     [           1:0][     SLOT_W-1:0] free_slot;
+  logic                                       free_fault;
 
   // append stage
   logic     [           3:0]                  append_valid_r;
@@ -165,7 +166,8 @@ module tn_qm
       .o_slot     (slot),
       .i_take     (take),
       .i_free     (free),
-      .i_free_slot(free_slot)
+      .i_free_slot(free_slot),
+      .o_fault    (free_fault)
   );
 
   // take entries that have a free slot each
@@ -444,6 +446,26 @@ module tn_qm
   assign o_deq_desc   = deq_desc_r;
   assign o_port_empty = port_empty_r;
 
+  // detected errors
+  // The descriptor count wraps on underflow, so one bound covers both ends.
+  logic [1:0] deq_empty;
+  logic       count_error;
+  logic       error_r;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      deq_empty[k] = i_deq[k].valid && len_r[i_deq[k].qid[Q_W-1:0]] == '0;
+    end
+    count_error = (deq_empty != '0) || 32'(desc_count_nxt) > DESC_CAP;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) error_r <= 1'b0;
+    else error_r <= count_error || free_fault;
+  end
+
+  assign o_error = error_r;
+
   for (genvar k = 0; k < 2; k++) begin : g_deq_check
     a_deq_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -488,7 +510,5 @@ module tn_qm
     a_length_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(len_r[q]) <= DESC_CAP);
   end
-  // detected errors
-  assign o_error = 1'b0;
 
 endmodule

@@ -12,7 +12,8 @@ module tn_qm_free
     output logic [3:0][SLOT_W-1:0] o_slot,
     input  logic [2:0]             i_take,
     input  logic [1:0]             i_free,
-    input  logic [1:0][SLOT_W-1:0] i_free_slot
+    input  logic [1:0][SLOT_W-1:0] i_free_slot,
+    output logic                   o_fault
 );
   localparam int unsigned STRIPES = 4;
   localparam int unsigned STRIPE_W = 2;
@@ -183,6 +184,19 @@ module tn_qm_free
   end
 
   assign o_init_done = init_done_r;
+
+  // overflow or underflow of a stripe
+  logic [STRIPES-1:0] stripe_overflow;
+  logic [STRIPES-1:0] stripe_underflow;
+
+  always_comb begin
+    for (int s = 0; s < STRIPES; s++) begin
+      stripe_overflow[s]  = 32'(stored_r[s]) + 32'(cache_cnt_r[s]) + 32'(fetch_r[s]) > LINES;
+      stripe_underflow[s] = take[s] && cache_cnt_r[s] == '0;
+    end
+  end
+
+  assign o_fault = (stripe_overflow != '0) || (stripe_underflow != '0);
 
   for (genvar s = 0; s < STRIPES; s++) begin : g_check
     a_take_cached :
