@@ -1019,6 +1019,36 @@ async def clear_meets_event(dut):
 
 
 @cocotb.test()
+async def error_meets_clear(dut):
+    """An error pulse in the cycle of its W1C clear survives, one a cycle earlier does not."""
+    bench = await started(dut)
+    bit = 1 << 3
+    for lead, expect in ((0, bit), (1, 0)):
+        await pulse(bench, "i_error", bit)
+        assert await bench.read(REG_ERROR_STATUS) == bit
+
+        async def strike():
+            while True:
+                await FallingEdge(dut.i_clk)
+                if int(dut.i_psel.value) and not int(dut.i_penable.value):
+                    break
+            await RisingEdge(dut.i_clk)
+            if lead == 0:
+                await RisingEdge(dut.i_clk)
+            dut.i_error.value = bit
+            await RisingEdge(dut.i_clk)
+            dut.i_error.value = 0
+
+        task = cocotb.start_soon(strike())
+        await bench.write(REG_ERROR_STATUS, bit)
+        await task
+        assert await bench.read(REG_ERROR_STATUS) == expect, lead
+        assert await bench.read(REG_IRQ_STATUS) == IRQ_ERROR, lead
+        await bench.write(REG_ERROR_STATUS, 0xFFFFFFFF)
+        await bench.write(REG_IRQ_STATUS, 0xFFFFFFFF)
+
+
+@cocotb.test()
 async def counter_saturation(dut):
     """32-bit counters stop at 0xFFFFFFFF, raise the saturation interrupt, and count after a clear."""
     bench = await started(dut)
