@@ -20,6 +20,12 @@ from traffic import SizeDist  # noqa: E402
 IRQ_ERROR = IRQ_BITS["ERROR"]
 IRQ_INIT_DONE = IRQ_BITS["INIT_DONE"]
 STRIPES = 4
+NUM_BANKS = 8
+CELL_W = 15
+PORT_W = 4
+MAX_PORTS = 16
+PEND_DEPTH = 1024
+READY_CYCLES = 2000
 LOAD = 0.9
 HOT_PORT = 0
 HOT_FRACTION = 0.4
@@ -38,26 +44,46 @@ def field(value, index, width):
     return (value >> (index * width)) & ((1 << width) - 1)
 
 
-class Fault:
-    """A register of one unit, the value it is held at, and the value it is given back.
+class Hold:
+    """One signal and the value it is held at.
 
-    held() is called in the settled cycle before the hold, restored() in the settled
-    cycle after it. Both read the design, and neither may depend on the held register.
+    held() is called in the settled cycle before the hold and restored() in the
+    settled cycle after it, and neither may depend on the held signal. A register
+    is given back the value that restored() returns. A net has no restored() and
+    takes its driver's value again when released.
     """
 
-    def __init__(self, name, handle, held, restored):
-        self.name = name
+    def __init__(self, handle, held, restored=None):
         self.handle = handle
         self.held = held
         self.restored = restored
+
+
+class Fault:
+    """The signals held together, and the cycles in which the hold harms no traffic."""
+
+    def __init__(self, name, holds, ready=None):
+        self.name = name
+        self.holds = holds
+        self.ready = ready or (lambda: True)
+
+
+def lane_valid(value, lane, lane_width):
+    return value >> ((lane + 1) * lane_width - 1) & 1
+
+
+def replace_lane(value, lane, lane_width, word):
+    mask = (1 << lane_width) - 1
+    return value & ~(mask << (lane * lane_width)) | word << (lane * lane_width)
 
 
 def link_queue(env, queue, bank):
     """A link or skip write queue of one bank counts two more entries than its depth."""
     unit = getattr(env.dut.u_top.u_buf.g_bank[bank], queue)
     depth = len(unit.valid_r)
-    return Fault(f"{queue} queue count of bank {bank}", unit.count_r, lambda: depth + 2,
-                 lambda: popcount(int(unit.valid_r.value)))
+    return Fault(f"{queue} queue count of bank {bank}",
+                 [Hold(unit.count_r, lambda: depth + 2,
+                       lambda: popcount(int(unit.valid_r.value)))])
 
 
 def descriptor_count(env):
@@ -71,7 +97,7 @@ def descriptor_count(env):
         lengths = int(qm.len_r.value)
         return sum(field(lengths, q, width) for q in range(queues))
 
-    return Fault("descriptor count", qm.desc_count_r, lambda: capacity + 3, restored)
+    return Fault("descriptor count", [Hold(qm.desc_count_r, lambda: capacity + 3, restored)])
 
 
 def free_stripe(env, stripe):
@@ -86,9 +112,7 @@ def free_stripe(env, stripe):
         sample["stored"] = stored
         sample["write"] = int(free.ram_we.value)
         sample["read"] = int(free.ram_re.value)
-        # a stripe with nothing stored would start a read while it is held
-        assert field(stored, stripe, width), f"stripe {stripe} of the free list is empty"
-        return stored & ~((2 ** width - 1) << (stripe * width)) | (lines + 2) << (stripe * width)
+        return replace_lane(stored, stripe, width, lines + 2)
 
     def restored():
         value = 0
@@ -98,7 +122,96 @@ def free_stripe(env, stripe):
             value |= count << (index * width)
         return value
 
-    return Fault(f"stored count of free list stripe {stripe}", free.stored_r, held, restored)
+    # a stripe with nothing stored would start a read while it is held
+    return Fault(f"stored count of free list stripe {stripe}",
+                 [Hold(free.stored_r, held, restored)],
+                 ready=lambda: field(int(free.stored_r.value), stripe, width) != 0)
+
+
+def accounting_count(env):
+    """The committed descriptor count of tn_adm stands at its largest value as it rises."""
+    queue = env.dut.u_top.u_adm.u_queue
+    top = (1 << len(queue.dused_r)) - 1
+    sample = {}
+
+    def held():
+        sample["next"] = int(queue.dused_nxt.value)
+        return top
+
+    return Fault("committed descriptor count",
+                 [Hold(queue.dused_r, held, lambda: sample["next"])],
+                 ready=lambda: int(queue.dused_nxt.value) > int(queue.dused_r.value))
+
+
+def free_list_bank(env, bank):
+    """A bank of tn_fl reads as full while a free of one of its free cells arrives,
+    in a cycle without a real free."""
+    fl = env.dut.u_top.u_fl
+    unit = fl.g_bank[bank].u_bank
+    lane_width = len(fl.i_free) // 2
+    sample = {}
+
+    def idle():
+        frees = int(fl.i_free.value)
+        return not lane_valid(frees, 0, lane_width) and not lane_valid(frees, 1, lane_width)
+
+    def held_count():
+        sample["next"] = int(unit.count_nxt.value)
+        return env.num_cells // NUM_BANKS
+
+    def held_free():
+        allocated = int(fl.u_cell_owner.allocated_r.value)
+        cell = next(c for c in range(bank, env.num_cells, NUM_BANKS) if not allocated >> c & 1)
+        word = 1 << (lane_width - 1) | cell << (lane_width - 1 - CELL_W)
+        return replace_lane(int(fl.i_free.value), 0, lane_width, word)
+
+    return Fault(f"free count of bank {bank} with a free into it",
+                 [Hold(unit.count_r, held_count, lambda: sample["next"]),
+                  Hold(fl.i_free, held_free)], ready=idle)
+
+
+def pending_queue(env):
+    """The pending queue of tn_mcr reads as full while an entry is pushed, in a cycle
+    without a real push."""
+    mcr = env.dut.u_top.u_mcr
+    pend = mcr.u_pend
+    lane_width = len(mcr.i_pend) // 2
+    sample = {}
+
+    def idle():
+        pushes = int(mcr.i_pend.value)
+        return not lane_valid(pushes, 0, lane_width) and not lane_valid(pushes, 1, lane_width)
+
+    def held_count():
+        sample["next"] = int(pend.held.value) - int(pend.pops.value)
+        return PEND_DEPTH
+
+    def held_push():
+        word = 1 << (lane_width - 1) | 1 << (lane_width - 1 - MAX_PORTS)
+        return replace_lane(int(mcr.i_pend.value), 0, lane_width, word)
+
+    return Fault("pending entry count with a push",
+                 [Hold(pend.held_r, held_count, lambda: sample["next"]),
+                  Hold(mcr.i_pend, held_push)], ready=idle)
+
+
+def orphan_return(env):
+    """A read return for a port that has no read in flight, on an idle return lane."""
+    egr = env.dut.u_top.u_egr
+    lane_width = len(egr.i_rd_ret) // 2
+    sample = {}
+
+    def ready():
+        owned = int(egr.ret_owned.value)
+        idle = [p for p in range(env.num_ports) if not owned >> p & 1]
+        sample["port"] = idle[0] if idle else None
+        return not lane_valid(int(egr.i_rd_ret.value), 1, lane_width) and idle
+
+    def held():
+        word = 1 << (lane_width - 1) | sample["port"] << (lane_width - 1 - PORT_W)
+        return replace_lane(int(egr.i_rd_ret.value), 1, lane_width, word)
+
+    return Fault("read return with no owner", [Hold(egr.i_rd_ret, held)], ready=ready)
 
 
 async def edges_to_irq(dut, budget):
@@ -111,27 +224,35 @@ async def edges_to_irq(dut, budget):
 
 
 async def hold(env, fault, watch_irq=False):
-    """Hold the register for one cycle with the assertions off, then give it back its
-    value. Return the edges from the held cycle to o_irq when asked."""
+    """Hold the signals for one cycle with the assertions off, then give the registers
+    back their values. Return the edges from the held cycle to o_irq when asked."""
     dut = env.dut
-    await RisingEdge(dut.clk)
-    await ReadOnly()
-    held = fault.held()
+    for _ in range(READY_CYCLES):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if fault.ready():
+            break
+    else:
+        raise AssertionError(f"no cycle in {READY_CYCLES} suits a hold of the {fault.name}")
+    held = [item.held() for item in fault.holds]
     await Timer(1, "ps")
     dut.u_assert_quiet.quiet.value = 1
-    fault.handle.value = Force(held)
+    for item, value in zip(fault.holds, held):
+        item.handle.value = Force(value)
     irq = cocotb.start_soon(edges_to_irq(dut, IRQ_EDGE_BOUND)) if watch_irq else None
     await RisingEdge(dut.clk)
     await ReadOnly()
-    restored = fault.restored()
+    restored = [item.restored() if item.restored else None for item in fault.holds]
     await Timer(1, "ps")
-    fault.handle.value = Release()
-    fault.handle.value = restored
+    for item, value in zip(fault.holds, restored):
+        item.handle.value = Release()
+        if value is not None:
+            item.handle.value = value
     # checks that look back one cycle still see the held value at the next edge
     await RisingEdge(dut.clk)
     await Timer(1, "ps")
     dut.u_assert_quiet.quiet.value = 0
-    env.log.info(f"held the {fault.name} at {held} for one cycle, gave back {restored}")
+    env.log.info(f"held the {fault.name} for one cycle at {held}, gave back {restored}")
     return await irq if irq else None
 
 
@@ -227,6 +348,33 @@ async def err_qm(dut):
     await error_case(dut, "ERR_QM", fault, seed=72)
 
 
+@cocotb.test()
+async def err_adm_count(dut):
+    await error_case(dut, "ERR_ADM_COUNT", accounting_count, seed=70, own_unit=False)
+
+
+@cocotb.test()
+async def err_fl(dut):
+    await error_case(dut, "ERR_FL", lambda env: free_list_bank(env, 1), seed=73,
+                     own_unit=False)
+
+
+@cocotb.test()
+async def err_mcr(dut):
+    await error_case(dut, "ERR_MCR", pending_queue, seed=74, own_unit=False)
+
+
+@cocotb.test()
+async def err_egr(dut):
+    await error_case(dut, "ERR_EGR", orphan_return, seed=75, own_unit=False)
+
+
+# the detection of these units is built on their own branches, and each testcase
+# holds the signals that the detection there watches
+MERGED = ("err_buf_link", "err_qm")
+PENDING = ("err_adm_count", "err_fl", "err_mcr", "err_egr")
+
+
 def run_errors(monkeypatch, build, testcases, name):
     import tn_runner
 
@@ -247,10 +395,12 @@ def run_errors(monkeypatch, build, testcases, name):
     )
 
 
-@pytest.mark.parametrize("testcase", ("err_buf_link", "err_qm"))
+@pytest.mark.parametrize("testcase", MERGED + tuple(
+    pytest.param(name, marks=pytest.mark.xfail(strict=False, reason="detection not merged"))
+    for name in PENDING))
 def test_errors(monkeypatch, testcase):
     run_errors(monkeypatch, "small", [testcase], testcase)
 
 
 def test_errors_full(monkeypatch):
-    run_errors(monkeypatch, "full", ["err_buf_link", "err_qm"], "merged")
+    run_errors(monkeypatch, "full", MERGED, "merged")
