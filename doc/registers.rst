@@ -378,7 +378,9 @@ of ``ERROR_STATUS`` and ``IRQ_STATUS.ERROR`` at the clock edge that ends that
 cycle. ``ERROR_STATUS`` bits are sticky and stay set until software writes a
 one to them or the block is reset. A bit asserted in the same cycle as its
 W1C clear stays set. ``ERROR_STATUS`` and ``IRQ_STATUS.ERROR`` are cleared
-separately.
+separately. tn_buf and tn_qm assert their bit in the cycle after the one in
+which the fault is present, so an unmasked error from them raises ``o_irq``
+at the third clock edge after that cycle.
 
 No error stops a unit. The block goes on as the table below says, but its
 lists and counts can no longer be trusted, so software resets the block
@@ -387,25 +389,30 @@ after any error.
 === ================== ======= ========================================= ========================================
 bit name               unit    condition                                 afterwards
 === ================== ======= ========================================= ========================================
-0   ``ERR_ADM_COUNT``  tn_adm  an ingress or queue accounting count      the count saturates at zero or at its
-                               would pass zero or its width              largest value and admission goes on
-1   ``ERR_FL``         tn_fl   a bank free list would hold more cells    the free that does not fit, or the
-                               than its bank, or an allocation would     allocation from the empty list, is
-                               take from an empty list                   dropped, and the lists go on
+0   ``ERR_ADM_COUNT``  tn_adm  an accounting count would pass zero or    the count is held at the bound it would
+                               the top of its width, or the pending      have passed, and admission goes on
+                               entry count would pass ``PEND_DEPTH``
+1   ``ERR_FL``         tn_fl   a free would take a bank above its        the free or the take is ignored, and the
+                               number of cells, or a cell is taken that  lists go on
+                               was not offered
 2   ``ERR_BUF_LINK``   tn_buf  a link or skip write queue of a bank      the newest write overwrites a waiting
                                would hold more entries than its depth    entry, whose link is lost, and the
                                (16 and 32)                               buffer goes on
 3   ``ERR_QM``         tn_qm   a stripe of the descriptor free list      the queues go on with the wrong slot or
-                               would hold more slots than its share,     count
-                               a slot is taken from an empty stripe,
-                               an empty queue is dequeued, or the
-                               descriptor count would pass zero or
+                               holds more slots than its quarter of      count
+                               ``NUM_CELLS``, a slot is taken from a
+                               stripe that has none ready, an empty
+                               queue is dequeued, or the descriptor
+                               count would pass zero or
                                ``NUM_CELLS - NUM_PORTS * NUM_CLASSES``
-4   ``ERR_MCR``        tn_mcr  the pending queue would overflow, or a    the entry that does not fit is dropped,
-                               reference count would pass zero           the count stays at zero, and
-                                                                         replication goes on
-5   ``ERR_EGR``        tn_egr  a read return or a release finds no       the return or release is dropped and
-                               owner                                     egress goes on
+4   ``ERR_MCR``        tn_mcr  a push would take the pending queue       the push is dropped, or the count is
+                               above ``PEND_DEPTH`` entries, or a        cleared and releases nothing, and
+                               reference count update finds the count    replication goes on
+                               at or above the packet's copies
+5   ``ERR_EGR``        tn_egr  a read return for a port with no read in  the event is dropped, and egress goes on
+                               flight, a link return that no walker
+                               waits for, or a reference answer that
+                               none is owed
 === ================== ======= ========================================= ========================================
 
 Bits 6 to 15 are not used and read as zero.
