@@ -144,20 +144,17 @@ def accounting_count(env):
 
 
 def free_list_bank(env, bank):
-    """A bank of tn_fl reads as full while a free of one of its free cells arrives,
-    in a cycle without a real free."""
+    """A bank of tn_fl reads as full while a free of one of its free cells reaches tn_fl,
+    in a cycle without a real free. The free is held on the port of tn_fl, so that the
+    accounting of tn_adm never sees it."""
     fl = env.dut.u_top.u_fl
-    unit = fl.g_bank[bank].u_bank
+    unit = fl.gen_bank[bank].u_bank
+    rows = env.num_cells // NUM_BANKS
     lane_width = len(fl.i_free) // 2
-    sample = {}
 
     def idle():
         frees = int(fl.i_free.value)
         return not lane_valid(frees, 0, lane_width) and not lane_valid(frees, 1, lane_width)
-
-    def held_count():
-        sample["next"] = int(unit.count_nxt.value)
-        return env.num_cells // NUM_BANKS
 
     def held_free():
         allocated = int(fl.u_cell_owner.allocated_r.value)
@@ -165,8 +162,8 @@ def free_list_bank(env, bank):
         word = 1 << (lane_width - 1) | cell << (lane_width - 1 - CELL_W)
         return replace_lane(int(fl.i_free.value), 0, lane_width, word)
 
-    return Fault(f"free count of bank {bank} with a free into it",
-                 [Hold(unit.count_r, held_count, lambda: sample["next"]),
+    return Fault(f"full flag of bank {bank} with a free into it",
+                 [Hold(unit.full_r, lambda: 1, lambda: int(int(unit.count_r.value) == rows)),
                   Hold(fl.i_free, held_free)], ready=idle)
 
 

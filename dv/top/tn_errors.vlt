@@ -5,7 +5,7 @@ forceable -module "tn_buf_link" -var "count_r"
 forceable -module "tn_qm" -var "desc_count_r"
 forceable -module "tn_qm_free" -var "stored_r"
 forceable -module "tn_adm_queue" -var "dused_r"
-forceable -module "tn_fl_bank" -var "count_r"
+forceable -module "tn_fl_bank" -var "full_r"
 forceable -module "tn_fl" -var "i_free"
 forceable -module "tn_mcr_pend" -var "held_r"
 forceable -module "tn_mcr" -var "i_pend"
