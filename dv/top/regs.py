@@ -236,13 +236,20 @@ class Registers:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), clock, seednum=seed)
         self.apb.return_int = True
         self.log = dut._log
+        # called with ("read" or "write", name, index, port, entry, value) after each access
+        self.observers = []
 
     async def read(self, name, index=None, port=None, entry=None, error=False):
         value = await self.apb.read(address(name, index, port, entry), error_expected=error)
-        return int(value) if not isinstance(value, int) else value
+        value = int(value) if not isinstance(value, int) else value
+        for observer in self.observers:
+            observer("read", name, index, port, entry, value)
+        return value
 
     async def write(self, name, value, index=None, port=None, entry=None, error=False):
         await self.apb.write(address(name, index, port, entry), value, error_expected=error)
+        for observer in self.observers:
+            observer("write", name, index, port, entry, value)
 
     async def commit(self):
         await self.write("CTRL", CTRL_COMMIT)

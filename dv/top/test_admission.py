@@ -1,5 +1,4 @@
 import os
-from pathlib import Path
 
 import cocotb
 import pytest
@@ -7,7 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
 from regs import DROP_REASONS
-from tn_env import FULL, SMALL, Env, Observer
+from tn_env import Env, Observer, run_top_module
 from model.tn_model import (
     Drop,
     GlbCfg,
@@ -422,6 +421,73 @@ class PfcSender:
             self.sent.append(pkt)
 
 
+class LineRatePfcSender:
+    """A link partner that sends lossless frames back to back at line rate.
+
+    Once o_xoff rises it still starts every frame that ends on the wire within
+    the formula's bytes, withdraws the frames that would not, and resumes at
+    line rate when o_xoff falls.
+    """
+
+    def __init__(self, env, port, dest, size=129, tc=LOSSLESS_CLASS, pg=LOSSLESS_CLASS,
+                 wire_after_xoff=WIRE_AFTER_XOFF):
+        self.env = env
+        self.port = port
+        self.dest = dest
+        self.size = size
+        self.tc = tc
+        self.pg = pg
+        self.wire = traffic.wire_cycles(size)
+        self.grace = wire_after_xoff / traffic.LINE_BYTES_PER_CYCLE
+        self.sent = []
+        self.stops = 0
+        self.withdrawn = 0
+
+    def _deadline(self):
+        edges = self.env.xoff_history(self.port, self.pg)
+        if not edges or not edges[-1][3]:
+            return None
+        return edges[-1][0] + self.grace
+
+    def _withdraw(self, deadline):
+        queue = self.env.schedule[self.port]
+        late = [pkt for pkt in queue if pkt.start_cycle + self.wire > deadline]
+        for pkt in late:
+            queue.remove(pkt)
+            self.sent.remove(pkt)
+        self.withdrawn += len(late)
+        return late
+
+    async def run(self, stop_cycle):
+        env = self.env
+        planned = float(env.cycle + 1)
+        stopped = False
+        while env.cycle < stop_cycle:
+            await RisingEdge(env.dut.clk)
+            deadline = self._deadline()
+            if deadline is not None:
+                late = self._withdraw(deadline)
+                if late:
+                    planned = min(planned, float(late[0].start_cycle))
+            if env.cycle < int(planned):
+                continue
+
+            if deadline is not None and env.cycle + self.wire > deadline:
+                if not stopped:
+                    self.stops += 1
+                stopped = True
+                planned = float(env.cycle + 1)
+                continue
+            stopped = False
+
+            # the start cycle follows the line-rate plan, and the port's wire credit paces the beats
+            pkt = env.make_packet(self.port, self.dest, self.size, tc=self.tc, pg=self.pg,
+                                  start=int(planned))
+            env.send(pkt)
+            self.sent.append(pkt)
+            planned += self.wire
+
+
 def lossless_losses(env, cls=LOSSLESS_CLASS):
     return [(pkt.key, port) for pkt, port in env.scoreboard.missing() if pkt.tc == cls]
 
@@ -495,13 +561,15 @@ async def test_lossy_pool_then_lossless(dut):
 
 @cocotb.test()
 async def test_lossless_incast_129(dut):
-    """Incast of 129-byte lossless frames with headroom set exactly to the formula."""
+    """Incast of 129-byte lossless frames sent back to back at line rate, with headroom
+    set exactly to the formula."""
     env, model, _ = make_env(dut, seed=11)
     await env.start()
     pg, q = lossless_profile(env.num_classes)
     await program(env, model, pg_cfg=pg, q_cfg=q, glb=GlbCfg(shared_size=1024))
-    senders = [PfcSender(env, port, 0) for port in range(1, 4)]
-    stop = env.cycle + 12000
+    senders = [LineRatePfcSender(env, port, 0) for port in range(1, 4)]
+    begin = env.cycle
+    stop = begin + 12000
     tasks = [cocotb.start_soon(s.run(stop)) for s in senders]
 
     # the egress class pauses for a while in the middle, the worst case for headroom
@@ -515,9 +583,21 @@ async def test_lossless_incast_129(dut):
     env.set_pause(0, LOSSLESS_CLASS, 0)
     for task in tasks:
         await task
-    if not any(s.stops for s in senders):
-        env.scoreboard.error("no sender ever saw o_xoff")
+    if not all(s.stops for s in senders):
+        env.scoreboard.error(f"a sender never saw o_xoff, stops {[s.stops for s in senders]}")
+
     await env.drain()
+    # the senders must have kept line rate whenever o_xoff let them
+    for sender in senders:
+        accepted = [pkt.accept_cycle for pkt in sender.sent if pkt.accept_cycle]
+        gaps = [b - a for a, b in zip(accepted, accepted[1:])]
+        late = [gap for gap in gaps if gap > sender.wire + 2]
+        if len(late) > 2 * sender.stops + 4:
+            env.scoreboard.error(f"port {sender.port}: {len(late)} of {len(gaps)} frames "
+                                 f"ended later than line rate allows, {sender.stops} stops")
+        env.log.info(f"port {sender.port}: {len(sender.sent)} frames, {sender.stops} stops, "
+                     f"{sender.withdrawn} withdrawn, {len(late)} gaps above the wire time")
+
     await expect_no_lossless_drop(env, "incast")
     await env.check_drops()
     await env.check_idle_counters()
@@ -892,7 +972,6 @@ async def test_flush_during_traffic(dut):
 
 # pytest entry points
 
-ROOT = Path(__file__).resolve().parents[2]
 SMALL_TESTS = ["test_exact_admission",
                "test_lossy_pool_then_lossless", "test_lossless_incast_129",
                "test_repeated_xoff_paused", "test_pause_offsets",
@@ -900,24 +979,13 @@ SMALL_TESTS = ["test_exact_admission",
                "test_flush_during_traffic"]
 
 
-def run_build(monkeypatch, params, name, testcase):
-    import tn_runner
-
-    for key, value in params.items():
-        monkeypatch.setenv(f"TN_{key}", str(value))
-    sources = tn_runner.file_list() + [ROOT / "dv" / "top" / "tn_tb.sv"]
-    tn_runner.run("tn_tb", sources, "test_admission", build_name=name, parameters=params,
-                  testcase=testcase, test_dirs=[ROOT / "dv" / "top"],
-                  test_name=f"admission_{testcase}")
-
-
 @pytest.mark.parametrize("testcase", SMALL_TESTS)
 def test_admission_small(monkeypatch, testcase):
-    run_build(monkeypatch, SMALL, "top_small", testcase)
+    run_top_module(monkeypatch, "test_admission", "small", testcase)
 
 
 @pytest.mark.slow
 @pytest.mark.parametrize("testcase", ["test_exact_admission", "test_hot_spot_incast"])
 def test_admission_full(monkeypatch, testcase):
     monkeypatch.setenv("TN_EXACT_COUNT", "120")
-    run_build(monkeypatch, FULL, "top_full", testcase)
+    run_top_module(monkeypatch, "test_admission", "full", testcase)

@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE.parent))
 import traffic  # noqa: E402
 from model.tn_model import FREE_MARGIN, TnModel, alpha, cells_of  # noqa: E402
 from regs import DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS  # noqa: E402
-from tn_env import FULL, SMALL, Env  # noqa: E402
+from tn_env import Env, run_top_module  # noqa: E402
 from traffic import LINE_BYTES_PER_CYCLE, WIRE_OVERHEAD  # noqa: E402
 
 HOT = 0
@@ -323,30 +323,12 @@ async def errored_burst(dut):
     assert not slow, f"ingress ports took less than line rate: {slow}"
 
 
-# pytest entry points; each parameter set shares the top-level build
-
-def run_overload(monkeypatch, params, build_name, testcase):
-    import tn_runner
-
-    for name, value in params.items():
-        monkeypatch.setenv(f"TN_{name}", str(value))
-    tn_runner.run(
-        toplevel="tn_tb",
-        sources=tn_runner.file_list() + [HERE / "tn_tb.sv"],
-        test_module="test_overload",
-        build_name=build_name,
-        parameters=params,
-        testcase=testcase,
-        test_dirs=[HERE],
-        test_name=f"overload_{testcase}",
-    )
-
+# pytest entry points
 
 @pytest.mark.parametrize("build", ("small", "full"))
 def test_lossy_overload(monkeypatch, build):
-    params = {"small": SMALL, "full": FULL}[build]
-    run_overload(monkeypatch, params, f"top_{build}", "lossy_overload")
+    run_top_module(monkeypatch, "test_overload", build, "lossy_overload")
 
 
 def test_errored_burst(monkeypatch):
-    run_overload(monkeypatch, SMALL, "top_small", "errored_burst")
+    run_top_module(monkeypatch, "test_overload", "small", "errored_burst")

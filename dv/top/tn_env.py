@@ -11,7 +11,8 @@ from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import traffic
-from regs import DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, Registers
+from cover import Cover, current_test_name
+from regs import DROP_NAMES, DROP_REASONS, ERROR_BITS, NUM_DROP_REASONS, Registers
 from traffic import BUS_BYTES, LINE_BYTES_PER_CYCLE, WIRE_OVERHEAD, Packet
 
 CLOCK_PS = 2352
@@ -170,6 +171,8 @@ class Env:
         self.seq = {}
         self.group_masks = {}
         self.bus_rate_ports = set()
+        # ERROR_STATUS bits that a test sets on purpose
+        self.allowed_errors = 0
 
         self.ports = [dut.g_port[p] for p in range(self.num_ports)]
         self._idle_inputs()
@@ -189,6 +192,8 @@ class Env:
             self.sinks.append(sink)
         self.regs = Registers(dut, dut.clk, seed=seed)
         self.regs.apb.log.setLevel("WARNING")
+        self.cover = Cover(self, current_test_name())
+        self.regs.observers.append(self.cover.on_register)
 
         self.pause_state = [0] * self.num_ports
         self.meta_wake = Event()
@@ -265,6 +270,7 @@ class Env:
         self._reset_state()
         self.scoreboard.clear()
         self.observer.on_reset()
+        self.cover.on_reset()
         for handle in self.ports:
             handle.meta_valid.value = 0
         await ClockCycles(self.dut.clk, cycles)
@@ -319,6 +325,7 @@ class Env:
         self.pause_state[port] = (self.pause_state[port] | mask) if value else (
             self.pause_state[port] & ~mask)
         self.ports[port].pause.value = self.pause_state[port]
+        self.cover.on_pause(self.cycle, port, cls, int(bool(value)))
 
     def xoff_history(self, port=None, cls=None):
         return [edge for edge in self.xoff_edges
@@ -542,6 +549,7 @@ class Env:
                             pkt = self.inflight[port].popleft()
                             pkt.accept_cycle = cycle
                             self.observer.on_ingress(pkt, cycle)
+                            self.cover.on_ingress(pkt, cycle)
                     else:
                         size = BUS_BYTES
                         self.rx_credit[port] -= size
@@ -600,8 +608,9 @@ class Env:
             if changed:
                 for bit in range(self.num_ports * self.num_classes):
                     if (changed >> bit) & 1:
-                        self.xoff_edges.append((cycle, bit // self.num_classes,
-                                                bit % self.num_classes, (xoff >> bit) & 1))
+                        port, group = divmod(bit, self.num_classes)
+                        self.xoff_edges.append((cycle, port, group, (xoff >> bit) & 1))
+                        self.cover.on_xoff(port, group, (xoff >> bit) & 1)
                 self.prev_xoff = xoff
 
     def _check_reset_outputs(self, cycle, rx_ready, meta_ready):
@@ -667,6 +676,17 @@ class Env:
                 raise AssertionError(f"egress still busy after {budget} cycles")
         # let the counters see the last frees
         await ClockCycles(clk, 64)
+        await self.check_error_status()
+        await self.cover.collect()
+
+    async def check_error_status(self):
+        """ERROR_STATUS reads zero, or only the bits a test provoked on purpose."""
+        value = await self.regs.read("ERROR_STATUS")
+        unexpected = value & ~self.allowed_errors
+        if unexpected:
+            names = [name for name, bit in ERROR_BITS.items() if unexpected & bit]
+            self.scoreboard.error(f"ERROR_STATUS is {value:#x} after drain ({', '.join(names)})")
+        return value
 
     async def check_idle_counters(self):
         """After drain every cell is free and every accounting counter is zero."""
