@@ -222,10 +222,13 @@ class Cover:
     def _drops(self, delta):
         scoreboard = self.env.scoreboard
         unexplained = {}
+        lost_unicast = []
         for pkt, port in scoreboard.missing():
             if (pkt.key, port) in self.attributed:
                 continue
             self.attributed.add((pkt.key, port))
+            if not pkt.mcast:
+                lost_unicast.append(pkt)
             lossless = self.config.lossless_group(pkt.port, pkt.pg)
             if pkt.expect_drop:
                 reason = DROP_NAMES.get(pkt.expect_drop)
@@ -248,11 +251,11 @@ class Cover:
                 self.hit(drop_point(reason, *kinds[0]))
 
         queue_drops = delta[DROP_REASONS["DROP_QUEUE_CELLS"]] + delta[DROP_REASONS["DROP_QUEUE_DESC"]]
-        if queue_drops and self._pair_in_one_cycle(unexplained):
+        if queue_drops and self._pair_in_one_cycle(lost_unicast):
             self.hit("corner.two_admissions_last_cell")
 
-    def _pair_in_one_cycle(self, unexplained):
-        lost = [pkt for copies in unexplained.values() for pkt, _ in copies if not pkt.mcast]
+    def _pair_in_one_cycle(self, lost):
+        """A lost unicast packet ended in the same cycle as a delivered one to its queue."""
         taken = {}
         for pkt in self.env.scoreboard.sent.values():
             if not pkt.mcast and pkt.delivered and pkt.accept_cycle is not None:

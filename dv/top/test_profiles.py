@@ -16,6 +16,8 @@ HOT_FRACTION = 0.8
 FRAME = 1518
 WARMUP = 2000
 WINDOW = {4: 20000, 16: 26000}
+# the hot queue's backlog drains at line rate, about 260,000 cycles at 16 ports
+BUDGET = {4: 200000, 16: 600000}
 TARGET = 0.99
 
 INCAST_CLASS = 0
@@ -32,7 +34,7 @@ CABLES = ((1, 10, 3), (2, 100, 5))
 async def default_alpha_incast(dut):
     """Every port at line rate, 80% onto one port, every setting at its reset value."""
     env, model, _ = make_env(dut, seed=79)
-    env.watchdog(200000)
+    env.watchdog(BUDGET[env.num_ports])
     await env.start()
     bound = hot_queue_bound(model, model.pg_cfg[0].min, FRAME)
     window = WINDOW[env.num_ports]
@@ -52,7 +54,7 @@ async def default_alpha_incast(dut):
     sampler = cocotb.start_soon(sample_hot_queue(env, samples, bound, stop))
     await ClockCycles(dut.clk, stop - env.cycle + 1)
     await sampler
-    await env.drain()
+    await env.drain(budget=BUDGET[env.num_ports])
 
     counts = await env.check_drops(allow_congestion=True)
     for code, count in enumerate(counts):
@@ -245,10 +247,9 @@ def test_per_port_headroom(monkeypatch):
     run_top_module(monkeypatch, "test_profiles", "small", "per_port_headroom")
 
 
-# at full size the hot queue holds about 15,000 cells at alpha 1, which take over 250,000
-# cycles to drain at line rate, so only the small build runs.
-def test_default_alpha_incast(monkeypatch):
-    run_top_module(monkeypatch, "test_profiles", "small", "default_alpha_incast")
+@pytest.mark.parametrize("build", ("small", pytest.param("full", marks=pytest.mark.slow)))
+def test_default_alpha_incast(monkeypatch, build):
+    run_top_module(monkeypatch, "test_profiles", build, "default_alpha_incast")
 
 
 @pytest.mark.parametrize("build", ("small",))

@@ -1,0 +1,199 @@
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from regs import DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, default_shared_size
+from tn_env import Env, run_top_module
+
+LAST_CELL_CLASS = 2
+QUEUE_LIMIT = 8
+
+
+async def wait_for(env, condition, budget, what):
+    for _ in range(budget):
+        if condition():
+            return True
+        await RisingEdge(env.dut.clk)
+    env.scoreboard.error(f"{what} not seen in {budget} cycles")
+    return False
+
+
+def accepted(packets):
+    return lambda: all(pkt.accept_cycle is not None for pkt in packets)
+
+
+async def two_admissions_last_cell(env):
+    """Two packets from two ports reach a queue one cell below its threshold in one cycle;
+    exactly one is admitted."""
+    regs = env.regs
+    await regs.write("Q_MIN", QUEUE_LIMIT, LAST_CELL_CLASS)
+    for name in ("Q_ALPHA_GREEN", "Q_ALPHA_YELLOW", "Q_ALPHA_RED"):
+        await regs.write(name, 0, LAST_CELL_CLASS)
+    # with no shared pool every alpha term is zero, so the threshold is the queue minimum
+    await regs.write("SHARED_SIZE", 0)
+    await regs.commit()
+    egress = 3
+    env.set_pause(egress, LAST_CELL_CLASS, 1)
+
+    fill = [env.make_packet(0, egress, 64, tc=LAST_CELL_CLASS, start=env.cycle + 5)
+            for _ in range(QUEUE_LIMIT - 1)]
+    for pkt in fill:
+        env.send(pkt)
+    await wait_for(env, accepted(fill), 2000, "the filling packets")
+    await ClockCycles(env.dut.clk, 100)
+    start = env.cycle + 10
+    pair = [env.make_packet(port, egress, 64, tc=LAST_CELL_CLASS, start=start)
+            for port in (1, 2)]
+    for pkt in pair:
+        env.send(pkt)
+    await wait_for(env, accepted(pair), 2000, "the pair")
+    await ClockCycles(env.dut.clk, 100)
+    if pair[0].accept_cycle != pair[1].accept_cycle:
+        env.scoreboard.error(f"the pair ended in cycles {pair[0].accept_cycle} and "
+                             f"{pair[1].accept_cycle}, not in one cycle")
+    cells = await regs.read("Q_CELLS", port=egress, entry=LAST_CELL_CLASS)
+    if cells != QUEUE_LIMIT:
+        env.scoreboard.error(f"Q_CELLS of the queue is {cells}, expected {QUEUE_LIMIT}")
+    drops = await regs.read("DROP_COUNT", DROP_REASONS["DROP_QUEUE_CELLS"])
+    if drops != 1:
+        env.scoreboard.error(f"DROP_QUEUE_CELLS is {drops} after the pair, expected 1")
+
+    env.set_pause(egress, LAST_CELL_CLASS, 0)
+    await wait_for(env, lambda: sum(len(pkt.delivered) for pkt in fill) == len(fill), 4000,
+                   "the filling packets at egress")
+    await ClockCycles(env.dut.clk, 200)
+    lost = [pkt for pkt in pair if not pkt.delivered]
+    if len(lost) != 1:
+        env.scoreboard.error(f"{2 - len(lost)} of the pair delivered, expected exactly one")
+    for pkt in lost:
+        pkt.expect_drop = DROP_REASONS["DROP_QUEUE_CELLS"]
+
+    await regs.write("Q_MIN", 16, LAST_CELL_CLASS)
+    for name, code in (("Q_ALPHA_GREEN", 7), ("Q_ALPHA_YELLOW", 6), ("Q_ALPHA_RED", 5)):
+        await regs.write(name, code, LAST_CELL_CLASS)
+    await regs.write("SHARED_SIZE", default_shared_size(env.num_ports, env.num_cells,
+                                                        env.num_classes))
+    await regs.commit()
+    await env.drain()
+    return {"DROP_QUEUE_CELLS": 1}
+
+
+async def multicast_paused_and_unpaused(env):
+    """One copy leaves while the other waits behind a paused class."""
+    await env.write_group(1, 0b0110)
+    env.set_pause(1, 0, 1)
+    pkt = env.make_multicast(0, 1, size=300, start=env.cycle + 5)
+    env.send(pkt)
+    await wait_for(env, lambda: any(port == 2 for port, _, _ in pkt.delivered), 3000,
+                   "the copy on the unpaused port")
+    if any(port == 1 for port, _, _ in pkt.delivered):
+        env.scoreboard.error("the copy for the paused port left while its class was paused")
+    env.set_pause(1, 0, 0)
+    await env.drain()
+    return {}
+
+
+async def group_rewrite_pending(env):
+    """A group is rewritten while its admitted copies wait in paused queues; they keep the
+    old mask and later packets take the new one."""
+    await env.write_group(1, 0b0110)
+    env.set_pause(1, 0, 1)
+    env.set_pause(2, 0, 1)
+    old = [env.make_multicast(0, 1, size=200, start=env.cycle + 5) for _ in range(4)]
+    for pkt in old:
+        env.send(pkt)
+    await wait_for(env, accepted(old), 2000, "the packets to the old mask")
+    await ClockCycles(env.dut.clk, 100)
+    await env.write_group(1, 0b1000)
+    # a decision more than 16 cycles after the command sees the new mask
+    await ClockCycles(env.dut.clk, 40)
+    new = [env.make_multicast(0, 1, size=200, start=env.cycle + 5) for _ in range(2)]
+    for pkt in new:
+        env.send(pkt)
+    await wait_for(env, accepted(new), 2000, "the packets to the new mask")
+    await ClockCycles(env.dut.clk, 100)
+    env.set_pause(1, 0, 0)
+    env.set_pause(2, 0, 0)
+    await env.drain()
+    return {}
+
+
+async def error_after_cells(env):
+    """An error flag on the last beat of a packet whose first cells are written."""
+    bad = env.make_packet(2, 0, 1000, error=True, start=env.cycle + 5)
+    good = env.make_packet(2, 0, 1000, start=env.cycle + 5)
+    env.send(bad)
+    env.send(good)
+    await env.drain()
+    return {"DROP_ERROR": 1}
+
+
+async def flush_shared_copies(env):
+    """One port is flushed while another port holds copies of the same packets."""
+    await env.write_group(2, 0b0110)
+    env.set_pause(1, 0, 1)
+    env.set_pause(2, 0, 1)
+    packets = [env.make_multicast(3, 2, size=500, start=env.cycle + 5) for _ in range(3)]
+    for pkt in packets:
+        env.send(pkt)
+    await wait_for(env, accepted(packets), 2000, "the shared packets")
+    await ClockCycles(env.dut.clk, 100)
+
+    regs = env.regs
+    await regs.write("FLUSH", 1 << 1)
+    done = 0
+    for _ in range(2000):
+        done = await regs.read("FLUSH_DONE")
+        if done >> 1 & 1:
+            break
+    if not done >> 1 & 1:
+        env.scoreboard.error("FLUSH_DONE never set for port 1")
+    await regs.write("FLUSH", 0)
+    await regs.write("IRQ_STATUS", 1 << 1)
+    if any(port == 2 for pkt in packets for port, _, _ in pkt.delivered):
+        env.scoreboard.error("a copy left the paused port 2 during the flush of port 1")
+    env.set_pause(1, 0, 0)
+    env.set_pause(2, 0, 0)
+    await env.drain()
+    stray = [pkt.key for pkt in packets if any(port == 1 for port, _, _ in pkt.delivered)]
+    if stray:
+        env.scoreboard.error(f"flushed copies left port 1: {stray}")
+    return {"DROP_FLUSH": len(packets)}
+
+
+@cocotb.test()
+async def corner_cases(dut):
+    """The corner cases of the requirements, one after another on one block."""
+    env = Env(dut, seed=43, line_rate=False)
+    env.watchdog(200000)
+    await env.start()
+
+    expected = [0] * NUM_DROP_REASONS
+    for step in (two_admissions_last_cell, multicast_paused_and_unpaused,
+                 group_rewrite_pending, error_after_cells, flush_shared_copies):
+        env.log.info(f"step {step.__name__}")
+        for reason, count in (await step(env)).items():
+            expected[DROP_REASONS[reason]] += count
+
+    counts = await env.regs.drop_counts()
+    for code in range(NUM_DROP_REASONS):
+        if counts[code] != expected[code]:
+            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] is {counts[code]}, "
+                                 f"expected {expected[code]}")
+    flushed = await env.regs.read("Q_DROP_COUNT", port=1, entry=0)
+    if flushed != expected[DROP_REASONS["DROP_FLUSH"]]:
+        env.scoreboard.error(f"Q_DROP_COUNT[1][0] is {flushed}, expected "
+                             f"{expected[DROP_REASONS['DROP_FLUSH']]}")
+    missing = {(pkt.key, port) for pkt, port in env.scoreboard.missing()}
+    explained = {(pkt.key, port) for pkt, port in env.scoreboard.missing()
+                 if pkt.expect_drop or (pkt.mcast and port == 1 and pkt.group == 2)}
+    if missing != explained:
+        env.scoreboard.error(f"copies lost without a reason: {sorted(missing - explained)[:5]}")
+    await env.check_idle_counters()
+    await env.check_pending_idle()
+    env.assert_clean()
+
+
+@pytest.mark.parametrize("build", ("small",))
+def test_corner_cases(monkeypatch, build):
+    run_top_module(monkeypatch, "test_corners", build, "corner_cases")
