@@ -240,6 +240,15 @@ class Cover:
             else:
                 unexplained.setdefault((lossless, pkt.mcast), []).append((pkt, port))
 
+        # a multicast packet to an empty group has no copy to miss
+        for pkt in scoreboard.sent.values():
+            if pkt.expect_drop and not pkt.destinations and (pkt.key, None) not in self.attributed:
+                self.attributed.add((pkt.key, None))
+                reason = DROP_NAMES.get(pkt.expect_drop)
+                if reason in COVERED_DROPS:
+                    lossless = self.config.lossless_group(pkt.port, pkt.pg)
+                    self.hit(drop_point(reason, lossless, pkt.mcast))
+
         # a congestion count is given to a class of copy only when the lost copies leave
         # no doubt about it
         for reason in CONGESTION_DROPS:

@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
 from regs import DROP_REASONS
-from tn_env import Env, Observer, run_top_module
+from tn_env import Env, Observer, record_result, run_top_module
 from model.tn_model import (
     Drop,
     GlbCfg,
@@ -587,7 +587,9 @@ async def test_lossless_incast_129(dut):
         env.scoreboard.error(f"a sender never saw o_xoff, stops {[s.stops for s in senders]}")
 
     await env.drain()
+
     # the senders must have kept line rate whenever o_xoff let them
+    figures = {"headroom": HEADROOM, "headroom_peak": peak, "senders": []}
     for sender in senders:
         accepted = [pkt.accept_cycle for pkt in sender.sent if pkt.accept_cycle]
         gaps = [b - a for a, b in zip(accepted, accepted[1:])]
@@ -597,6 +599,10 @@ async def test_lossless_incast_129(dut):
                                  f"ended later than line rate allows, {sender.stops} stops")
         env.log.info(f"port {sender.port}: {len(sender.sent)} frames, {sender.stops} stops, "
                      f"{sender.withdrawn} withdrawn, {len(late)} gaps above the wire time")
+        figures["senders"].append({"port": sender.port, "frames": len(sender.sent),
+                                   "stops": sender.stops, "late_gaps": len(late),
+                                   "gaps": len(gaps)})
+    record_result(f"lossless_incast_129_{env.num_ports}ports", figures)
 
     await expect_no_lossless_drop(env, "incast")
     await env.check_drops()

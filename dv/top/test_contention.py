@@ -2,7 +2,7 @@ import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from test_admission import LOSSLESS_CLASS, XOFF_BOUND, make_env, pause_all, program
+from test_admission import XOFF_BOUND, make_env, pause_all, program
 from tn_env import record_result, run_top_module
 from model.tn_model import CELL_BYTES, PgCfg, QCfg
 
@@ -75,12 +75,12 @@ async def xoff_contention(dut):
     env, model, _ = make_env(dut, seed=41, line_rate=False)
     env.watchdog(400000)
     await env.start()
-    pg = [PgCfg() for _ in range(env.num_classes)]
-    pg[LOSSLESS_CLASS] = PgCfg(lossless=True, min=PG_MIN, headroom=PG_HEADROOM, xoff=PG_XOFF,
-                               xon=8, alpha=10)
-    q = [QCfg() for _ in range(env.num_classes)]
-    q[LOSSLESS_CLASS] = QCfg(lossless=True)
+    # every group lossless, and port p sends in group p mod NUM_CLASSES
+    pg = [PgCfg(lossless=True, min=PG_MIN, headroom=PG_HEADROOM, xoff=PG_XOFF, xon=8, alpha=10)
+          for _ in range(env.num_classes)]
+    q = [QCfg(lossless=True) for _ in range(env.num_classes)]
     await program(env, model, pg_cfg=pg, q_cfg=q)
+    group_of = [port % env.num_classes for port in range(env.num_ports)]
 
     # the crossing cell takes Ishr to the static threshold, which the alpha term never undercuts here
     crossing = PG_MIN + PG_XOFF
@@ -89,9 +89,7 @@ async def xoff_contention(dut):
     results = []
     for size, offset in ROUNDS:
         where = f"{size}-byte round"
-        for port in range(env.num_ports):
-            for cls in range(env.num_classes):
-                env.set_pause(port, cls, int(cls == LOSSLESS_CLASS))
+        pause_all(env, 1)
         if int(dut.xoff_all.value):
             env.scoreboard.error(f"{where}: o_xoff is {int(dut.xoff_all.value):#x} before it starts")
         cells = -(-size // CELL_BYTES)
@@ -101,8 +99,8 @@ async def xoff_contention(dut):
         for port in range(env.num_ports):
             dest = (port + 1) % env.num_ports
             for _ in range(count):
-                env.send(env.make_packet(port, dest, size, tc=LOSSLESS_CLASS,
-                                         pg=LOSSLESS_CLASS, start=begin + offset(port)))
+                env.send(env.make_packet(port, dest, size, tc=group_of[port],
+                                         start=begin + offset(port)))
         while env.feeding():
             await ClockCycles(dut.clk, 16)
         await ClockCycles(dut.clk, XOFF_BOUND + 4)
@@ -114,19 +112,20 @@ async def xoff_contention(dut):
                 env.scoreboard.error(f"{where}: port {port} completed {len(ends)} cells")
                 continue
             accepted = ends[crossing - 1]
-            seen = [edge for edge, p, g in monitor.rises if p == port and g == LOSSLESS_CLASS]
+            group = group_of[port]
+            seen = [edge for edge, p, g in monitor.rises if p == port and g == group]
             if not seen:
-                env.scoreboard.error(f"{where}: o_xoff[{port}][{LOSSLESS_CLASS}] never rose")
+                env.scoreboard.error(f"{where}: o_xoff[{port}][{group}] never rose")
                 continue
             latency = seen[0] - accepted
             latencies.append(latency)
             if not 0 < latency <= XOFF_BOUND:
-                env.scoreboard.error(f"{where}: o_xoff[{port}][{LOSSLESS_CLASS}] rose {latency} "
-                                     f"cycles after the beat that completed cell {crossing - 1}, "
+                env.scoreboard.error(f"{where}: o_xoff[{port}][{group}] rose {latency} cycles "
+                                     f"after the beat that completed cell {crossing - 1}, "
                                      f"bound {XOFF_BOUND}")
-            others = [(edge, g) for edge, p, g in monitor.rises if p == port and g != LOSSLESS_CLASS]
+            others = [(edge, g) for edge, p, g in monitor.rises if p == port and g != group]
             if others:
-                env.scoreboard.error(f"{where}: o_xoff rose for lossy groups {others} of port {port}")
+                env.scoreboard.error(f"{where}: o_xoff rose for idle groups {others} of port {port}")
         monitor.task.cancel()
         checked += len(latencies)
         if latencies:

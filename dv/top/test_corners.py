@@ -161,6 +161,37 @@ async def flush_shared_copies(env):
     return {"DROP_FLUSH": len(packets)}
 
 
+async def known_drops(env):
+    """Error, oversize and bad destination drops in a lossy and a lossless group, unicast
+    and multicast."""
+    regs = env.regs
+    lossless = 1
+    await regs.write("PG_LOSSLESS", 1, lossless)
+    await regs.write("PG_HEADROOM", 100, lossless)
+    await regs.write("PG_XOFF", 64, lossless)
+    await regs.write("PG_XON", 16, lossless)
+    await regs.commit()
+    await env.write_group(3, 0b0011)
+    empty_group = 5
+    start = env.cycle + 5
+    expected = {"DROP_ERROR": 0, "DROP_OVERSIZE": 0, "DROP_BAD_DEST": 0}
+    for group in (0, lossless):
+        for mcast in (False, True):
+            def make(size, error=False, bad=False):
+                if mcast:
+                    return env.make_multicast(2, empty_group if bad else 3, size=size, tc=group,
+                                              error=error, start=start)
+                return env.make_packet(2, env.num_ports + 1 if bad else 0, size, tc=group,
+                                       error=error, start=start)
+            for pkt in (make(300, error=True), make(9300), make(300, bad=True)):
+                env.send(pkt)
+                expected[DROP_NAMES[pkt.expect_drop]] += 1
+    await env.drain()
+    await regs.write("PG_LOSSLESS", 0, lossless)
+    await regs.commit()
+    return expected
+
+
 @cocotb.test()
 async def corner_cases(dut):
     """The corner cases of the requirements, one after another on one block."""
@@ -170,7 +201,7 @@ async def corner_cases(dut):
 
     expected = [0] * NUM_DROP_REASONS
     for step in (two_admissions_last_cell, multicast_paused_and_unpaused,
-                 group_rewrite_pending, error_after_cells, flush_shared_copies):
+                 group_rewrite_pending, error_after_cells, flush_shared_copies, known_drops):
         env.log.info(f"step {step.__name__}")
         for reason, count in (await step(env)).items():
             expected[DROP_REASONS[reason]] += count
