@@ -113,6 +113,7 @@ class Cover:
         self.group_index = 0
         self.flush_mask = 0
         self.flagged_mixed = set()
+        self.by_group = {}
         self.attributed = set()
         self.drop_base = [0] * 16
         self.storm_base = 0
@@ -129,6 +130,7 @@ class Cover:
         self.pauses = {}
         self.flush_mask = 0
         self.flagged_mixed = set()
+        self.by_group = {}
         self.attributed = set()
         self.drop_base = [0] * 16
         self.storm_base = 0
@@ -148,6 +150,8 @@ class Cover:
         return at >= 0 and bool(levels[at])
 
     def on_ingress(self, pkt, cycle):
+        if pkt.mcast:
+            self.by_group.setdefault(pkt.group, []).append(pkt)
         if pkt.mcast and len(pkt.copies) > 1:
             states = {self.paused(port, pkt.tc, cycle) for port in pkt.copies}
             if len(states) == 2:
@@ -157,7 +161,6 @@ class Cover:
         self.hit(f"{'xoff' if level else 'xon'}.pg{group}")
 
     def on_register(self, kind, name, index, port, entry, value):
-        scoreboard = self.env.scoreboard
         if kind == "read":
             if name == "IRQ_STATUS" and value & IRQ_BITS["WD_RESTORE"]:
                 self.hit("watchdog.restore")
@@ -167,11 +170,10 @@ class Cover:
         elif name == "GRP_INDEX":
             self.group_index = value
         elif name == "GRP_CMD" and value == 1:
-            pending = [pkt for pkt in scoreboard.sent.values()
-                       if pkt.mcast and pkt.group == self.group_index
-                       and pkt.accept_cycle is not None and not pkt.expect_drop
-                       and len(pkt.delivered) < len(pkt.copies)]
-            if pending:
+            waiting = [pkt for pkt in self.by_group.get(self.group_index, ())
+                       if len(pkt.delivered) < len(pkt.copies)]
+            self.by_group[self.group_index] = waiting
+            if any(not pkt.expect_drop for pkt in waiting):
                 self.hit("corner.group_rewrite_pending")
         elif name == "FLUSH":
             started = value & ~self.flush_mask

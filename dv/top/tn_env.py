@@ -652,7 +652,8 @@ class Env:
     # end of test
 
     async def drain(self, quiet=1000, budget=200000):
-        """Wait until every packet has entered and every egress has gone quiet."""
+        """Wait until every packet has entered and every egress has gone quiet, then
+        check ERROR_STATUS and take the cover points."""
         clk = self.dut.clk
         waited = 0
         while self.feeding():
