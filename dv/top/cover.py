@@ -10,7 +10,8 @@ import json
 from collections import Counter
 from pathlib import Path
 
-from regs import DROP_NAMES, DROP_REASONS, IRQ_BITS, WD_CTRL_DROP, WD_CTRL_ENABLE
+from regs import (DROP_NAMES, DROP_REASONS, ENTRIES_PER_PORT, IRQ_BITS, NUM_PROFILES,
+                  WD_CTRL_DROP, WD_CTRL_ENABLE, address)
 
 HIT_FILE = "cover_points.json"
 CELL_BYTES = 128
@@ -73,6 +74,24 @@ def all_points():
 
 
 POINTS = all_points()
+
+
+def watched_registers():
+    """Byte address to (name, index, port, entry) of every register the points look at."""
+    names = {}
+    for name in ("CTRL", "GRP_INDEX", "GRP_CMD", "FLUSH"):
+        names[address(name)] = (name, None, None, None)
+    for index in range(NUM_PROFILES):
+        names[address("PG_LOSSLESS", index)] = ("PG_LOSSLESS", index, None, None)
+        names[address("WD_CTRL", index)] = ("WD_CTRL", index, None, None)
+    for port in range(MAX_PORTS):
+        for entry in range(ENTRIES_PER_PORT):
+            for name in ("PG_PROFILE", "GROUP", "MIN_RATE", "MAX_RATE"):
+                names[address(name, port=port, entry=entry)] = (name, None, port, entry)
+    return names
+
+
+WATCHED = watched_registers()
 
 
 class ConfigShadow:
@@ -161,10 +180,14 @@ class Cover:
         self.hit(f"{'xoff' if level else 'xon'}.pg{group}")
 
     def on_register(self, kind, name, index, port, entry, value):
-        if kind == "read":
-            if name == "IRQ_STATUS" and value & IRQ_BITS["WD_RESTORE"]:
-                self.hit("watchdog.restore")
+        if kind == "read" and name == "IRQ_STATUS" and value & IRQ_BITS["WD_RESTORE"]:
+            self.hit("watchdog.restore")
+
+    def on_apb_write(self, byte_address, value):
+        """Every completed APB write, also those that tests drive by hand."""
+        if byte_address not in WATCHED:
             return
+        name, index, port, entry = WATCHED[byte_address]
         if name == "CTRL" and value & 1:
             self.config.commit()
         elif name == "GRP_INDEX":

@@ -527,6 +527,10 @@ class Env:
                 continue
             self.reset_cycles = 0
 
+            if (int(dut.apb_psel.value) and int(dut.apb_penable.value)
+                    and int(dut.apb_pready.value) and int(dut.apb_pwrite.value)):
+                self.cover.on_apb_write(int(dut.apb_paddr.value), int(dut.apb_pwdata.value))
+
             meta_fire = int(dut.meta_valid_all.value) & meta_ready
             if meta_fire and self.first_meta_accept is None:
                 self.first_meta_accept = cycle
