@@ -192,6 +192,70 @@ async def known_drops(env):
     return expected
 
 
+async def queue_drops(env):
+    """Queue cell and descriptor drops of unicast and multicast packets from a lossy and a
+    lossless group, into a lossy queue held by pause."""
+    regs = env.regs
+    egress = 3
+    lossless = 1
+    await env.write_group(4, 1 << egress)
+    await regs.write("PG_LOSSLESS", 1, lossless)
+    await regs.write("PG_HEADROOM", 100, lossless)
+    for group in (0, lossless):
+        await regs.write("PG_MIN", 1000, group)
+    # no shared pool, so the cell threshold is exactly Q_MIN
+    await regs.write("SHARED_SIZE", 0)
+    expected = {"DROP_QUEUE_CELLS": 0, "DROP_QUEUE_DESC": 0}
+    for reason in expected:
+        if reason == "DROP_QUEUE_CELLS":
+            settings = {"Q_MIN": 4, "Q_ALPHA_GREEN": 0, "Q_DESC_MIN": 1000, "Q_DESC_ALPHA": 7}
+            count = 8
+        else:
+            # the descriptor term keeps 1/128 of the free descriptors
+            settings = {"Q_MIN": 1000, "Q_ALPHA_GREEN": 0, "Q_DESC_MIN": 4, "Q_DESC_ALPHA": 0}
+            count = 4 + env.num_cells // 128 + 8
+        for name, value in settings.items():
+            await regs.write(name, value, 0)
+        await regs.commit()
+        for group in (0, lossless):
+            for mcast in (False, True):
+                env.set_pause(egress, 0, 1)
+                start = env.cycle + 5
+                if mcast:
+                    packets = [env.make_multicast(0, 4, size=64, tc=0, pg=group, start=start)
+                               for _ in range(count)]
+                else:
+                    packets = [env.make_packet(0, egress, 64, tc=0, pg=group, start=start)
+                               for _ in range(count)]
+                for pkt in packets:
+                    env.send(pkt)
+                await wait_for(env, accepted(packets), 4000, f"{reason} packets")
+                await ClockCycles(env.dut.clk, 100)
+                env.set_pause(egress, 0, 0)
+                await ClockCycles(env.dut.clk, 1000)
+                lost = [pkt for pkt in packets if not pkt.delivered]
+                for pkt in lost:
+                    pkt.expect_drop = DROP_REASONS[reason]
+                if reason == "DROP_QUEUE_CELLS" and len(lost) != count - 4:
+                    env.scoreboard.error(f"{len(lost)} of {count} packets lost against a "
+                                         f"threshold of 4 cells, expected {count - 4}")
+                if not lost:
+                    env.scoreboard.error(f"no {reason} drop, group {group}, multicast {mcast}")
+                expected[reason] += len(lost)
+                await env.drain()
+
+    for name, value in (("Q_MIN", 16), ("Q_ALPHA_GREEN", 7), ("Q_DESC_MIN", 16),
+                        ("Q_DESC_ALPHA", 7)):
+        await regs.write(name, value, 0)
+    for group in (0, lossless):
+        await regs.write("PG_MIN", 16, group)
+    await regs.write("PG_LOSSLESS", 0, lossless)
+    await regs.write("SHARED_SIZE", default_shared_size(env.num_ports, env.num_cells,
+                                                        env.num_classes))
+    await regs.commit()
+    return expected
+
+
 @cocotb.test()
 async def corner_cases(dut):
     """The corner cases of the requirements, one after another on one block."""
@@ -201,7 +265,8 @@ async def corner_cases(dut):
 
     expected = [0] * NUM_DROP_REASONS
     for step in (two_admissions_last_cell, multicast_paused_and_unpaused,
-                 group_rewrite_pending, error_after_cells, flush_shared_copies, known_drops):
+                 group_rewrite_pending, error_after_cells, flush_shared_copies, known_drops,
+                 queue_drops):
         env.log.info(f"step {step.__name__}")
         for reason, count in (await step(env)).items():
             expected[DROP_REASONS[reason]] += count
