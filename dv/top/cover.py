@@ -95,7 +95,8 @@ WATCHED = watched_registers()
 
 
 class ConfigShadow:
-    """Shadow and active copies of the settings the cover points classify by."""
+    """Shadow and active copies of the settings the cover points classify by, with the
+    active set kept at every commit so that an event is classified by its own cycle."""
 
     def __init__(self):
         self.reset()
@@ -103,19 +104,26 @@ class ConfigShadow:
     def reset(self):
         self.shadow = {}
         self.active = {}
+        self.commits = [0]
+        self.history = [{}]
 
     def write(self, name, index, port, entry, value):
         self.shadow[(name, index, port, entry)] = value
 
-    def commit(self):
-        self.active.update(self.shadow)
+    def commit(self, cycle):
+        self.active = {**self.active, **self.shadow}
+        self.commits.append(cycle)
+        self.history.append(self.active)
 
-    def get(self, name, index=None, port=None, entry=None, default=0):
-        return self.active.get((name, index, port, entry), default)
+    def get(self, name, index=None, port=None, entry=None, default=0, cycle=None):
+        active = self.active
+        if cycle is not None:
+            active = self.history[bisect.bisect_right(self.commits, cycle) - 1]
+        return active.get((name, index, port, entry), default)
 
-    def lossless_group(self, port, group):
-        profile = self.get("PG_PROFILE", port=port, entry=group, default=group) & 7
-        return bool(self.get("PG_LOSSLESS", index=profile) & 1)
+    def lossless_group(self, port, group, cycle=None):
+        profile = self.get("PG_PROFILE", port=port, entry=group, default=group, cycle=cycle) & 7
+        return bool(self.get("PG_LOSSLESS", index=profile, cycle=cycle) & 1)
 
 
 class Cover:
@@ -189,7 +197,7 @@ class Cover:
             return
         name, index, port, entry = WATCHED[byte_address]
         if name == "CTRL" and value & 1:
-            self.config.commit()
+            self.config.commit(self.env.cycle)
         elif name == "GRP_INDEX":
             self.group_index = value
         elif name == "GRP_CMD" and value == 1:
@@ -238,10 +246,12 @@ class Cover:
         self.save()
 
     def _forward_enabled(self):
-        for cls in range(MAX_GROUPS):
-            ctrl = self.config.get("WD_CTRL", index=cls)
-            if ctrl & WD_CTRL_ENABLE and not ctrl & WD_CTRL_DROP:
-                return True
+        """Some class ran the watchdog with the forward action at some time."""
+        for active in self.config.history:
+            for cls in range(MAX_GROUPS):
+                ctrl = active.get(("WD_CTRL", cls, None, None), 0)
+                if ctrl & WD_CTRL_ENABLE and not ctrl & WD_CTRL_DROP:
+                    return True
         return False
 
     def _drops(self, delta):
@@ -254,7 +264,7 @@ class Cover:
             self.attributed.add((pkt.key, port))
             if not pkt.mcast:
                 lost_unicast.append(pkt)
-            lossless = self.config.lossless_group(pkt.port, pkt.pg)
+            lossless = self.config.lossless_group(pkt.port, pkt.pg, pkt.accept_cycle)
             if pkt.expect_drop:
                 reason = DROP_NAMES.get(pkt.expect_drop)
                 if reason in COVERED_DROPS and (pkt.key, None) not in self.attributed:
@@ -271,7 +281,7 @@ class Cover:
                 self.attributed.add((pkt.key, None))
                 reason = DROP_NAMES.get(pkt.expect_drop)
                 if reason in COVERED_DROPS:
-                    lossless = self.config.lossless_group(pkt.port, pkt.pg)
+                    lossless = self.config.lossless_group(pkt.port, pkt.pg, pkt.accept_cycle)
                     self.hit(drop_point(reason, lossless, pkt.mcast))
 
         # a congestion count is given to a class of copy only when the lost copies leave
@@ -349,16 +359,16 @@ class Cover:
 
     def _classify(self, port, cls, others, cycle):
         config = self.config
-        group = config.get("GROUP", port=port, entry=cls)
+        group = config.get("GROUP", port=port, entry=cls, cycle=cycle)
         for other in others:
             if self.paused(port, other, cycle):
                 self.hit("sched.paused")
                 continue
-            other_group = config.get("GROUP", port=port, entry=other)
+            other_group = config.get("GROUP", port=port, entry=other, cycle=cycle)
             if other_group > group:
-                if config.get("MIN_RATE", port=port, entry=cls):
+                if config.get("MIN_RATE", port=port, entry=cls, cycle=cycle):
                     self.hit("sched.min_rate")
-                elif config.get("MAX_RATE", port=port, entry=other):
+                elif config.get("MAX_RATE", port=port, entry=other, cycle=cycle):
                     self.hit("sched.shaped_out")
             elif other_group < group:
                 self.hit("sched.strict_priority")
