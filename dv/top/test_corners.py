@@ -2,11 +2,13 @@ import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from regs import DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, default_shared_size
+from regs import (DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, WD_CTRL_DROP,
+                  WD_CTRL_ENABLE, default_shared_size)
 from tn_env import Env, run_top_module
 
 LAST_CELL_CLASS = 2
 QUEUE_LIMIT = 8
+SHARED_PACKETS = 3
 
 
 async def wait_for(env, condition, budget, what):
@@ -133,7 +135,8 @@ async def flush_shared_copies(env):
     await env.write_group(2, 0b0110)
     env.set_pause(1, 0, 1)
     env.set_pause(2, 0, 1)
-    packets = [env.make_multicast(3, 2, size=500, start=env.cycle + 5) for _ in range(3)]
+    packets = [env.make_multicast(3, 2, size=500, start=env.cycle + 5)
+               for _ in range(SHARED_PACKETS)]
     for pkt in packets:
         env.send(pkt)
     await wait_for(env, accepted(packets), 2000, "the shared packets")
@@ -256,6 +259,83 @@ async def queue_drops(env):
     return expected
 
 
+async def settings_drops(env):
+    """Drops that a setting forces on every packet it applies to: pool and pending
+    reserves above their sizes, a headroom of two cells, a flush and a watchdog storm."""
+    regs = env.regs
+    egress = 3
+    lossless = 1
+    await env.write_group(4, 1 << egress)
+    await regs.write("PG_LOSSLESS", 1, lossless)
+    await regs.write("PG_HEADROOM", 100, lossless)
+    await regs.commit()
+    expected = {}
+
+    async def run(reason, kinds, size=300):
+        start = env.cycle + 5
+        packets = []
+        for group, mcast in kinds:
+            if mcast:
+                pkt = env.make_multicast(0, 4, size=size, tc=0, pg=group, start=start)
+            else:
+                pkt = env.make_packet(0, egress, size, tc=0, pg=group, start=start)
+            pkt.expect_drop = DROP_REASONS[reason]
+            packets.append(pkt)
+            env.send(pkt)
+        await wait_for(env, accepted(packets), 4000, f"{reason} packets")
+        await ClockCycles(env.dut.clk, 200)
+        expected[reason] = expected.get(reason, 0) + len(packets)
+
+    # a reserve above the pool leaves no descriptor or pending entry to a lossy copy
+    await regs.write("DESC_RESERVE", env.num_cells)
+    await regs.commit()
+    await run("DROP_DESC_POOL", ((0, True), (lossless, True)))
+    await regs.write("DESC_RESERVE", 0)
+    await regs.write("PEND_RESERVE", 2047)
+    await regs.commit()
+    await run("DROP_PENDING_FULL", ((0, True),))
+    await regs.write("PEND_RESERVE", 0)
+    await regs.commit()
+    await env.drain()
+
+    # with no minimum and no XOFF threshold the group is always in XOFF, so every cell goes
+    # to a two-cell headroom and a jumbo packet is doomed
+    for name, value in (("PG_MIN", 0), ("PG_XOFF", 0), ("PG_HEADROOM", 2)):
+        await regs.write(name, value, lossless)
+    await regs.commit()
+    await ClockCycles(env.dut.clk, 50)
+    await run("DROP_HEADROOM", ((lossless, False), (lossless, True)), size=9216)
+    for name, value in (("PG_MIN", 16), ("PG_XOFF", 0xFFFF), ("PG_HEADROOM", 100)):
+        await regs.write(name, value, lossless)
+    await regs.commit()
+    await env.drain()
+    await regs.write("IRQ_STATUS", 1 << 2)
+
+    await regs.write("FLUSH", 1 << egress)
+    await run("DROP_FLUSH", ((lossless, False), (lossless, True)))
+    await regs.write("FLUSH", 0)
+    await regs.write("IRQ_STATUS", 1 << 1)
+    await env.drain()
+
+    # a storm after four ticks of one cycle drains the paused queue
+    await regs.write("WD_PRESCALE", 0)
+    await regs.write("WD_TIME", 4, 0)
+    await regs.write("WD_RECOVERY", 0, 0)
+    await regs.write("WD_CTRL", WD_CTRL_ENABLE | WD_CTRL_DROP, 0)
+    await regs.commit()
+    env.set_pause(egress, 0, 1)
+    await run("DROP_WATCHDOG", ((lossless, False), (lossless, True), (0, True)))
+    await regs.write("WD_CTRL", 0, 0)
+    await regs.commit()
+    env.set_pause(egress, 0, 0)
+    await regs.write("IRQ_STATUS", (1 << 4) | (1 << 5))
+    await env.drain()
+
+    await regs.write("PG_LOSSLESS", 0, lossless)
+    await regs.commit()
+    return expected
+
+
 @cocotb.test()
 async def corner_cases(dut):
     """The corner cases of the requirements, one after another on one block."""
@@ -266,7 +346,7 @@ async def corner_cases(dut):
     expected = [0] * NUM_DROP_REASONS
     for step in (two_admissions_last_cell, multicast_paused_and_unpaused,
                  group_rewrite_pending, error_after_cells, flush_shared_copies, known_drops,
-                 queue_drops):
+                 queue_drops, settings_drops):
         env.log.info(f"step {step.__name__}")
         for reason, count in (await step(env)).items():
             expected[DROP_REASONS[reason]] += count
@@ -277,9 +357,8 @@ async def corner_cases(dut):
             env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] is {counts[code]}, "
                                  f"expected {expected[code]}")
     flushed = await env.regs.read("Q_DROP_COUNT", port=1, entry=0)
-    if flushed != expected[DROP_REASONS["DROP_FLUSH"]]:
-        env.scoreboard.error(f"Q_DROP_COUNT[1][0] is {flushed}, expected "
-                             f"{expected[DROP_REASONS['DROP_FLUSH']]}")
+    if flushed != SHARED_PACKETS:
+        env.scoreboard.error(f"Q_DROP_COUNT[1][0] is {flushed}, expected {SHARED_PACKETS}")
     missing = {(pkt.key, port) for pkt, port in env.scoreboard.missing()}
     explained = {(pkt.key, port) for pkt, port in env.scoreboard.missing()
                  if pkt.expect_drop or (pkt.mcast and port == 1 and pkt.group == 2)}
