@@ -4,7 +4,9 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from regs import (DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, WD_CTRL_DROP,
                   WD_CTRL_ENABLE, default_shared_size)
+from model.tn_model import min_burst, rate_code, shaped_bytes_bound
 from tn_env import Env, run_top_module
+from traffic import WIRE_OVERHEAD
 
 LAST_CELL_CLASS = 2
 QUEUE_LIMIT = 8
@@ -336,6 +338,36 @@ async def settings_drops(env):
     return expected
 
 
+async def shaped_out(env):
+    """A higher scheduling group held by its maximum shaper lets a lower group through; the
+    shaped queue stays within its rate plus the burst and one packet."""
+    regs = env.regs
+    egress = 0
+    code = rate_code(2.5e9)
+    await regs.write("GROUP", 1, port=egress, entry=2)
+    await regs.write("MAX_RATE", code, port=egress, entry=2)
+    await regs.write("MAX_BURST", min_burst(code), port=egress, entry=2)
+    await regs.commit()
+    start = env.cycle + 10
+    length = 8000
+    for port, cls in ((1, 2), (2, 1)):
+        for offset in range(0, length, 200):
+            env.send(env.make_packet(port, egress, 1518, tc=cls, start=start + offset))
+    await ClockCycles(env.dut.clk, length)
+
+    wire = sum(pkt.size + WIRE_OVERHEAD for pkt in env.scoreboard.sent.values()
+               if pkt.tc == 2 for port, cycle, _ in pkt.delivered if cycle < start + length)
+    _, highest = shaped_bytes_bound(code, length, min_burst(code))
+    if wire > highest:
+        env.scoreboard.error(f"the shaped queue sent {wire} wire bytes in {length} cycles, "
+                             f"at most {highest:.0f} allowed")
+    await regs.write("MAX_RATE", 0, port=egress, entry=2)
+    await regs.write("GROUP", 0, port=egress, entry=2)
+    await regs.commit()
+    await env.drain()
+    return {}
+
+
 @cocotb.test()
 async def corner_cases(dut):
     """The corner cases of the requirements, one after another on one block."""
@@ -346,7 +378,7 @@ async def corner_cases(dut):
     expected = [0] * NUM_DROP_REASONS
     for step in (two_admissions_last_cell, multicast_paused_and_unpaused,
                  group_rewrite_pending, error_after_cells, flush_shared_copies, known_drops,
-                 queue_drops, settings_drops):
+                 queue_drops, settings_drops, shaped_out):
         env.log.info(f"step {step.__name__}")
         for reason, count in (await step(env)).items():
             expected[DROP_REASONS[reason]] += count
