@@ -1,10 +1,3 @@
-"""Functional cover points of the top-level tests.
-
-Each simulator run keeps one hit file in its own run folder, rewritten after
-every drain with the hits of every test the run has finished so far.
-dv/top/cover_points.py merges the files of a test run.
-"""
-
 import bisect
 import json
 from collections import Counter
@@ -13,6 +6,7 @@ from pathlib import Path
 from regs import (DROP_NAMES, DROP_REASONS, ENTRIES_PER_PORT, IRQ_BITS, NUM_PROFILES,
                   WD_CTRL_DROP, WD_CTRL_ENABLE, address)
 
+# one per simulator run, in its run folder, rewritten after every drain
 HIT_FILE = "cover_points.json"
 CELL_BYTES = 128
 BUS_BYTES = 8
@@ -27,7 +21,6 @@ CONGESTION_DROPS = ("DROP_INGRESS", "DROP_HEADROOM", "DROP_QUEUE_CELLS", "DROP_Q
 COLORS = ("green", "yellow", "red", "color3")
 SCHED_OUTCOMES = ("min_rate", "strict_priority", "dwrr", "shaped_out", "paused")
 
-# a doomed lossless packet is counted as DROP_HEADROOM, a doomed lossy one as DROP_INGRESS
 EXCLUDED = {
     "drop.ingress.lossless.unicast": "DROP_INGRESS becomes DROP_HEADROOM in a lossless group",
     "drop.ingress.lossless.multicast": "DROP_INGRESS becomes DROP_HEADROOM in a lossless group",
