@@ -39,11 +39,28 @@ module tn_egr
   localparam int unsigned CLASS_BITS = $clog2(NUM_CLASSES);
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
 
+  // a release cell that is ready gets a free slot within REL_PERIOD cycles
+  localparam int unsigned REL_PERIOD = 4;
+  localparam int unsigned REL_WAIT_W = $clog2(REL_PERIOD);
+
+  // inline frees that lose their slot to release wait in the skid,
+  // and unstarted packets stop reading from SKID_HOLD entries on
+  localparam int unsigned SKID_DEPTH = 16;
+  localparam int unsigned SKID_HOLD = 4;
+  localparam int unsigned SKID_IDX_W = $clog2(SKID_DEPTH);
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+
+  // cycles with room that a finished-copy record may wait
+  localparam int unsigned FIN_BOUND = NUM_PORTS - 1;
+  localparam int unsigned FIN_WAIT_W = $clog2(NUM_PORTS + 1);
+
   logic [NUM_PORTS-1:0][1:0] desc_valid;
   logic [NUM_PORTS-1:0] ret_valid;
   logic [NUM_PORTS-1:0][CELL_W-1:0] ret_next;
   logic [NUM_PORTS-1:0][CELL_W-1:0] ret_skip;
   logic [NUM_PORTS-1:0] ret_shared;
+  logic [NUM_PORTS-1:0] ret_owned;
+  logic [1:0] ret_ok;
   logic [NUM_PORTS-1:0][CELL_DATA_W-1:0] ret_data;
   logic [NUM_PORTS-1:0][PORT_W-1:0] ret_port;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] ret_pg;
@@ -52,11 +69,30 @@ module tn_egr
   tn_ref_upd_t [NUM_PORTS-1:0] port_upd;
   logic [NUM_PORTS-1:0] fin_ready;
   logic [NUM_PORTS-1:0] fin_ack;
+  logic [PORT_IDX_W-1:0] fin_first_r;
+  logic [PORT_IDX_W-1:0] fin_first_nxt;
   logic egr_room;
+  logic rel_orphan;
+  logic error_r;
+  logic error_nxt;
 
   tn_free_t [1:0] rel_free;
   logic [1:0] rel_pop;
   tn_free_t [1:0] inline_free;
+  logic [REL_WAIT_W-1:0] rel_wait_r;
+  logic [REL_WAIT_W-1:0] rel_wait_nxt;
+  logic rel_has_cell;
+  logic rel_due;
+
+  tn_free_t [SKID_DEPTH-1:0] skid_r;
+  tn_free_t [SKID_DEPTH-1:0] skid_nxt;
+  logic [SKID_IDX_W-1:0] skid_wr_r;
+  logic [SKID_IDX_W-1:0] skid_wr_nxt;
+  logic [SKID_IDX_W-1:0] skid_rd_r;
+  logic [SKID_IDX_W-1:0] skid_rd_nxt;
+  logic [SKID_COUNT_W-1:0] skid_count_r;
+  logic [SKID_COUNT_W-1:0] skid_count_nxt;
+  logic hold_start_r;
 
   tn_free_t [1:0] free_r;
   tn_free_t [1:0] free_nxt;
@@ -105,6 +141,7 @@ module tn_egr
         .o_rd_req    (o_rd_req[p]),
         .o_rd_cell   (o_rd_cell[p]),
         .i_rd_gnt    (i_rd_gnt[p]),
+        .i_hold_start(hold_start_r),
         .i_ret_valid (ret_valid[p]),
         .i_ret_next  (ret_next[p]),
         .i_ret_skip  (ret_skip[p]),
@@ -112,6 +149,7 @@ module tn_egr
         .o_ret_port  (ret_port[p]),
         .o_ret_pg    (ret_pg[p]),
         .o_ret_shared(ret_shared[p]),
+        .o_ret_owned (ret_owned[p]),
         .o_disc      (port_disc[p]),
         .o_rel       (port_rel[p]),
         .o_upd       (port_upd[p]),
@@ -138,112 +176,197 @@ module tn_egr
       .i_lnk_gnt  (i_lnk_gnt),
       .i_lnk_ret  (i_lnk_ret),
       .o_free     (rel_free),
-      .i_free_pop (rel_pop)
+      .i_free_pop (rel_pop),
+      .o_orphan   (rel_orphan)
   );
 
-  // inline frees take their slots first, release fills the rest
+  // read returns with an owner
   always_comb begin
-    logic [1:0] slot;
-    logic       lane;
+    for (int l = 0; l < 2; l++) begin
+      ret_ok[l] = i_rd_ret[l].valid && 32'(i_rd_ret[l].port) < NUM_PORTS
+          && ret_owned[i_rd_ret[l].port[PORT_IDX_W-1:0]];
+    end
+  end
+
+  // free slots
+  // Release takes the first slot once its ready cell has waited REL_PERIOD - 1 cycles.
+  // Otherwise the skid and the inline frees go first and release fills what is left.
+  always_comb begin
+    logic     [1:0] slot;
+    logic           lane;
+    tn_free_t       head;
 
     for (int l = 0; l < 2; l++) begin
       inline_free[l]       = '0;
-      inline_free[l].valid = i_rd_ret[l].valid && !ret_shared[i_rd_ret[l].port[PORT_IDX_W-1:0]];
+      inline_free[l].valid = ret_ok[l] && !ret_shared[i_rd_ret[l].port[PORT_IDX_W-1:0]];
       inline_free[l].addr  = i_rd_ret[l].addr;
       inline_free[l].port  = ret_port[i_rd_ret[l].port[PORT_IDX_W-1:0]];
       inline_free[l].pg    = ret_pg[i_rd_ret[l].port[PORT_IDX_W-1:0]];
     end
 
-    free_nxt = '0;
-    rel_pop  = '0;
-    slot     = '0;
-    for (int l = 0; l < 2; l++) begin
-      if (inline_free[l].valid) begin
-        free_nxt[slot[0]] = inline_free[l];
+    rel_has_cell   = rel_free[0].valid || rel_free[1].valid;
+    rel_due        = rel_has_cell && rel_wait_r == REL_WAIT_W'(REL_PERIOD - 1);
+    free_nxt       = '0;
+    rel_pop        = '0;
+    skid_nxt       = skid_r;
+    skid_wr_nxt    = skid_wr_r;
+    skid_rd_nxt    = skid_rd_r;
+    skid_count_nxt = skid_count_r;
+    slot           = '0;
+
+    // overdue release cell
+    if (rel_due) begin
+      lane          = rel_free[rel_first_r].valid ? rel_first_r : ~rel_first_r;
+      free_nxt[0]   = rel_free[lane];
+      rel_pop[lane] = 1'b1;
+      slot          = 2'd1;
+    end
+
+    // skid, oldest first
+    for (int k = 0; k < 2; k++) begin
+      head = skid_r[skid_rd_r+SKID_IDX_W'(k)];
+      if (SKID_COUNT_W'(k) < skid_count_r && slot < 2'd2) begin
+        free_nxt[slot[0]] = head;
+        skid_rd_nxt       = skid_rd_nxt + 1'b1;
+        skid_count_nxt    = skid_count_nxt - 1'b1;
         slot              = slot + 1'b1;
       end
     end
+
+    // this cycle's returns, the rest into the skid
+    for (int l = 0; l < 2; l++) begin
+      if (inline_free[l].valid) begin
+        if (slot < 2'd2) begin
+          free_nxt[slot[0]] = inline_free[l];
+          slot              = slot + 1'b1;
+        end else begin
+          skid_nxt[skid_wr_nxt] = inline_free[l];
+          skid_wr_nxt           = skid_wr_nxt + 1'b1;
+          skid_count_nxt        = skid_count_nxt + 1'b1;
+        end
+      end
+    end
+
+    // release fills the slots left
     for (int k = 0; k < 2; k++) begin
       lane = rel_first_r ^ k[0];
-      if (rel_free[lane].valid && slot < 2'd2) begin
+      if (rel_free[lane].valid && !rel_pop[lane] && slot < 2'd2) begin
         free_nxt[slot[0]] = rel_free[lane];
         rel_pop[lane]     = 1'b1;
         slot              = slot + 1'b1;
       end
     end
     rel_first_nxt = ~rel_first_r;
+
+    if (rel_pop != '0 || !rel_has_cell) rel_wait_nxt = '0;
+    else rel_wait_nxt = rel_wait_r + 1'b1;
   end
 
-  // finished copies, lowest and highest waiting port
-  // two updates whose tails share a bank are split over two cycles
+  // finished copies, two per cycle in rotating priority
+  // The second pick is the next request in ring order, and when its update shares a bank
+  // with the first it is not replaced by a later port, so that it is first in the next cycle.
+  // Nothing is taken while the release engine shows no room, which keeps the order intact.
+  function automatic logic [PORT_IDX_W-1:0] ring(input logic [PORT_IDX_W-1:0] base,
+                                                 input int unsigned step);
+    int unsigned sum;
+    sum = 32'(base) + step;
+    if (sum >= NUM_PORTS) sum = sum - NUM_PORTS;
+    return PORT_IDX_W'(sum);
+  endfunction
+
   always_comb begin
-    logic                  low_found;
-    logic                  high_found;
-    logic [PORT_IDX_W-1:0] low;
-    logic [PORT_IDX_W-1:0] high;
+    logic                         first_found;
+    logic                         second_found;
+    int unsigned                  first_step;
+    int unsigned                  second_step;
+    logic        [PORT_IDX_W-1:0] first;
+    logic        [PORT_IDX_W-1:0] second;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      fin_ready[p] = (port_disc[p].valid && !port_rel[p].valid && !port_upd[p].valid)
-          || ((port_rel[p].valid || port_upd[p].valid) && egr_room);
+      fin_ready[p] = egr_room && (port_disc[p].valid || port_rel[p].valid || port_upd[p].valid);
     end
 
-    low_found  = 1'b0;
-    high_found = 1'b0;
-    low        = '0;
-    high       = '0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (fin_ready[p]) begin
-        low_found = 1'b1;
-        low       = PORT_IDX_W'(p);
+    first_found  = 1'b0;
+    second_found = 1'b0;
+    first_step   = 0;
+    second_step  = 0;
+    for (int k = NUM_PORTS - 1; k >= 0; k--) begin
+      if (fin_ready[ring(fin_first_r, k)]) begin
+        second_found = first_found;
+        second_step  = first_step;
+        first_found  = 1'b1;
+        first_step   = k;
       end
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (fin_ready[p]) begin
-        high_found = 1'b1;
-        high       = PORT_IDX_W'(p);
-      end
-    end
-    high_found = high_found && high != low
-        && !(port_upd[low].valid && port_upd[high].valid
-             && port_upd[low].tail[BANK_W-1:0] == port_upd[high].tail[BANK_W-1:0]);
+    first = ring(fin_first_r, first_step);
+    second = ring(fin_first_r, second_step);
+    second_found = second_found
+        && !(port_upd[first].valid && port_upd[second].valid
+             && port_upd[first].tail[BANK_W-1:0] == port_upd[second].tail[BANK_W-1:0]);
 
     fin_ack = '0;
     disc_nxt = '0;
     egr_rel_nxt = '0;
     upd_nxt = '0;
-    if (low_found) begin
-      fin_ack[low]   = 1'b1;
-      disc_nxt[0]    = port_disc[low];
-      egr_rel_nxt[0] = port_rel[low];
-      upd_nxt[0]     = port_upd[low];
+    fin_first_nxt = fin_first_r;
+    if (first_found) begin
+      fin_ack[first] = 1'b1;
+      disc_nxt[0]    = port_disc[first];
+      egr_rel_nxt[0] = port_rel[first];
+      upd_nxt[0]     = port_upd[first];
+      fin_first_nxt  = ring(fin_first_r, first_step + 1);
     end
-    if (high_found) begin
-      fin_ack[high]  = 1'b1;
-      disc_nxt[1]    = port_disc[high];
-      egr_rel_nxt[1] = port_rel[high];
-      upd_nxt[1]     = port_upd[high];
+    if (second_found) begin
+      fin_ack[second] = 1'b1;
+      disc_nxt[1]     = port_disc[second];
+      egr_rel_nxt[1]  = port_rel[second];
+      upd_nxt[1]      = port_upd[second];
+      fin_first_nxt   = ring(fin_first_r, second_step + 1);
+    end
+  end
+
+  // detected errors
+  assign error_nxt = (i_rd_ret[0].valid && !ret_ok[0]) || (i_rd_ret[1].valid && !ret_ok[1])
+      || rel_orphan;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r       <= '0;
+      rel_first_r  <= 1'b0;
+      rel_wait_r   <= '0;
+      skid_wr_r    <= '0;
+      skid_rd_r    <= '0;
+      skid_count_r <= '0;
+      hold_start_r <= 1'b0;
+      fin_first_r  <= '0;
+      disc_r       <= '0;
+      egr_rel_r    <= '0;
+      upd_r        <= '0;
+      error_r      <= 1'b0;
+    end else begin
+      free_r       <= free_nxt;
+      rel_first_r  <= rel_first_nxt;
+      rel_wait_r   <= rel_wait_nxt;
+      skid_wr_r    <= skid_wr_nxt;
+      skid_rd_r    <= skid_rd_nxt;
+      skid_count_r <= skid_count_nxt;
+      hold_start_r <= skid_count_nxt >= SKID_COUNT_W'(SKID_HOLD);
+      fin_first_r  <= fin_first_nxt;
+      disc_r       <= disc_nxt;
+      egr_rel_r    <= egr_rel_nxt;
+      upd_r        <= upd_nxt;
+      error_r      <= error_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_r      <= '0;
-      rel_first_r <= 1'b0;
-      disc_r      <= '0;
-      egr_rel_r   <= '0;
-      upd_r       <= '0;
-    end else begin
-      free_r      <= free_nxt;
-      rel_first_r <= rel_first_nxt;
-      disc_r      <= disc_nxt;
-      egr_rel_r   <= egr_rel_nxt;
-      upd_r       <= upd_nxt;
-    end
+    skid_r <= skid_nxt;
   end
 
   assign o_free     = free_r;
   assign o_disc_evt = disc_r;
   assign o_ref_upd  = upd_r;
+  assign o_error    = error_r;
 
   // checks
   a_free_distinct :
@@ -267,17 +390,37 @@ module tn_egr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_ret[0].valid && i_rd_ret[1].valid |-> i_rd_ret[0].port != i_rd_ret[1].port);
 
-  a_ret_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!i_rd_ret[0].valid || 32'(i_rd_ret[0].port) < NUM_PORTS)
-    && (!i_rd_ret[1].valid || 32'(i_rd_ret[1].port) < NUM_PORTS));
-
   a_desc_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_deq_desc[0].valid || 32'(i_deq_desc[0].qid >> CLASS_BITS) < NUM_PORTS)
     && (!i_deq_desc[1].valid || 32'(i_deq_desc[1].qid >> CLASS_BITS) < NUM_PORTS));
 
-  // detected errors
-  assign o_error = 1'b0;
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(skid_count_r) <= SKID_DEPTH);
+
+  a_rel_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_due |-> rel_pop != '0);
+
+  // finished-copy wait, counted in cycles with room
+  logic [NUM_PORTS-1:0][FIN_WAIT_W-1:0] fin_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fin_wait_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!(port_disc[p].valid || port_rel[p].valid || port_upd[p].valid) || fin_ack[p]) begin
+          fin_wait_r[p] <= '0;
+        end else if (egr_room) begin
+          fin_wait_r[p] <= fin_wait_r[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_fin_checks
+    a_fin_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fin_wait_r[p]) <= FIN_BOUND);
+  end
 
 endmodule

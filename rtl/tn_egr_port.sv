@@ -14,6 +14,7 @@ module tn_egr_port
     output logic                           o_rd_req,
     output logic         [     CELL_W-1:0] o_rd_cell,
     input  logic                           i_rd_gnt,
+    input  logic                           i_hold_start,
     input  logic                           i_ret_valid,
     input  logic         [     CELL_W-1:0] i_ret_next,
     input  logic         [     CELL_W-1:0] i_ret_skip,
@@ -21,6 +22,7 @@ module tn_egr_port
     output logic         [     PORT_W-1:0] o_ret_port,
     output logic         [    CLASS_W-1:0] o_ret_pg,
     output logic                           o_ret_shared,
+    output logic                           o_ret_owned,
     output tn_drop_evt_t                   o_disc,
     output tn_rel_t                        o_rel,
     output tn_ref_upd_t                    o_upd,
@@ -134,6 +136,7 @@ module tn_egr_port
   tn_ref_upd_t upd_r;
   tn_ref_upd_t upd_nxt;
 
+  logic ret_ok;
   logic [CTX_W-1:0] ret_ctx;
   logic [SLOT_W-1:0] ret_slot;
   logic [CTX_W-1:0] send_ctx;
@@ -166,6 +169,7 @@ module tn_egr_port
     return ctx == CTX_W'(NUM_CTX - 1) ? '0 : ctx + 1'b1;
   endfunction
 
+  assign ret_ok    = i_ret_valid && tag_count_r != '0;
   assign ret_ctx   = tag_r[0].ctx;
   assign ret_slot  = tag_r[0].slot;
   assign send_ctx  = send_ptr_r;
@@ -296,10 +300,11 @@ module tn_egr_port
         blocked = 1'b1;
         issue_ctx = c;
         issue = ctx_addr_ok_r[c] && ctx_busy_r[c] < BUSY_W'(2)
-            && 32'(ctx_held_r[c]) + 32'(ctx_busy_r[c]) < CTX_CELLS;
+            && 32'(ctx_held_r[c]) + 32'(ctx_busy_r[c]) < CTX_CELLS
+            && !(i_hold_start && ctx_state_r[c] == CTX_LOADED);
       end
     end
-    issue = issue && rd_load && slot_found && (tag_count_r < TAG_COUNT_W'(2) || i_ret_valid);
+    issue = issue && rd_load && slot_found && (tag_count_r < TAG_COUNT_W'(2) || ret_ok);
     if (rd_load) begin
       rd_req_nxt = issue;
     end
@@ -315,8 +320,9 @@ module tn_egr_port
 
     // read return, appended after any cell consumed above
     // with another read of the context still out, the skip is the next address
+    // a return with no read in flight is dropped here and reported by tn_egr
     ret_order = ctx_busy_r[ret_ctx] + BUSY_W'(issue && issue_ctx == ret_ctx);
-    if (i_ret_valid) begin
+    if (ret_ok) begin
       ctx_busy_nxt[ret_ctx]                        = ctx_busy_nxt[ret_ctx] - 1'b1;
       ctx_slot_nxt[ret_ctx][ctx_held_nxt[ret_ctx]] = ret_slot;
       ctx_held_nxt[ret_ctx]                        = ctx_held_nxt[ret_ctx] + 1'b1;
@@ -472,7 +478,7 @@ module tn_egr_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ret_valid) begin
+    if (ret_ok) begin
       cell_r[ret_slot] <= i_ret_data;
     end
   end
@@ -484,6 +490,7 @@ module tn_egr_port
   assign o_ret_port   = ctx_enq_r[ret_ctx].desc.port;
   assign o_ret_pg     = ctx_enq_r[ret_ctx].desc.pg;
   assign o_ret_shared = shared[ret_ctx];
+  assign o_ret_owned  = tag_count_r != '0;
   assign o_disc       = disc_r;
   assign o_rel        = rel_r;
   assign o_upd        = upd_r;
@@ -508,9 +515,6 @@ module tn_egr_port
   a_reads_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_count_r <= TAG_COUNT_W'(2) && busy_total == 32'(tag_count_r));
-
-  a_ret_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_valid |-> tag_count_r != '0);
 
   a_rd_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

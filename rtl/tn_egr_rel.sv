@@ -17,7 +17,8 @@ module tn_egr_rel
     input  logic        [1:0] i_lnk_gnt,
     input  tn_lnk_ret_t [1:0] i_lnk_ret,
     output tn_free_t    [1:0] o_free,
-    input  logic        [1:0] i_free_pop
+    input  logic        [1:0] i_free_pop,
+    output logic              o_orphan
 );
 
   localparam int unsigned QUEUE_IDX_W = $clog2(QUEUE_DEPTH);
@@ -49,6 +50,8 @@ module tn_egr_rel
   logic room_r;
   logic room_nxt;
   tn_rel_t [5:0] arrival;
+  logic [1:0] answer_ok;
+  logic [1:0] lane_orphan;
 
   logic [1:0] lane_load;
   tn_rel_t [1:0] lane_rel;
@@ -73,14 +76,18 @@ module tn_egr_rel
       end
     end
 
+    // answers beyond the updates in flight have no owner and are dropped
+    answer_ok[0] = i_ref_ret[0].valid && owed_r != '0;
+    answer_ok[1] = i_ref_ret[1].valid && owed_r > QUEUE_COUNT_W'(answer_ok[0]);
+
     // dropped packets, discarded copies and last copies of shared packets
-    arrival[0] = i_rel[0];
-    arrival[1] = i_rel[1];
-    arrival[2] = i_egr_rel[0];
-    arrival[3] = i_egr_rel[1];
+    arrival[0]   = i_rel[0];
+    arrival[1]   = i_rel[1];
+    arrival[2]   = i_egr_rel[0];
+    arrival[3]   = i_egr_rel[1];
     for (int l = 0; l < 2; l++) begin
       arrival[4+l]       = i_ref_ret[l].rel;
-      arrival[4+l].valid = i_ref_ret[l].valid && i_ref_ret[l].last;
+      arrival[4+l].valid = answer_ok[l] && i_ref_ret[l].last;
     end
     for (int k = 0; k < 6; k++) begin
       if (arrival[k].valid) begin
@@ -93,7 +100,7 @@ module tn_egr_rel
     // every update in flight keeps an entry for the chain its answer may bring
     for (int l = 0; l < 2; l++) begin
       if (i_upd[l]) owed_nxt = owed_nxt + 1'b1;
-      if (i_ref_ret[l].valid) owed_nxt = owed_nxt - 1'b1;
+      if (answer_ok[l]) owed_nxt = owed_nxt - 1'b1;
     end
 
     total_nxt = (QUEUE_COUNT_W + 1)'(queue_count_nxt) + (QUEUE_COUNT_W + 1)'(owed_nxt);
@@ -137,12 +144,16 @@ module tn_egr_rel
         .i_lnk_gnt   (i_lnk_gnt[l]),
         .i_lnk_ret   (i_lnk_ret[l]),
         .o_free      (o_free[l]),
-        .i_free_pop  (i_free_pop[l])
+        .i_free_pop  (i_free_pop[l]),
+        .o_orphan    (lane_orphan[l])
     );
   end
 
+  assign o_orphan    = |lane_orphan || (i_ref_ret[0].valid && !answer_ok[0])
+      || (i_ref_ret[1].valid && !answer_ok[1]);
+
   assign o_rel_ready = ready_r;
-  assign o_egr_room  = room_r;
+  assign o_egr_room = room_r;
 
   // checks
   a_queue_room :
@@ -150,10 +161,6 @@ module tn_egr_rel
     32'(queue_count_r) + 32'(owed_r) + 32'(i_rel[0].valid) + 32'(i_rel[1].valid)
     + 32'(i_egr_rel[0].valid) + 32'(i_egr_rel[1].valid) + 32'(i_upd[0]) + 32'(i_upd[1])
     <= QUEUE_DEPTH);
-
-  a_answer_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(owed_r) + 32'(i_upd[0]) + 32'(i_upd[1]) >= 32'(i_ref_ret[0].valid) + 32'(i_ref_ret[1].valid));
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH);

@@ -13,7 +13,8 @@ module tn_egr_rel_lane
     input  logic        i_lnk_gnt,
     input  tn_lnk_ret_t i_lnk_ret,
     output tn_free_t    o_free,
-    input  logic        i_free_pop
+    input  logic        i_free_pop,
+    output logic        o_orphan
 );
 
   localparam int unsigned CHAIN_IDX_W = $clog2(CHAINS);
@@ -65,6 +66,7 @@ module tn_egr_rel_lane
   logic [CHAIN_IDX_W-1:0] link_idx;
   logic [CHAIN_IDX_W-1:0] last_idx;
   logic [CHAIN_IDX_W-1:0] load_idx;
+  logic ret_ok;
   logic link_found;
   logic last_found;
   logic load_found;
@@ -96,6 +98,7 @@ module tn_egr_rel_lane
       last_want[c] = chain_state_r[c] == CHAIN_LAST;
       idle[c] = chain_state_r[c] == CHAIN_IDLE;
     end
+    ret_ok  = |ret_match;
     ret_idx = '0;
     for (int c = CHAINS - 1; c >= 0; c--) begin
       if (ret_match[c]) ret_idx = CHAIN_IDX_W'(c);
@@ -126,7 +129,8 @@ module tn_egr_rel_lane
     room_used       = (FREE_COUNT_W + 1)'(free_count_r) + (FREE_COUNT_W + 1)'(flight_r);
 
     // link returned, free the cell and step on
-    if (i_lnk_ret.valid) begin
+    // a return that no walker waits for is dropped
+    if (ret_ok) begin
       push                     = 1'b1;
       push_free.valid          = 1'b1;
       push_free.addr           = chain_addr_r[ret_idx];
@@ -139,7 +143,7 @@ module tn_egr_rel_lane
     end
 
     // last cell needs no link read
-    last_push = !i_lnk_ret.valid && last_found && room_used < (FREE_COUNT_W + 1)'(FREE_DEPTH);
+    last_push = !ret_ok && last_found && room_used < (FREE_COUNT_W + 1)'(FREE_DEPTH);
     if (last_push) begin
       push                      = 1'b1;
       push_free.valid           = 1'b1;
@@ -215,6 +219,7 @@ module tn_egr_rel_lane
   end
 
   assign o_load_ready = |idle;
+  assign o_orphan     = i_lnk_ret.valid && !ret_ok;
   assign o_lnk_req    = req_r;
 
   always_comb begin
@@ -224,7 +229,7 @@ module tn_egr_rel_lane
 
   // checks
   a_ret_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lnk_ret.valid |-> $onehot(ret_match));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ret_match));
 
   a_load_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> load_found);

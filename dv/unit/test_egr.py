@@ -124,6 +124,12 @@ class Env:
         self.gap_beats = 0
         self.gap_left = []
         self.tready = 0
+        # cycles in which o_error is expected, and those in which it was seen
+        self.error_expected = set()
+        self.error_seen = []
+        self.extra_rd_ret = None
+        self.extra_lnk_ret = None
+        self.extra_ref_ret = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -202,6 +208,11 @@ class Env:
         n = self.num_ports
         self.cycle += 1
 
+        if int(dut.o_error.value):
+            self.error_seen.append(self.cycle)
+            if self.cycle not in self.error_expected:
+                self.error("o_error set without a fault")
+
         # descriptors taken return credits
         taken = int(dut.o_desc_taken.value)
         for p in range(n):
@@ -264,6 +275,10 @@ class Env:
                              "pg": ans["pg"]})
             else:
                 rets.append({})
+        if self.extra_ref_ret is not None:
+            rets[1] = self.extra_ref_ret
+            self.extra_ref_ret = None
+            self.error_expected.add(self.cycle + 1)
         dut.i_ref_ret.value = pack_lanes(REF_RET_FIELDS, rets)
 
         # egress streams
@@ -360,6 +375,10 @@ class Env:
             rets.append({})
             skips.append(0)
             datas.append(0)
+        if self.extra_rd_ret is not None and not rets[1]:
+            rets[1] = self.extra_rd_ret
+            self.extra_rd_ret = None
+            self.error_expected.add(self.cycle + 1)
         dut.i_rd_ret.value = pack_lanes(RD_RET_FIELDS, rets)
         dut.i_rd_skip.value = skips[0] | (skips[1] << CELL_W)
         dut.i_rd_data.value = datas[0] | (datas[1] << (CELL_BYTES * 8))
@@ -382,6 +401,10 @@ class Env:
             if addr in self.mem.freed:
                 self.error(f"link of cell {addr} read after its free")
             lnk_rets.append({"valid": 1, "addr": addr, "next": self.mem.link.get(addr, 0)})
+        if self.extra_lnk_ret is not None and not lnk_rets[1]:
+            lnk_rets[1] = self.extra_lnk_ret
+            self.extra_lnk_ret = None
+            self.error_expected.add(self.cycle + 1)
         dut.i_lnk_ret.value = pack_lanes(LNK_RET_FIELDS, lnk_rets)
 
         # released chains, with the skid after ready falls
@@ -729,6 +752,54 @@ async def flush_isolation(dut):
     assert env.rel_low_max <= PKT_SKID, f"release ready low for {env.rel_low_max} cycles"
     for k in range(500, len(released), 500):
         assert released[k] > released[k - 500], f"no free in cycles {k - 500} to {k}"
+
+
+@cocotb.test()
+async def orphan_returns(dut):
+    """Read, link and reference returns that nobody waits for raise o_error and are dropped."""
+    env = await start(dut, 22, 31000)
+    n = env.num_ports
+    for p in range(n):
+        for _ in range(6):
+            env.add_packet(p, random_length(env.rng))
+    for _ in range(4):
+        env.add_shared(env.rng.sample(range(n), 2), random_length(env.rng))
+    for _ in range(20):
+        env.add_chain(env.rng.choice([1, 3, 8]))
+    await env.run(20)
+
+    # a port with no read in flight, a cell nobody walks, an answer nobody owes
+    stray = env.mem.chain(1)[0]
+    ports = [dut.g_port[p].u_port for p in range(n)]
+    placed = False
+    while not placed:
+        await FallingEdge(dut.i_clk)
+        idle = [p for p in range(n) if int(ports[p].tag_count_r.value) == 0]
+        if idle:
+            env.extra_rd_ret = {"valid": 1, "port": idle[0], "addr": stray, "next": 0}
+            placed = True
+        env.step()
+    for _ in range(40):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.extra_lnk_ret = {"valid": 1, "addr": stray, "next": 0}
+    for _ in range(40):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    # the answer names the stray cell, so a chain built from it would free it
+    placed = False
+    while not placed:
+        await FallingEdge(dut.i_clk)
+        if int(dut.u_rel.owed_r.value) == 0:
+            env.extra_ref_ret = {"valid": 1, "last": 1, "valid_rel": 1, "head": stray,
+                                 "cells": 1, "port": 0, "pg": 0}
+            placed = True
+        env.step()
+    await env.run(30000)
+    env.check()
+    assert stray not in env.mem.freed, f"stray cell {stray} was freed"
+    assert sorted(env.error_seen) == sorted(env.error_expected), (
+        f"o_error in cycles {env.error_seen}, faults in {sorted(env.error_expected)}")
 
 
 PARAMS = {
