@@ -323,6 +323,15 @@ While packets are queued for a port that is not paused and ``i_tx_tready``
 is high, the port sends at no less than 25GbE line rate, counting 20 bytes of
 preamble and gap per packet.
 
+A copy that is discarded, and every copy of a multicast packet, ends with a
+record (a discard event, the rest of its chain or a reference update) that
+egress ports hand over to one service shared by all of them. The service
+takes two records per cycle in rotating priority over the ports. A record
+waits at most ``NUM_PORTS`` - 1 cycles in which the release path has room
+(see `Release`_), and a port can hold at most three records ahead of its
+next packet. One port's discards or multicast copies therefore never hold
+back another port's next packet by more than 3 x ``NUM_PORTS`` such cycles.
+
 Cells and buffer
 ----------------
 
@@ -972,9 +981,9 @@ whole and counted as ``DROP_WATCHDOG``, and a packet that has begun is sent
 whole.
 
 Discarded packets are freed through the release path that also frees dropped
-packets. A flush never stops admission on the other ports, because
-discarded packets may fill at most the part of the release path that
-admission does not need.
+packets (see `Release`_). They may fill at most the part of it that
+admission does not need, so a flush does not stop admission on the other
+ports by itself.
 
 A packet whose first beat has been presented is completed before the flush
 takes the port. A packet that was selected but has not begun is either sent
@@ -987,6 +996,46 @@ empty and no admitted packet for the port is still in flight between the
 decision and its queue. Bit ``p`` of ``FLUSH_DONE`` is then set, together with
 the ``FLUSH_DONE`` interrupt status. Clearing the flush bit returns the port
 to normal operation, and packets admitted from then on are sent as usual.
+
+Release
+-------
+
+Cells of dropped packets, of discarded packets and of multicast packets whose
+last copy has finished are freed by the release path. Its chains are walked
+by following the cell links, and its frees share the two free slots of each
+cycle with the cells that egress frees as it sends them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - bound
+     - value
+   * - release frees, under any read load
+     - at least one cell in every 4 cycles in which release holds a cell
+       ready (1/8 of the free slots)
+   * - free slots left to sent cells while release has work
+     - at least 1.75 per cycle
+   * - from the end of the last copy of a multicast packet of *c* cells to
+       the free of its last cell, with no other chain in the release path
+     - 3 x ``NUM_PORTS`` + 7 *c* + 16 cycles (568 for 72 cells at 16 ports)
+   * - each cell of other chains ahead of it in the release path
+     - adds at most 7 cycles to the previous row
+
+Egress keeps release supplied by delaying the reads of packets that have not
+begun while frees are waiting. A packet that has begun is never delayed, so
+the no-gap rule of `Egress`_ holds. The line-rate read load of 16 ports is at
+most 1.58 cells per cycle (129-byte packets), below the slots left to sent
+cells.
+
+Discarded chains and the answers owed to finished multicast copies may fill
+at most 24 of the release path's 64 chain entries. The rest is left to the
+chains of packets dropped at admission, so a flush or a multicast storm on
+one port does not lower ``o_pkt_ready`` by filling the release path. Note
+that the chains share the walkers and the free rate of the release path. A
+flush of long packets while every port reads at the bus rate can slow the
+release of admission's own drops, and ``o_pkt_ready`` falls only when those
+drops arrive faster than they are released.
 
 PFC watchdog
 ------------

@@ -98,12 +98,44 @@ the read. The two return lanes map onto the two free lanes, so inline frees
 never exceed the free slots and need no FIFO. Cells of a shared copy
 (``desc.copies`` above 1) are read but never freed inline.
 
-``o_free`` is registered. Inline frees are placed first, in return lane
-order, and the release engine fills the lanes left over, alternating which of
-its lanes goes first. Discarded packets are freed by the release engine, so
-apart from reads already in flight when a discard begins, inline frees come
-only from cells that are sent. A flush therefore takes no free slot from the
-release engine.
+``o_free`` is registered. Inline frees are placed in return lane order, and
+the release engine fills the lanes left over, alternating which of its lanes
+goes first. Discarded packets are freed by the release engine, so apart from
+reads already in flight when a discard begins, inline frees come only from
+cells that are sent.
+
+Release share
+~~~~~~~~~~~~~
+
+The ports together can ask for two reads in every cycle (single-cell packets
+at the bus rate), and their inline frees would then take every free slot. To
+avoid starving release, a cell that the release engine holds ready to free
+waits at most ``REL_PERIOD`` - 1 = 3 cycles. In the cycle its wait reaches 3,
+it takes the first lane, ahead of the inline frees. The release engine
+therefore frees at least one cell in every 4 cycles in which it has a cell
+ready, whatever the read load.
+
+An inline free that loses its lane to release is placed in a 16-entry skid
+FIFO, whose entries go ahead of the inline frees of later cycles. The skid
+can grow by at most one entry per reserved cycle. While it holds 4 entries or
+more (``hold_start_r``, registered), a port does not issue reads for a
+context that has not started. Reads of a packet being sent are never held,
+so the hold delays the start of later packets and never makes a gap inside
+one. Held reads leave at most the reads of started packets, at most one per
+port per 16 cycles, and the skid drains.
+
+=================== ========= ===============================================
+constant            value     meaning
+=================== ========= ===============================================
+``REL_PERIOD``      4         longest wait of a ready release cell, plus one
+``SKID_DEPTH``      16        inline frees waiting for a lane
+``SKID_HOLD``       4         skid entries from which unstarted reads wait
+=================== ========= ===============================================
+
+The reserved lane costs the reads one free slot in 4 cycles only while
+release has work, so they keep at least 1.75 cells per cycle. The line-rate
+read load is at most 1.58 cells per cycle (129-byte packets on 16 ports), so
+the hold is not reached at line rate in the steady state.
 
 Shared copies
 -------------
@@ -121,12 +153,28 @@ descriptor until the record is taken, and no context of the port starts or
 begins a discard while another context owes one. This keeps the contexts in
 use at three, and it keeps the discard events of a port in selection order.
 
-tn_egr takes up to two records per cycle, from the lowest and the highest
-waiting port, onto ``o_disc_evt``, ``o_ref_upd`` and the release queue, all
-registered. A record with a chain or an update is taken only while the
-release engine shows room (below). When both records carry updates whose
-tails lie in one bank, only the lower port is taken, and the other waits for
-a later cycle.
+Record service
+~~~~~~~~~~~~~~
+
+tn_egr takes up to two records per cycle onto ``o_disc_evt``, ``o_ref_upd``
+and the release queue, all registered. The ports are served in rotating
+priority. Priority starts at the port after the last one taken
+(``fin_first_r``), the first grant goes to the first waiting port in ring
+order from there, and the second grant to the next one. When both records
+carry updates whose tails lie in one bank, the second grant is not given,
+and that port is first in the next cycle. No later port is taken in its
+place, because that would move the priority past it.
+
+Records are taken only while the release engine shows room (below). While it
+shows none, no record is taken and the priority does not move, so a record
+that is only an event waits with the others.
+
+In every cycle with room in which a record loses, the priority moves at
+least one place towards its port. A record therefore waits at most
+``NUM_PORTS`` - 1 cycles with room (15 at 16 ports) before it is taken. A
+port holds one record at a time, and at most three of its contexts can owe
+one, so a finished copy reaches the record outputs within 3 x ``NUM_PORTS``
+cycles with room.
 
 Each answer on ``i_ref_ret`` with ``last`` set enters the release queue as a
 chain. Answers come a fixed number of cycles after their update, without
@@ -201,16 +249,62 @@ the eight walkers of a lane issue up to 8/7 link reads per cycle, which
 exceeds the lane's share of the free slots. The unit testbench measured 1.88
 frees per cycle for chains of one to 20 cells with every free slot available.
 
+Release time
+~~~~~~~~~~~~
+
+The time from the end of a shared packet's last copy (its last read return,
+or the end of its discard) to the free of the packet's last cell is made of
+these steps. Here *c* is the packet's cells, *L* = 5 the link latency, and
+the release engine has no other work.
+
+====================================== ==========================
+step                                   cycles at most
+====================================== ==========================
+record service, three records deep     3 x ``NUM_PORTS``
+answer from tn_mcr                     3
+queue entry and load into a walker     2
+link reads                             (*c* - 1) x (*L* + 2)
+last cell through the free FIFO        1
+free lane and ``o_free`` register      ``REL_PERIOD`` + 1
+====================================== ==========================
+
+The sum is within 3 x ``NUM_PORTS`` + 7 *c* + 16 cycles (568 for a 9,216-byte
+packet at 16 ports). With other chains in the engine, each cell of the
+chains ahead of it adds at most 7 cycles, because a walker that holds a
+chain frees at least one cell per *L* + 2 cycles and each ready cell finds a
+lane within ``REL_PERIOD`` cycles. The record waits only in cycles with
+room, so the bound assumes that admission keeps the queue below the egress
+room limit.
+
+Detected errors
+---------------
+
+``o_error`` (``ERR_EGR``) is registered and set for one cycle after an event
+that has no owner:
+
+* a read return for a port with no read between request and return, or
+  for a port at or above ``NUM_PORTS``,
+* a link return whose address no walker waits for,
+* an answer on ``i_ref_ret`` beyond the updates whose answer has not come.
+
+The event is dropped and the block keeps running. A stray read return is
+neither stored nor freed, a stray link return frees nothing and moves no
+walker, and a stray answer enters no chain and leaves the count of answers
+owed unchanged. Every other packet, chain and copy continues as before. A
+top-level test can raise the bit by forcing ``u_egr.i_ref_ret[1].valid``
+below ``tn_top`` to 1 for one cycle while no update is in flight (for
+example when the block is idle after the initialization sweep). ``o_error``
+is high in the next cycle, and ``ERROR_STATUS`` bit 5 is set in the cycle
+after that.
+
 Assertions
 ----------
 
-* A port has at most two reads between request and return, the reads in
-  flight of its contexts add up to its tags, and a return arrives only with a
-  read outstanding.
+* A port has at most two reads between request and return, and the reads in
+  flight of its contexts add up to its tags.
 * A port's record is held until it is taken, and the two update lanes of a
   cycle name tails in distinct banks.
-* The release queue never overflows counting the answers owed, and no answer
-  arrives without an update in flight.
+* The release queue never overflows counting the answers owed.
 * Read and link requests are held until granted.
 * Every descriptor finds a free context that owes no record.
 * The slots in use equal the cells held plus the reads in flight.
@@ -218,8 +312,12 @@ Assertions
   ``i_tx_tready`` is low.
 * ``o_tx_tkeep`` is all ones before the last beat and a contiguous run from
   byte 0 on it.
-* The release queue and the free FIFOs never overflow, and every link return
-  matches exactly one walker.
+* The release queue and the free FIFOs never overflow, and no link return
+  matches two walkers.
+* A finished-copy record waits at most ``NUM_PORTS`` - 1 cycles with room
+  (``a_fin_wait``, from a wait counter per port).
+* A release cell that has waited ``REL_PERIOD`` - 1 cycles takes a lane, and
+  the skid never overflows.
 * The two free lanes never carry the same cell, every freed cell is within
   ``NUM_CELLS``, and lane 1 is used only with lane 0.
 

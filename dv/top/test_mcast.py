@@ -35,7 +35,8 @@ LOSSLESS_CLASS = 1
 # this margin is far above both, so a packet taken earlier was surely decided earlier
 DECISION_MARGIN = 200
 GROUP_WRITE_DELAY = 16
-RELEASE_BUDGET = 4000
+# the specification's release bound at 16 ports for a 72-cell packet, and one register read
+RELEASE_BUDGET = 3 * 16 + 7 * 72 + 16 + 32
 
 
 def meta_of(pkt):
@@ -479,8 +480,7 @@ async def mcast_sixteen_copies(dut):
                 break
         await env.drain()
 
-        # the last copy hands its cells to the release path, whose rate the
-        # specification leaves open, so the lag is measured and bounded loosely
+        # the last copy hands its cells to the release path within the specification's bound
         quiet = env.last_tx_cycle
         free = await env.regs.read("FREE_COUNT")
         while free != env.num_cells and env.cycle - quiet < RELEASE_BUDGET:

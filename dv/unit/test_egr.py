@@ -124,6 +124,7 @@ class Env:
         self.gap_beats = 0
         self.gap_left = []
         self.tready = 0
+        self.select_prob = 0.8
         # cycles in which o_error is expected, and those in which it was seen
         self.error_expected = set()
         self.error_seen = []
@@ -220,10 +221,12 @@ class Env:
                 self.credits[p] += 1
 
         # frees
+        self.last_freed = []
         for free in unpack_lanes(FREE_FIELDS, int(dut.o_free.value), 2):
             if not free["valid"]:
                 continue
             addr = free["addr"]
+            self.last_freed.append(addr)
             if addr not in self.expect_free:
                 self.error(f"free of unknown cell {addr}")
             elif addr in self.mem.freed:
@@ -431,7 +434,7 @@ class Env:
         self.rng.shuffle(ports)
         for p in ports * 2:
             if len(lanes) < 2 and self.pending[p] and self.credits[p] > 0:
-                if self.rng.random() < 0.8:
+                if self.rng.random() < self.select_prob:
                     pkt = self.pending[p].popleft()
                     self.credits[p] -= 1
                     self.in_flight[p].append(pkt)
@@ -752,6 +755,39 @@ async def flush_isolation(dut):
     assert env.rel_low_max <= PKT_SKID, f"release ready low for {env.rel_low_max} cycles"
     for k in range(500, len(released), 500):
         assert released[k] > released[k - 500], f"no free in cycles {k - 500} to {k}"
+
+
+@cocotb.test()
+async def release_share(dut):
+    """One-beat packets at the bus rate on every port ask for more reads than the buffer
+    grants, and release still frees a cell in every REL_PERIOD cycles."""
+    env = await start(dut, 23, 61000)
+    env.rr_mode = True
+    env.select_prob = 1.0
+    n = env.num_ports
+    for _ in range(100):
+        env.add_chain(20)
+    chain_cells = set(env.expect_free)
+    count = 1600 // n
+    for p in range(n):
+        for _ in range(count):
+            env.add_packet(p, 8)
+    cycles = 0
+    reads = 0
+    released = 0
+    skid_peak = 0
+    while sum(len(r) for r in env.received) < count * n:
+        await FallingEdge(dut.i_clk)
+        env.step()
+        released += sum(1 for a in env.last_freed if a in chain_cells)
+        reads += sum(1 for a in env.last_freed if a not in chain_cells)
+        cycles += 1
+        skid_peak = max(skid_peak, int(dut.skid_count_r.value))
+    await env.run(60000)
+    env.check()
+    dut._log.info("%d cycles: %.3f inline frees and %.3f release frees per cycle, skid peak %d",
+                  cycles, reads / cycles, released / cycles, skid_peak)
+    assert released / cycles >= 0.25, f"release freed {released / cycles:.3f} cells per cycle"
 
 
 @cocotb.test()

@@ -1,0 +1,175 @@
+from types import SimpleNamespace
+
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import traffic
+from regs import DROP_REASONS
+from test_admission import make_env, program
+from tn_env import record_result, run_top_module
+from model.tn_model import QCfg
+
+TARGET = 0.99
+SIZE = 64
+VICTIM = 7
+BROADCAST_PORTS = (0, 15)
+GROUP = 3
+WARMUP = 2000
+WINDOW = 8000
+BACKLOG = 2500
+
+# shares of each ingress port's packets, the rest unicast to the other ports
+GROUP_SHARE = 0.056
+VICTIM_SHARE = 0.16
+
+
+def ideal_bytes(packets, port, start, stop):
+    """Bytes an ideal output-queued switch sends on port in the window, every packet arriving
+    when its last byte would have crossed a line-rate ingress port."""
+    arrivals = [SimpleNamespace(destinations=(port,), size=pkt.size,
+                                accept_cycle=pkt.start_cycle + traffic.wire_cycles(pkt.size))
+                for pkt in packets if port in pkt.destinations]
+    return traffic.ideal_output_queued(arrivals, start, stop)
+
+
+async def queued_cells(env, port):
+    total = 0
+    for cls in range(env.num_classes):
+        total += await env.regs.read("Q_CELLS", port=port, entry=cls)
+    return total
+
+
+class RecordProbe:
+    """Longest wait of a finished-copy record in tn_egr, counted from its requests and grants
+    in the cycles in which the release engine shows room."""
+
+    def __init__(self, env):
+        self.env = env
+        self.egr = env.dut.u_top.u_egr
+        self.longest = 0
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        waits = [0] * self.env.num_ports
+        while self.running:
+            await FallingEdge(self.env.dut.clk)
+            if not int(self.egr.egr_room.value):
+                continue
+            ready = int(self.egr.fin_ready.value)
+            ack = int(self.egr.fin_ack.value)
+            for port in range(self.env.num_ports):
+                if ready >> port & 1 and not ack >> port & 1:
+                    waits[port] += 1
+                    self.longest = max(self.longest, waits[port])
+                else:
+                    waits[port] = 0
+
+
+@cocotb.test()
+async def finish_fair(dut):
+    """Every port sends 64-byte packets at line rate while a middle port is flushed and the
+    two outer ports receive broadcast copies; the others keep 99% of the ideal switch."""
+    env, model, _ = make_env(dut, seed=97)
+    env.watchdog(300000)
+    await env.start()
+    num_ports = env.num_ports
+    others = [port for port in range(num_ports) if port != VICTIM]
+    unicast = [port for port in others if port not in BROADCAST_PORTS]
+    classes = tuple(range(env.num_classes))
+    await program(env, model, q_cfg=[QCfg(min=BACKLOG, alpha=(7, 7, 7), desc_min=BACKLOG)]
+                  * env.num_classes)
+    await env.write_group(GROUP, sum(1 << port for port in BROADCAST_PORTS))
+    probe = RecordProbe(env)
+
+    # backlog of single-cell packets on the paused victim
+    for cls in classes:
+        env.set_pause(VICTIM, cls, 1)
+    begin = env.cycle + 10
+    for port in others:
+        for start, size in traffic.bernoulli_schedule(env.rng, begin, begin + 40000, 1.0,
+                                                      traffic.SizeDist(fixed=SIZE)):
+            env.send(env.make_packet(port, VICTIM, size, tc=env.rng.choice(classes),
+                                     start=start))
+    while await queued_cells(env, VICTIM) < BACKLOG:
+        await ClockCycles(dut.clk, 200)
+    for port in others:
+        env.schedule[port].clear()
+    while env.feeding():
+        await ClockCycles(dut.clk, 16)
+    held = await queued_cells(env, VICTIM)
+
+    # line rate on every ingress port, part of it broadcast to the outer ports
+    length = WARMUP + WINDOW + 2000
+    begin = env.cycle + 10
+    steady = []
+    for port in range(num_ports):
+        for start, size in traffic.bernoulli_schedule(env.rng, begin, begin + length, 1.0,
+                                                      traffic.SizeDist(fixed=SIZE)):
+            tc = env.rng.choice(classes)
+            pick = env.rng.random()
+            if pick < GROUP_SHARE:
+                pkt = env.make_multicast(port, GROUP, size=size, tc=tc, start=start)
+            elif pick < GROUP_SHARE + VICTIM_SHARE and port != VICTIM:
+                pkt = env.make_packet(port, VICTIM, size, tc=tc, start=start)
+            else:
+                dest = env.rng.choice([other for other in unicast if other != port])
+                pkt = env.make_packet(port, dest, size, tc=tc, start=start)
+            env.send(pkt)
+            steady.append(pkt)
+    await ClockCycles(dut.clk, begin + WARMUP - env.cycle)
+
+    flush_start = env.cycle
+    env.open_window(flush_start, WINDOW)
+    await env.regs.write("FLUSH", 1 << VICTIM)
+    await ClockCycles(dut.clk, flush_start + WINDOW - env.cycle)
+    delivered = list(env.tx_window_bytes)
+    left = await queued_cells(env, VICTIM)
+    await ClockCycles(dut.clk, max(0, begin + length - env.cycle + 10))
+    await env.drain()
+
+    rows = {}
+    for port in others:
+        ideal = ideal_bytes(steady, port, flush_start, flush_start + WINDOW)
+        rows[port] = delivered[port] / ideal if ideal else 1.0
+        if delivered[port] < TARGET * ideal:
+            env.scoreboard.error(f"egress {port} sent {delivered[port]} bytes in the window, "
+                                 f"{rows[port]:.4f} of the ideal {ideal:.0f}")
+    if left:
+        env.scoreboard.error(f"the victim still holds {left} cells after {WINDOW} cycles "
+                             f"of flush")
+
+    # the flushed port's packets were discarded or dropped at admission, and counted
+    await env.regs.write("FLUSH", 0)
+    for cls in classes:
+        env.set_pause(VICTIM, cls, 0)
+    await env.drain()
+    probe.running = False
+    flushed = [pkt for pkt, port in env.scoreboard.missing() if port == VICTIM]
+    for pkt in flushed:
+        pkt.expect_drop = DROP_REASONS["DROP_FLUSH"]
+    count = await env.regs.read("DROP_COUNT", DROP_REASONS["DROP_FLUSH"])
+    if count != len(flushed):
+        env.scoreboard.error(f"DROP_FLUSH is {count}, {len(flushed)} packets for the flushed "
+                             f"port were not delivered")
+    await env.check_drops()
+    await env.check_idle_counters()
+
+    bound = num_ports - 1
+    if probe.longest > bound:
+        env.scoreboard.error(f"a finished-copy record waited {probe.longest} cycles, "
+                             f"bound {bound}")
+    worst = min(rows.values())
+    env.log.info(f"backlog {held} cells, slowest other port {worst:.4f} of the ideal, "
+                 f"longest record wait {probe.longest} cycles (bound {bound}), "
+                 f"DROP_FLUSH {count}")
+    record_result(f"finish_fair_{num_ports}ports", {
+        "backlog_cells": held, "window_cycles": WINDOW, "flushed_packets": count,
+        "per_port": rows, "worst_egress_ratio": worst, "longest_record_wait": probe.longest})
+    env.assert_clean()
+
+
+@pytest.mark.slow
+def test_finish_fair(monkeypatch):
+    run_top_module(monkeypatch, "test_finish_fair", "full", "finish_fair")
