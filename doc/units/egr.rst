@@ -95,7 +95,7 @@ Every cell of a unicast packet (``desc.copies`` of 1) is freed when its read
 returns, since its data is then held in a slot. The free carries the
 return's address and the ingress port and group of the descriptor that owns
 the read. The two return lanes map onto the two free lanes, so inline frees
-never exceed the free slots and need no FIFO. Cells of a shared copy
+alone never exceed the free slots. Cells of a shared copy
 (``desc.copies`` above 1) are read but never freed inline.
 
 ``o_free`` is registered. Inline frees are placed in return lane order, and
@@ -290,12 +290,15 @@ that has no owner:
 The event is dropped and the block keeps running. A stray read return is
 neither stored nor freed, a stray link return frees nothing and moves no
 walker, and a stray answer enters no chain and leaves the count of answers
-owed unchanged. Every other packet, chain and copy continues as before. A
-top-level test can raise the bit by forcing ``u_egr.i_ref_ret[1].valid``
-below ``tn_top`` to 1 for one cycle while no update is in flight (for
-example when the block is idle after the initialization sweep). ``o_error``
-is high in the next cycle, and ``ERROR_STATUS`` bit 5 is set in the cycle
-after that.
+owed unchanged. Every other packet, chain and copy continues as before.
+
+A top-level test can raise the bit through the answer flops of tn_mcr. A
+plain write (not a force) of ``1 << 63`` to ``u_mcr.u_ref.o_ref_ret`` below
+``tn_top`` after a falling clock edge, while no update is in flight (for
+example when the block is idle after the initialization sweep), gives an
+answer on lane 1 for one cycle, because the flops reload at the next edge.
+``o_error`` of tn_egr is high in the following cycle, and ``ERROR_STATUS``
+then reads ``0x20``.
 
 Assertions
 ----------
@@ -371,18 +374,31 @@ classes.
        every 6 cycles
      - pass, ``o_rel_ready`` low for at most 1 cycle in a row
 
+   * - ``release_share``
+     - 100 chains of 20 cells, 1,600 one-beat packets at the bus rate,
+       tn_buf's rotating grant
+     - pass, 1.51 inline and 0.48 release frees per cycle, skid at most 6
+       entries (4 ports: 0.89 and 1.09, read-bound)
+   * - ``orphan_returns``
+     - a read return for a port with no read out, a link return for a cell
+       no walker holds, an answer with none owed, among normal traffic
+     - pass, ``o_error`` in the cycle after each of the three, the stray cell
+       never freed, the traffic unharmed
+
 Known limitations
 -----------------
 
-* The release engine has no reserved free slot. It uses the slots that
-  inline frees of sent cells leave, which can fall to none while the ports
-  together read two cells in every cycle.
 * The first packets after a port has been idle wait for their reads together,
   so a two-cell packet right behind a short first packet can start a few
   cycles late.
 * A port whose record (discard event, chain or update) waits holds back the
   start of its next packet, so a multicast copy can start a few cycles later
   than a unicast packet would.
-* Records are taken lowest and highest port first. A port in the middle waits
-  while both ends keep raising records, though each of them needs several
-  cycles per packet.
+* Records wait while the release engine shows no room, and admission's own
+  chains can keep it without room. The record bound counts only cycles with
+  room.
+* The release queue is one FIFO and its 16 walkers are shared. While long
+  discarded chains hold the walkers and the reads take all but the reserved
+  free slots, chains dropped at admission are released at the chain rate of
+  the long ones, and ``o_rel_ready`` can fall when admission drops packets
+  faster than that.
