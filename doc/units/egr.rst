@@ -379,6 +379,11 @@ classes.
        tn_buf's rotating grant
      - pass, 1.51 inline and 0.48 release frees per cycle, skid at most 6
        entries (4 ports: 0.89 and 1.09, read-bound)
+   * - ``record_rotation``
+     - ports 0, ``NUM_PORTS`` / 2 and ``NUM_PORTS`` - 1 flushed with 64-byte
+       packets, broadcast copies on every port
+     - pass, longest record wait 9 cycles with room (bound 15), 1 cycle at
+       4 ports
    * - ``orphan_returns``
      - a read return for a port with no read out, a link return for a cell
        no walker holds, an answer with none owed, among normal traffic

@@ -791,6 +791,44 @@ async def release_share(dut):
 
 
 @cocotb.test()
+async def record_rotation(dut):
+    """The lowest, a middle and the highest port discard single-cell packets together, and
+    every port's records wait at most NUM_PORTS - 1 cycles with room."""
+    env = await start(dut, 24, 61000)
+    n = env.num_ports
+    flushed = (0, n // 2, n - 1)
+    for p in range(n):
+        for _ in range(150 if p in flushed else 10):
+            env.add_packet(p, 64)
+    for _ in range(20):
+        env.add_shared(list(range(n)), 64)
+    for p in flushed:
+        env.flush |= 1 << p
+    waits = [0] * n
+    longest = 0
+    for _ in range(60000):
+        await FallingEdge(dut.i_clk)
+        env.step()
+        if not int(dut.egr_room.value):
+            continue
+        ready = int(dut.fin_ready.value)
+        ack = int(dut.fin_ack.value)
+        for p in range(n):
+            if ready >> p & 1 and not ack >> p & 1:
+                waits[p] += 1
+                longest = max(longest, waits[p])
+            else:
+                waits[p] = 0
+        if not env.outstanding_work():
+            break
+    await env.run(100)
+    env.check()
+    done = {p: len([d for d in env.discards if d["qid"] // env.num_classes == p]) for p in flushed}
+    dut._log.info("longest record wait %d cycles, discards %s", longest, done)
+    assert longest <= n - 1, f"a record waited {longest} cycles"
+
+
+@cocotb.test()
 async def orphan_returns(dut):
     """Read, link and reference returns that nobody waits for raise o_error and are dropped."""
     env = await start(dut, 22, 31000)
