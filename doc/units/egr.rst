@@ -132,10 +132,14 @@ constant            value     meaning
 ``SKID_HOLD``       4         skid entries from which unstarted reads wait
 =================== ========= ===============================================
 
-The reserved lane costs the reads one free slot in 4 cycles only while
-release has work, so they keep at least 1.75 cells per cycle. The line-rate
-read load is at most 1.58 cells per cycle (129-byte packets on 16 ports), so
-the hold is not reached at line rate in the steady state.
+The reserved lane takes at most one free slot in 4 cycles, and only while
+release has work, which leaves the reads at least 1.75 slots per cycle. The
+hold can slow them further while the skid holds 4 entries or more. With
+one-beat packets on 16 ports at the bus rate, the unit testbench measured
+1.51 inline and 0.48 release frees per cycle. The line-rate read load is at
+most 1.58 cells per cycle (129-byte packets on 16 ports), and the skid only
+grows in a reserved cycle with two inline frees, so at line rate it drains
+between reserved cycles.
 
 Shared copies
 -------------
