@@ -1031,10 +1031,10 @@ cells.
 Discarded chains and the answers owed to finished multicast copies may fill
 at most 24 of the release path's 64 chain entries. The rest is left to the
 chains of packets dropped at admission, so a flush or a multicast storm on
-one port does not lower ``o_pkt_ready`` by filling the release path. Note
-that the chains share the walkers and the free rate of the release path. A
-flush of long packets while every port reads at the bus rate can slow the
-release of admission's own drops, and ``o_pkt_ready`` falls only when those
+one port does not stall admission on another port by filling the release
+path. Note that the chains share the walkers and the free rate of the release
+path. A flush of long packets while every port reads at the bus rate can slow
+the release of admission's own drops, and admission stalls only when those
 drops arrive faster than they are released.
 
 PFC watchdog
