@@ -95,15 +95,51 @@ Every cell of a unicast packet (``desc.copies`` of 1) is freed when its read
 returns, since its data is then held in a slot. The free carries the
 return's address and the ingress port and group of the descriptor that owns
 the read. The two return lanes map onto the two free lanes, so inline frees
-never exceed the free slots and need no FIFO. Cells of a shared copy
+alone never exceed the free slots. Cells of a shared copy
 (``desc.copies`` above 1) are read but never freed inline.
 
-``o_free`` is registered. Inline frees are placed first, in return lane
-order, and the release engine fills the lanes left over, alternating which of
-its lanes goes first. Discarded packets are freed by the release engine, so
-apart from reads already in flight when a discard begins, inline frees come
-only from cells that are sent. A flush therefore takes no free slot from the
-release engine.
+``o_free`` is registered. Inline frees are placed in return lane order, and
+the release engine fills the lanes left over, alternating which of its lanes
+goes first. Discarded packets are freed by the release engine, so apart from
+reads already in flight when a discard begins, inline frees come only from
+cells that are sent.
+
+Release share
+~~~~~~~~~~~~~
+
+The ports together can ask for two reads in every cycle (single-cell packets
+at the bus rate), and their inline frees would then take every free slot. To
+avoid starving release, a cell that the release engine holds ready to free
+waits at most ``REL_PERIOD`` - 1 = 3 cycles. In the cycle its wait reaches 3,
+it takes the first lane, ahead of the inline frees. The release engine
+therefore frees at least one cell in every 4 cycles in which it has a cell
+ready, whatever the read load.
+
+An inline free that loses its lane to release is placed in a 16-entry skid
+FIFO, whose entries go ahead of the inline frees of later cycles. The skid
+can grow by at most one entry per reserved cycle. While it holds 4 entries or
+more (``hold_start_r``, registered), a port does not issue reads for a
+context that has not started. Reads of a packet being sent are never held,
+so the hold delays the start of later packets and never makes a gap inside
+one. Held reads leave at most the reads of started packets, at most one per
+port per 16 cycles, and the skid drains.
+
+=================== ========= ===============================================
+constant            value     meaning
+=================== ========= ===============================================
+``REL_PERIOD``      4         longest wait of a ready release cell, plus one
+``SKID_DEPTH``      16        inline frees waiting for a lane
+``SKID_HOLD``       4         skid entries from which unstarted reads wait
+=================== ========= ===============================================
+
+The reserved lane takes at most one free slot in 4 cycles, and only while
+release has work, which leaves the reads at least 1.75 slots per cycle. The
+hold can slow them further while the skid holds 4 entries or more. With
+one-beat packets on 16 ports at the bus rate, the unit testbench measured
+1.51 inline and 0.48 release frees per cycle. The line-rate read load is at
+most 1.58 cells per cycle (129-byte packets on 16 ports), and the skid only
+grows in a reserved cycle with two inline frees, so at line rate it drains
+between reserved cycles.
 
 Shared copies
 -------------
@@ -121,12 +157,28 @@ descriptor until the record is taken, and no context of the port starts or
 begins a discard while another context owes one. This keeps the contexts in
 use at three, and it keeps the discard events of a port in selection order.
 
-tn_egr takes up to two records per cycle, from the lowest and the highest
-waiting port, onto ``o_disc_evt``, ``o_ref_upd`` and the release queue, all
-registered. A record with a chain or an update is taken only while the
-release engine shows room (below). When both records carry updates whose
-tails lie in one bank, only the lower port is taken, and the other waits for
-a later cycle.
+Record service
+~~~~~~~~~~~~~~
+
+tn_egr takes up to two records per cycle onto ``o_disc_evt``, ``o_ref_upd``
+and the release queue, all registered. The ports are served in rotating
+priority. Priority starts at the port after the last one taken
+(``fin_first_r``), the first grant goes to the first waiting port in ring
+order from there, and the second grant to the next one. When both records
+carry updates whose tails lie in one bank, the second grant is not given,
+and that port is first in the next cycle. No later port is taken in its
+place, because that would move the priority past it.
+
+Records are taken only while the release engine shows room (below). While it
+shows none, no record is taken and the priority does not move, so a record
+that is only an event waits with the others.
+
+In every cycle with room in which a record loses, the priority moves at
+least one place towards its port. A record therefore waits at most
+``NUM_PORTS`` - 1 cycles with room (15 at 16 ports) before it is taken. A
+port holds one record at a time, and at most three of its contexts can owe
+one, so a finished copy reaches the record outputs within 3 x ``NUM_PORTS``
+cycles with room.
 
 Each answer on ``i_ref_ret`` with ``last`` set enters the release queue as a
 chain. Answers come a fixed number of cycles after their update, without
@@ -201,16 +253,65 @@ the eight walkers of a lane issue up to 8/7 link reads per cycle, which
 exceeds the lane's share of the free slots. The unit testbench measured 1.88
 frees per cycle for chains of one to 20 cells with every free slot available.
 
+Release time
+~~~~~~~~~~~~
+
+The time from the end of a shared packet's last copy (its last read return,
+or the end of its discard) to the free of the packet's last cell is made of
+these steps. Here *c* is the packet's cells, *L* = 5 the link latency, and
+the release engine has no other work.
+
+====================================== ==========================
+step                                   cycles at most
+====================================== ==========================
+record service, three records deep     3 x ``NUM_PORTS``
+answer from tn_mcr                     3
+queue entry and load into a walker     2
+link reads                             (*c* - 1) x (*L* + 2)
+last cell through the free FIFO        1
+free lane and ``o_free`` register      ``REL_PERIOD`` + 1
+====================================== ==========================
+
+The sum is within 3 x ``NUM_PORTS`` + 7 *c* + 16 cycles (568 for a 9,216-byte
+packet at 16 ports). With other chains in the engine, each cell of the
+chains ahead of it adds at most 7 cycles, because a walker that holds a
+chain frees at least one cell per *L* + 2 cycles and each ready cell finds a
+lane within ``REL_PERIOD`` cycles. The record waits only in cycles with
+room, so the bound assumes that admission keeps the queue below the egress
+room limit.
+
+Detected errors
+---------------
+
+``o_error`` (``ERR_EGR``) is registered and set for one cycle after an event
+that has no owner:
+
+* a read return for a port with no read between request and return, or
+  for a port at or above ``NUM_PORTS``,
+* a link return whose address no walker waits for,
+* an answer on ``i_ref_ret`` beyond the updates whose answer has not come.
+
+The event is dropped and the block keeps running. A stray read return is
+neither stored nor freed, a stray link return frees nothing and moves no
+walker, and a stray answer enters no chain and leaves the count of answers
+owed unchanged. Every other packet, chain and copy continues as before.
+
+A top-level test can raise the bit through the answer flops of tn_mcr. A
+plain write (not a force) of ``1 << 63`` to ``u_mcr.u_ref.o_ref_ret`` below
+``tn_top`` after a falling clock edge, while no update is in flight (for
+example when the block is idle after the initialization sweep), gives an
+answer on lane 1 for one cycle, because the flops reload at the next edge.
+``o_error`` of tn_egr is high in the following cycle, and ``ERROR_STATUS``
+then reads ``0x20``.
+
 Assertions
 ----------
 
-* A port has at most two reads between request and return, the reads in
-  flight of its contexts add up to its tags, and a return arrives only with a
-  read outstanding.
+* A port has at most two reads between request and return, and the reads in
+  flight of its contexts add up to its tags.
 * A port's record is held until it is taken, and the two update lanes of a
   cycle name tails in distinct banks.
-* The release queue never overflows counting the answers owed, and no answer
-  arrives without an update in flight.
+* The release queue never overflows counting the answers owed.
 * Read and link requests are held until granted.
 * Every descriptor finds a free context that owes no record.
 * The slots in use equal the cells held plus the reads in flight.
@@ -218,8 +319,12 @@ Assertions
   ``i_tx_tready`` is low.
 * ``o_tx_tkeep`` is all ones before the last beat and a contiguous run from
   byte 0 on it.
-* The release queue and the free FIFOs never overflow, and every link return
-  matches exactly one walker.
+* The release queue and the free FIFOs never overflow, and no link return
+  matches two walkers.
+* A finished-copy record waits at most ``NUM_PORTS`` - 1 cycles with room
+  (``a_fin_wait``, from a wait counter per port).
+* A release cell that has waited ``REL_PERIOD`` - 1 cycles takes a lane, and
+  the skid never overflows.
 * The two free lanes never carry the same cell, every freed cell is within
   ``NUM_CELLS``, and lane 1 is used only with lane 0.
 
@@ -273,18 +378,36 @@ classes.
        every 6 cycles
      - pass, ``o_rel_ready`` low for at most 1 cycle in a row
 
+   * - ``release_share``
+     - 100 chains of 20 cells, 1,600 one-beat packets at the bus rate,
+       tn_buf's rotating grant
+     - pass, 1.51 inline and 0.48 release frees per cycle, skid at most 6
+       entries (4 ports: 0.89 and 1.09, read-bound)
+   * - ``record_rotation``
+     - ports 0, ``NUM_PORTS`` / 2 and ``NUM_PORTS`` - 1 flushed with 64-byte
+       packets, broadcast copies on every port
+     - pass, longest record wait 9 cycles with room (bound 15), 1 cycle at
+       4 ports
+   * - ``orphan_returns``
+     - a read return for a port with no read out, a link return for a cell
+       no walker holds, an answer with none owed, among normal traffic
+     - pass, ``o_error`` in the cycle after each of the three, the stray cell
+       never freed, the traffic unharmed
+
 Known limitations
 -----------------
 
-* The release engine has no reserved free slot. It uses the slots that
-  inline frees of sent cells leave, which can fall to none while the ports
-  together read two cells in every cycle.
 * The first packets after a port has been idle wait for their reads together,
   so a two-cell packet right behind a short first packet can start a few
   cycles late.
 * A port whose record (discard event, chain or update) waits holds back the
   start of its next packet, so a multicast copy can start a few cycles later
   than a unicast packet would.
-* Records are taken lowest and highest port first. A port in the middle waits
-  while both ends keep raising records, though each of them needs several
-  cycles per packet.
+* Records wait while the release engine shows no room, and admission's own
+  chains can keep it without room. The record bound counts only cycles with
+  room.
+* The release queue is one FIFO and its 16 walkers are shared. While long
+  discarded chains hold the walkers and the reads take all but the reserved
+  free slots, chains dropped at admission are released at the chain rate of
+  the long ones, and ``o_rel_ready`` can fall when admission drops packets
+  faster than that.

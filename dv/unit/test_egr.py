@@ -124,6 +124,13 @@ class Env:
         self.gap_beats = 0
         self.gap_left = []
         self.tready = 0
+        self.select_prob = 0.8
+        # cycles in which o_error is expected, and those in which it was seen
+        self.error_expected = set()
+        self.error_seen = []
+        self.extra_rd_ret = None
+        self.extra_lnk_ret = None
+        self.extra_ref_ret = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -202,6 +209,11 @@ class Env:
         n = self.num_ports
         self.cycle += 1
 
+        if int(dut.o_error.value):
+            self.error_seen.append(self.cycle)
+            if self.cycle not in self.error_expected:
+                self.error("o_error set without a fault")
+
         # descriptors taken return credits
         taken = int(dut.o_desc_taken.value)
         for p in range(n):
@@ -209,10 +221,12 @@ class Env:
                 self.credits[p] += 1
 
         # frees
+        self.last_freed = []
         for free in unpack_lanes(FREE_FIELDS, int(dut.o_free.value), 2):
             if not free["valid"]:
                 continue
             addr = free["addr"]
+            self.last_freed.append(addr)
             if addr not in self.expect_free:
                 self.error(f"free of unknown cell {addr}")
             elif addr in self.mem.freed:
@@ -264,6 +278,10 @@ class Env:
                              "pg": ans["pg"]})
             else:
                 rets.append({})
+        if self.extra_ref_ret is not None:
+            rets[1] = self.extra_ref_ret
+            self.extra_ref_ret = None
+            self.error_expected.add(self.cycle + 1)
         dut.i_ref_ret.value = pack_lanes(REF_RET_FIELDS, rets)
 
         # egress streams
@@ -360,6 +378,10 @@ class Env:
             rets.append({})
             skips.append(0)
             datas.append(0)
+        if self.extra_rd_ret is not None and not rets[1]:
+            rets[1] = self.extra_rd_ret
+            self.extra_rd_ret = None
+            self.error_expected.add(self.cycle + 1)
         dut.i_rd_ret.value = pack_lanes(RD_RET_FIELDS, rets)
         dut.i_rd_skip.value = skips[0] | (skips[1] << CELL_W)
         dut.i_rd_data.value = datas[0] | (datas[1] << (CELL_BYTES * 8))
@@ -382,6 +404,10 @@ class Env:
             if addr in self.mem.freed:
                 self.error(f"link of cell {addr} read after its free")
             lnk_rets.append({"valid": 1, "addr": addr, "next": self.mem.link.get(addr, 0)})
+        if self.extra_lnk_ret is not None and not lnk_rets[1]:
+            lnk_rets[1] = self.extra_lnk_ret
+            self.extra_lnk_ret = None
+            self.error_expected.add(self.cycle + 1)
         dut.i_lnk_ret.value = pack_lanes(LNK_RET_FIELDS, lnk_rets)
 
         # released chains, with the skid after ready falls
@@ -408,7 +434,7 @@ class Env:
         self.rng.shuffle(ports)
         for p in ports * 2:
             if len(lanes) < 2 and self.pending[p] and self.credits[p] > 0:
-                if self.rng.random() < 0.8:
+                if self.rng.random() < self.select_prob:
                     pkt = self.pending[p].popleft()
                     self.credits[p] -= 1
                     self.in_flight[p].append(pkt)
@@ -729,6 +755,125 @@ async def flush_isolation(dut):
     assert env.rel_low_max <= PKT_SKID, f"release ready low for {env.rel_low_max} cycles"
     for k in range(500, len(released), 500):
         assert released[k] > released[k - 500], f"no free in cycles {k - 500} to {k}"
+
+
+@cocotb.test()
+async def release_share(dut):
+    """One-beat packets at the bus rate on every port ask for more reads than the buffer
+    grants, and release still frees a cell in every REL_PERIOD cycles."""
+    env = await start(dut, 23, 61000)
+    env.rr_mode = True
+    env.select_prob = 1.0
+    n = env.num_ports
+    for _ in range(100):
+        env.add_chain(20)
+    chain_cells = set(env.expect_free)
+    count = 1600 // n
+    for p in range(n):
+        for _ in range(count):
+            env.add_packet(p, 8)
+    cycles = 0
+    reads = 0
+    released = 0
+    skid_peak = 0
+    while sum(len(r) for r in env.received) < count * n:
+        await FallingEdge(dut.i_clk)
+        env.step()
+        released += sum(1 for a in env.last_freed if a in chain_cells)
+        reads += sum(1 for a in env.last_freed if a not in chain_cells)
+        cycles += 1
+        skid_peak = max(skid_peak, int(dut.skid_count_r.value))
+    await env.run(60000)
+    env.check()
+    dut._log.info("%d cycles: %.3f inline frees and %.3f release frees per cycle, skid peak %d",
+                  cycles, reads / cycles, released / cycles, skid_peak)
+    assert released / cycles >= 0.25, f"release freed {released / cycles:.3f} cells per cycle"
+
+
+@cocotb.test()
+async def record_rotation(dut):
+    """The lowest, a middle and the highest port discard single-cell packets together, and
+    every port's records wait at most NUM_PORTS - 1 cycles with room."""
+    env = await start(dut, 24, 61000)
+    n = env.num_ports
+    flushed = (0, n // 2, n - 1)
+    for p in range(n):
+        for _ in range(150 if p in flushed else 10):
+            env.add_packet(p, 64)
+    for _ in range(20):
+        env.add_shared(list(range(n)), 64)
+    for p in flushed:
+        env.flush |= 1 << p
+    waits = [0] * n
+    longest = 0
+    for _ in range(60000):
+        await FallingEdge(dut.i_clk)
+        env.step()
+        if not int(dut.egr_room.value):
+            continue
+        ready = int(dut.fin_ready.value)
+        ack = int(dut.fin_ack.value)
+        for p in range(n):
+            if ready >> p & 1 and not ack >> p & 1:
+                waits[p] += 1
+                longest = max(longest, waits[p])
+            else:
+                waits[p] = 0
+        if not env.outstanding_work():
+            break
+    await env.run(100)
+    env.check()
+    done = {p: len([d for d in env.discards if d["qid"] // env.num_classes == p]) for p in flushed}
+    dut._log.info("longest record wait %d cycles, discards %s", longest, done)
+    assert longest <= n - 1, f"a record waited {longest} cycles"
+
+
+@cocotb.test()
+async def orphan_returns(dut):
+    """Read, link and reference returns that nobody waits for raise o_error and are dropped."""
+    env = await start(dut, 22, 31000)
+    n = env.num_ports
+    for p in range(n):
+        for _ in range(6):
+            env.add_packet(p, random_length(env.rng))
+    for _ in range(4):
+        env.add_shared(env.rng.sample(range(n), 2), random_length(env.rng))
+    for _ in range(20):
+        env.add_chain(env.rng.choice([1, 3, 8]))
+    await env.run(20)
+
+    # a port with no read in flight, a cell nobody walks, an answer nobody owes
+    stray = env.mem.chain(1)[0]
+    ports = [dut.g_port[p].u_port for p in range(n)]
+    placed = False
+    while not placed:
+        await FallingEdge(dut.i_clk)
+        idle = [p for p in range(n) if int(ports[p].tag_count_r.value) == 0]
+        if idle:
+            env.extra_rd_ret = {"valid": 1, "port": idle[0], "addr": stray, "next": 0}
+            placed = True
+        env.step()
+    for _ in range(40):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    env.extra_lnk_ret = {"valid": 1, "addr": stray, "next": 0}
+    for _ in range(40):
+        await FallingEdge(dut.i_clk)
+        env.step()
+    # the answer names the stray cell, so a chain built from it would free it
+    placed = False
+    while not placed:
+        await FallingEdge(dut.i_clk)
+        if int(dut.u_rel.owed_r.value) == 0:
+            env.extra_ref_ret = {"valid": 1, "last": 1, "valid_rel": 1, "head": stray,
+                                 "cells": 1, "port": 0, "pg": 0}
+            placed = True
+        env.step()
+    await env.run(30000)
+    env.check()
+    assert stray not in env.mem.freed, f"stray cell {stray} was freed"
+    assert sorted(env.error_seen) == sorted(env.error_expected), (
+        f"o_error in cycles {env.error_seen}, faults in {sorted(env.error_expected)}")
 
 
 PARAMS = {
