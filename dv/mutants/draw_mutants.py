@@ -34,6 +34,12 @@ SKIP = re.compile(r"^\s*(//|module|endmodule|import|input|output|localparam|para
                   r"typedef|logic|genvar|for \(|`)")
 CHECK = re.compile(r"^\s*(assert|assume|cover|property)\b")
 
+# rows per unit: one per LINES_PER_ROW lines of logic, at least the floor
+LINES_PER_ROW = 120
+FLOOR = 5
+LARGE_FLOOR = 10
+LARGE_UNITS = ("tn_adm", "tn_mcr", "tn_egr", "tn_qm", "tn_buf")
+
 
 def candidates(path, kind):
     """(line number, operator) for every line of logic an operator of this kind applies to."""
@@ -52,6 +58,21 @@ def candidates(path, kind):
                 out.append((number, name))
                 break
     return out
+
+
+def logic_lines(files):
+    """Lines that are neither blank nor a whole-line comment."""
+    count = 0
+    for path in files:
+        for text in path.read_text().splitlines():
+            if text.strip() and not text.lstrip().startswith("//"):
+                count += 1
+    return count
+
+
+def target_rows(unit, files):
+    floor = LARGE_FLOOR if unit in LARGE_UNITS else FLOOR
+    return max(floor, round(logic_lines(files) / LINES_PER_ROW))
 
 
 def draw(lines, count, seed):
@@ -73,7 +94,8 @@ def draw(lines, count, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True, help="unit name, for example tn_fl")
-    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--count", type=int,
+                        help="rows to add, by default enough to reach the unit's share")
     parser.add_argument("--test", required=True, help="pytest node that must kill the mutants")
     parser.add_argument("--seed", default="tenino")
     args = parser.parse_args()
@@ -85,16 +107,31 @@ def main():
     next_id = 1 + max((int(r["id"]) for r in rows), default=0)
 
     files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
+    unit_rows = [r for r in rows if r["unit"] == args.unit]
+    count = args.count
+    if count is None:
+        count = max(0, target_rows(args.unit, files) - len(unit_rows))
+
+    # a later draw skips the lines the table already holds, so it only adds rows
+    taken = {(Path(r["file"]).name, r["old"]) for r in rows}
     pool = {"control": [], "data": []}
     for path in files:
+        lines = path.read_text().splitlines()
         for kind in pool:
-            pool[kind] += [(path, n, o) for n, o in candidates(path, kind)]
+            pool[kind] += [(path, n, o) for n, o in candidates(path, kind)
+                           if (path.name, lines[n - 1].strip()) not in taken]
 
+    # the unit as a whole keeps half its rows in control logic
+    have_control = sum(r["kind"] == "control" for r in unit_rows)
+    control = min(count, max(0, (len(unit_rows) + count + 1) // 2 - have_control))
     new_rows = []
-    halves = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    halves = {"control": control, "data": count - control}
     for kind, wanted in halves.items():
         index = [(i, name) for i, (_, _, name) in enumerate(pool[kind])]
-        for i, _ in draw(index, wanted, f"{args.seed}-{args.unit}-{kind}"):
+        seed = f"{args.seed}-{args.unit}-{kind}"
+        if unit_rows:
+            seed += f"-{len(unit_rows)}"
+        for i, _ in draw(index, wanted, seed):
             path, number, name = pool[kind][i]
             _, _, pattern, replacement = next(o for o in OPERATORS if o[0] == name)
             old = path.read_text().splitlines()[number - 1]
