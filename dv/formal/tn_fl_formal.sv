@@ -90,6 +90,15 @@ module tn_fl_formal
     end
   end
 
+  // cells handed out, counted at the ports
+  logic [COUNT_W-1:0] handed_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) handed_out_r <= '0;
+    else handed_out_r <= handed_out_r + COUNT_W'(i_alloc_take[0]) + COUNT_W'(i_alloc_take[1])
+        - COUNT_W'(i_free[0].valid) - COUNT_W'(i_free[1].valid);
+  end
+
   // legal environment
 `ifdef FORMAL
   always_comb begin
@@ -112,6 +121,10 @@ module tn_fl_formal
   // a cell is handed out again only after it was freed
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch_out_r && |watch_taken));
 
+  // free count conservation
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_count + handed_out_r == COUNT_W'(NUM_CELLS));
+
 `ifdef FORMAL
   // the bank order is a strict total order, so every pick is one-hot
   always_comb begin
@@ -125,6 +138,18 @@ module tn_fl_formal
           end
         end
       end
+    end
+  end
+
+  // handed-out count against the per-bank counts
+  logic [COUNT_W-1:0] out_total;
+
+  always_comb begin
+    out_total = '0;
+    for (int b = 0; b < NUM_BANKS; b++) out_total = out_total + COUNT_W'(out_r[b]);
+    if (started_r && i_rst_n) begin
+      assert (handed_out_r == out_total);
+      assert (u_fl.free_count_r == COUNT_W'(u_fl.bank_total));
     end
   end
 

@@ -1,14 +1,13 @@
 [options]
-mode bmc
-depth 16
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top tn_mcr_ref_formal -G NUM_CELLS=64 -G NUM_PORTS=4 tn_pkg.sv tn_ram_1r1w.sv tn_mcr_ref.sv tn_mcr_ref_formal.sv
 prep -top tn_mcr_ref_formal
-memory_map
 
 [files]
 rtl/tn_pkg.sv

@@ -124,4 +124,146 @@ module tn_mcr_ref_formal
         o_ref_ret[lane].valid == delay_valid_r[LATENCY-1][lane]);
   end
 
+
+`ifdef FORMAL
+  // answers one stage past the monitor pipeline, for the forwarded old count
+  logic [1:0] old_valid_r;
+  logic [1:0][CELL_W-1:0] old_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) old_valid_r <= '0;
+    else old_valid_r <= delay_valid_r[LATENCY-1];
+    old_tail_r <= delay_tail_r[LATENCY-1];
+  end
+
+  // stages 0 to 2 are the monitor pipeline, stage 3 the old stage
+  logic [3:0][1:0] stage_valid;
+  logic [3:0][1:0][CELL_W-1:0] stage_tail;
+
+  always_comb begin
+    for (int k = 0; k < LATENCY; k++) begin
+      stage_valid[k] = delay_valid_r[k];
+      stage_tail[k]  = delay_tail_r[k];
+    end
+    stage_valid[3] = old_valid_r;
+    stage_tail[3]  = old_tail_r;
+  end
+
+  // a count after every update the RAM has seen, kept modulo the copies
+  logic [1:0][REF_W-1:0] stored;
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      stored[w] = answered_r[w];
+      for (int lane = 0; lane < 2; lane++) begin
+        if (answer_hit[w][lane]) begin
+          stored[w] = stored[w] + 1'b1;
+          if (stored[w] == watch_copies_r[w]) stored[w] = '0;
+        end
+      end
+    end
+  end
+
+  // induction strengthening
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (u_ref.init_done_r == !u_ref.init_active_r);
+      for (int w = 0; w < 2; w++) assert (answered_r[w] < watch_copies_r[w]);
+      if (u_ref.init_active_r) begin
+        assert (stage_valid == '0);
+        assert (answered_r == '0);
+      end
+      for (int k = 0; k < 4; k++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (stage_valid[k][lane])
+            assert (stage_tail[k][lane] == watch_r[0] || stage_tail[k][lane] == watch_r[1]);
+        end
+        if (stage_valid[k][0] && stage_valid[k][1])
+          assert (stage_tail[k][0][BANK_W-1:0] != stage_tail[k][1][BANK_W-1:0]);
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        assert (o_ref_ret[lane].valid == stage_valid[2][lane]);
+        for (int w = 0; w < 2; w++) begin
+          if (answer_hit[w][lane]) assert (o_ref_ret[lane].last == (stored[w] == '0));
+        end
+        assert (u_ref.s1_upd_r[lane].valid == stage_valid[0][lane]);
+        assert (u_ref.s2_upd_r[lane].valid == stage_valid[1][lane]);
+        if (stage_valid[0][lane]) assert (u_ref.s1_upd_r[lane].tail == stage_tail[0][lane]);
+        if (stage_valid[1][lane]) assert (u_ref.s2_upd_r[lane].tail == stage_tail[1][lane]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank_state
+    logic [3:0] valid;
+    logic [3:0][ROW_BITS-1:0] row;
+    logic [3:0][REF_W-1:0] copies;
+    logic [3:0][REF_W-1:0] held;
+    logic [1:0][REF_W-1:0] watch_held;
+    logic [REF_W-1:0] read_half;
+    logic [REF_W-1:0] word_half;
+
+    // the update of every stage in this bank and the count the RAM holds for its row
+    always_comb begin
+      for (int k = 0; k < 4; k++) begin
+        valid[k]  = 1'b0;
+        row[k]    = '0;
+        copies[k] = '0;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (stage_valid[k][lane] && stage_tail[k][lane][BANK_W-1:0] == BANK_W'(b)) begin
+            valid[k]  = 1'b1;
+            row[k]    = stage_tail[k][lane][BANK_W+:ROW_BITS];
+            copies[k] = (stage_tail[k][lane] == watch_r[0]) ? watch_copies_r[0] : watch_copies_r[1];
+          end
+        end
+        held[k] = u_ref.gen_bank[b].u_ram.mem[row[k][ROW_BITS-1:1]][row[k][0]*REF_W+:REF_W];
+      end
+      for (int w = 0; w < 2; w++) begin
+        watch_held[w] = u_ref.gen_bank[b].u_ram.mem[watch_r[w][BANK_W+1+:ROW_BITS-1]][watch_r[w][BANK_W]*REF_W+:REF_W];
+      end
+      read_half = u_ref.gen_bank[b].u_ram.o_rdata[u_ref.gen_bank[b].s1_row_r[0]*REF_W+:REF_W];
+      word_half = u_ref.gen_bank[b].s2_word_r[u_ref.gen_bank[b].s2_row_r[0]*REF_W+:REF_W];
+    end
+
+    always_comb begin
+      if (started_r && i_rst_n) begin
+        // bank pipeline follows the lanes
+        assert (u_ref.gen_bank[b].s1_valid_r == valid[0]);
+        assert (u_ref.gen_bank[b].s2_valid_r == valid[1]);
+        assert (u_ref.gen_bank[b].new_valid_r == valid[2]);
+        if (valid[0]) begin
+          assert (u_ref.gen_bank[b].s1_row_r == row[0]);
+          assert (u_ref.gen_bank[b].s1_copies_r == copies[0]);
+        end
+        if (valid[1]) begin
+          assert (u_ref.gen_bank[b].s2_row_r == row[1]);
+          assert (u_ref.gen_bank[b].s2_copies_r == copies[1]);
+          assert (u_ref.gen_bank[b].s2_fwd_new_r == (valid[2] && row[2] == row[1]));
+          assert (u_ref.gen_bank[b].s2_fwd_old_r == (valid[3] && row[3] == row[1]));
+        end
+        if (valid[2]) assert (u_ref.gen_bank[b].new_row_r == row[2]);
+
+        // every copy of a count agrees with the RAM unless a later write passed it
+        if (valid[0] && !(valid[2] && row[2] == row[0])) assert (read_half == held[0]);
+        if (valid[1] && !(valid[2] && row[2] == row[1]) && !(valid[3] && row[3] == row[1]))
+          assert (word_half == held[1]);
+        if (valid[2]) assert (u_ref.gen_bank[b].new_count_r == held[2]);
+        if (valid[3] && !(valid[2] && row[2] == row[3]))
+          assert (u_ref.gen_bank[b].old_count_r == held[3]);
+
+        // the RAM holds every answered update of a watched count
+        for (int w = 0; w < 2; w++) begin
+          if (watch_r[w][BANK_W-1:0] == BANK_W'(b)) begin
+            if (u_ref.init_active_r) begin
+              if (watch_r[w][BANK_W+1+:ROW_BITS-1] < u_ref.init_word_r) assert (watch_held[w] == '0);
+            end else begin
+              assert (watch_held[w] == stored[w]);
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -77,6 +77,7 @@ MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
+    "44": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
 }
 
 
