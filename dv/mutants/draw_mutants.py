@@ -9,6 +9,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+# first line of the table, which csv reading skips
+BANNER = ("# Deliberate one-line faults for mutation testing, applied to a copy of rtl/ "
+          "by run_mutants.py. None of them is a fault of the design.")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "ci", "note"]
 
 # fixed operator list: (name, kind, pattern, replacement)
@@ -103,7 +106,8 @@ def main():
     rows = []
     if TABLE.exists():
         with TABLE.open() as fh:
-            rows = [dict(r, note=r.get("note") or "") for r in csv.DictReader(fh, delimiter="\t")]
+            body = (line for line in fh if not line.startswith("#"))
+            rows = [dict(r, note=r.get("note") or "") for r in csv.DictReader(body, delimiter="\t")]
     next_id = 1 + max((int(r["id"]) for r in rows), default=0)
 
     files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
@@ -147,6 +151,7 @@ def main():
             next_id += 1
 
     with TABLE.open("w", newline="") as fh:
+        fh.write(BANNER + "\n")
         writer = csv.DictWriter(fh, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows + new_rows)

@@ -174,7 +174,8 @@ def run_one(row):
 
 def main():
     with TABLE.open() as fh:
-        rows = list(csv.DictReader(fh, delimiter="\t"))
+        rows = list(csv.DictReader((line for line in fh if not line.startswith("#")),
+                                   delimiter="\t"))
     waived = [r for r in rows if r["ci"] == "waived"]
     if len(waived) > 2:
         print(f"{len(waived)} mutants waived, at most two may be")
