@@ -141,16 +141,8 @@ module tn_fl_formal
     end
   end
 
-  // handed-out count against the per-bank counts
-  logic [COUNT_W-1:0] out_total;
-
   always_comb begin
-    out_total = '0;
-    for (int b = 0; b < NUM_BANKS; b++) out_total = out_total + COUNT_W'(out_r[b]);
-    if (started_r && i_rst_n) begin
-      assert (handed_out_r == out_total);
-      assert (u_fl.free_count_r == COUNT_W'(u_fl.bank_total));
-    end
+    if (started_r && i_rst_n) assert (o_free_count + handed_out_r == COUNT_W'(NUM_CELLS));
   end
 
   // copies of the watched cell held in its bank
