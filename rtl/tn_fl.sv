@@ -25,36 +25,18 @@ module tn_fl
 
   // initialization sweep
   logic init_active_r;
-  logic init_active_nxt;
   logic init_done_r;
-  logic init_done_nxt;
   logic [WORD_ADDR_W-1:0] init_word_r;
-  logic [WORD_ADDR_W-1:0] init_word_nxt;
 
-  always_comb begin
-    init_word_nxt   = init_word_r;
-    init_active_nxt = init_active_r;
-    init_done_nxt   = init_done_r;
-    if (init_active_r) begin
-      init_word_nxt = init_word_r + 1'b1;
-      if (init_word_r == WORD_ADDR_W'(NUM_WORDS - 1)) begin
-        init_active_nxt = 1'b0;
-        init_done_nxt   = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_active_r <= 1'b1;
-      init_done_r   <= 1'b0;
-      init_word_r   <= '0;
-    end else begin
-      init_active_r <= init_active_nxt;
-      init_done_r   <= init_done_nxt;
-      init_word_r   <= init_word_nxt;
-    end
-  end
+  tn_init_sweep #(
+      .NUM_WORDS(NUM_WORDS)
+  ) u_init (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_active(init_active_r),
+      .o_word  (init_word_r),
+      .o_done  (init_done_r)
+  );
 
   assign o_init_done = init_done_r;
 
@@ -67,10 +49,31 @@ module tn_fl
   logic [NUM_BANKS-1:0][ROW_BITS-1:0] head_row;
   logic [NUM_BANKS-1:0][COUNT_BITS-1:0] bank_count;
 
+  // frees into a full bank
+  // A free that would take a bank past NUM_ROWS cells can only be a double
+  // free. It is dropped, so that the list and the counts stay consistent.
+  logic [NUM_BANKS-1:0] bank_full;
+  logic [NUM_BANKS-1:0] bank_one_left;
+  logic [1:0][BANK_W-1:0] free_bank;
+  logic [1:0] free_drop;
+  logic [1:0] free_kept;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_full[b] = bank_count[b] == COUNT_BITS'(NUM_ROWS);
+      bank_one_left[b] = bank_count[b] == COUNT_BITS'(NUM_ROWS - 1);
+    end
+    for (int lane = 0; lane < 2; lane++) free_bank[lane] = i_free[lane].addr[BANK_W-1:0];
+    free_drop[0] = i_free[0].valid && bank_full[free_bank[0]];
+    free_drop[1] = i_free[1].valid && (bank_full[free_bank[1]] || (bank_one_left[free_bank[1]]
+        && i_free[0].valid && free_bank[0] == free_bank[1]));
+    for (int lane = 0; lane < 2; lane++) free_kept[lane] = i_free[lane].valid && !free_drop[lane];
+  end
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int lane = 0; lane < 2; lane++) begin
-        bank_push[b][lane] = i_free[lane].valid && (i_free[lane].addr[BANK_W-1:0] == BANK_W'(b));
+        bank_push[b][lane] = free_kept[lane] && (free_bank[lane] == BANK_W'(b));
         bank_push_row[b][lane] = i_free[lane].addr[BANK_W+:ROW_BITS];
       end
     end
@@ -175,10 +178,12 @@ module tn_fl
   logic [COUNT_W-1:0] free_count_r;
   logic [COUNT_W-1:0] free_count_nxt;
   logic [COUNT_W-1:0] free_count_kept;
+  logic [1:0] alloc_taken;
 
   always_comb begin
-    free_count_kept = free_count_r + COUNT_W'(i_free[0].valid) + COUNT_W'(i_free[1].valid);
-    case (i_alloc_take)
+    alloc_taken = i_alloc_take & o_alloc_ok;
+    free_count_kept = free_count_r + COUNT_W'(free_kept[0]) + COUNT_W'(free_kept[1]);
+    case (alloc_taken)
       2'b00:   free_count_nxt = free_count_kept;
       2'b11:   free_count_nxt = free_count_kept - COUNT_W'(2);
       default: free_count_nxt = free_count_kept - COUNT_W'(1);
@@ -224,6 +229,13 @@ module tn_fl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r == COUNT_W'(bank_total));
 
   // detected errors
-  assign o_error = 1'b0;
+  logic error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) error_r <= 1'b0;
+    else error_r <= (|free_drop) || (|(i_alloc_take & ~o_alloc_ok));
+  end
+
+  assign o_error = error_r;
 
 endmodule

@@ -128,11 +128,15 @@ module tn_fl_bank #(
   end
 
   // prefetch read
+  // A read of the tail word while a row is written into it waits one cycle,
+  // because the RAM does not define the word it returns then. This happens
+  // only with one row stored and an odd tail.
   always_comb begin
     occupancy = (CACHE_W + 1)'(cache_count_r)
         + (CACHE_W + 1)'(read_valid_r) + (CACHE_W + 1)'(read_valid_r & read_two_r)
         + (CACHE_W + 1)'(fetch_valid_r) + (CACHE_W + 1)'(fetch_valid_r & fetch_two_r);
-    ram_re = !i_init && (stored_r != '0) && (occupancy <= (CACHE_W + 1)'(CACHE_DEPTH - 2));
+    ram_re = !i_init && (stored_r != '0) && (occupancy <= (CACHE_W + 1)'(CACHE_DEPTH - 2))
+        && !(ram_we && ram_waddr == head_r[ROW_BITS-1:1]);
     ram_raddr = head_r[ROW_BITS-1:1];
     read_two = !head_r[0] && (stored_r >= COUNT_BITS'(2));
     read_amount = ram_re ? (read_two ? 2'd2 : 2'd1) : 2'd0;
@@ -246,6 +250,8 @@ module tn_fl_bank #(
       occupancy <= (CACHE_W + 1)'(CACHE_DEPTH));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !hold_valid_r || !tail_r[0]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_two_r || !read_high_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ram_re && ram_we && ram_raddr == ram_waddr));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ROW_BITS'(tail_r - head_r) == ROW_BITS'(stored_r));
 

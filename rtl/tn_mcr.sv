@@ -28,6 +28,8 @@ module tn_mcr
 
   logic grp_init_done;
   logic ref_init_done;
+  logic pend_overflow;
+  logic ref_underflow;
 
   tn_mcr_grp #(
       .NUM_PORTS (NUM_PORTS),
@@ -55,7 +57,8 @@ module tn_mcr
       .o_enq      (o_enq),
       .i_enq_ready(i_enq_ready),
       .o_pend_done(o_pend_done),
-      .o_port_busy(o_port_busy)
+      .o_port_busy(o_port_busy),
+      .o_overflow (pend_overflow)
   );
 
   tn_mcr_ref #(
@@ -65,12 +68,20 @@ module tn_mcr
       .i_rst_n    (i_rst_n),
       .o_init_done(ref_init_done),
       .i_ref_upd  (i_ref_upd),
-      .o_ref_ret  (o_ref_ret)
+      .o_ref_ret  (o_ref_ret),
+      .o_underflow(ref_underflow)
   );
 
   assign o_init_done = grp_init_done && ref_init_done;
 
   // detected errors
-  assign o_error = 1'b0;
+  logic error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) error_r <= 1'b0;
+    else error_r <= pend_overflow || ref_underflow;
+  end
+
+  assign o_error = error_r;
 
 endmodule

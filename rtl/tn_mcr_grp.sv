@@ -19,57 +19,46 @@ module tn_mcr_grp
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
   localparam int unsigned NUM_WORDS = NUM_GROUPS / 2;
   localparam int unsigned WORD_ADDR_W = $clog2(NUM_WORDS);
-  localparam int unsigned WORD_W = 2 * NUM_PORTS;
 
   // initialization sweep, two groups per word
   logic init_active_r;
-  logic init_active_nxt;
   logic init_done_r;
-  logic init_done_nxt;
   logic [WORD_ADDR_W-1:0] init_word_r;
-  logic [WORD_ADDR_W-1:0] init_word_nxt;
 
-  always_comb begin
-    init_word_nxt   = init_word_r;
-    init_active_nxt = init_active_r;
-    init_done_nxt   = init_done_r;
-    if (init_active_r) begin
-      init_word_nxt = init_word_r + 1'b1;
-      if (init_word_r == WORD_ADDR_W'(NUM_WORDS - 1)) begin
-        init_active_nxt = 1'b0;
-        init_done_nxt   = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_active_r <= 1'b1;
-      init_done_r   <= 1'b0;
-      init_word_r   <= '0;
-    end else begin
-      init_active_r <= init_active_nxt;
-      init_done_r   <= init_done_nxt;
-      init_word_r   <= init_word_nxt;
-    end
-  end
+  tn_init_sweep #(
+      .NUM_WORDS(NUM_WORDS)
+  ) u_init (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_active(init_active_r),
+      .o_word  (init_word_r),
+      .o_done  (init_done_r)
+  );
 
   assign o_init_done = init_done_r;
 
-  // table writes, the same into both copies
-  logic                   wr_valid;
-  logic                   ram_we;
-  logic [WORD_ADDR_W-1:0] ram_waddr;
-  logic [            1:0] ram_wmask;
-  logic [     WORD_W-1:0] ram_wdata;
+  // table writes, registered and the same into both copies
+  // The RAM is written one cycle after the request, so a lookup in the cycle
+  // of the request still reads the old mask without the RAM returning it
+  // from a colliding write. Lookups in the write cycle take the registered
+  // word instead.
+  logic wr_valid;
+  logic [1:0] wr_half_r;
+  logic [WORD_ADDR_W-1:0] wr_addr_r;
+  logic [NUM_PORTS-1:0] wr_ports_r;
 
   assign wr_valid = i_grp_wr.valid && (32'(i_grp_wr.group) < NUM_GROUPS);
 
-  always_comb begin
-    ram_we    = init_active_r || wr_valid;
-    ram_waddr = init_active_r ? init_word_r : i_grp_wr.group[1+:WORD_ADDR_W];
-    ram_wmask = init_active_r ? 2'b11 : (i_grp_wr.group[0] ? 2'b10 : 2'b01);
-    ram_wdata = init_active_r ? '0 : {2{i_grp_wr.ports[NUM_PORTS-1:0]}};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_half_r <= '0;
+    end else if (init_active_r) begin
+      wr_half_r <= 2'b11;
+    end else begin
+      wr_half_r <= {wr_valid && i_grp_wr.group[0], wr_valid && !i_grp_wr.group[0]};
+    end
+    wr_addr_r  <= init_active_r ? init_word_r : i_grp_wr.group[1+:WORD_ADDR_W];
+    wr_ports_r <= init_active_r ? '0 : i_grp_wr.ports[NUM_PORTS-1:0];
   end
 
   // readback waits for a cycle without a lane 1 lookup
@@ -97,11 +86,12 @@ module tn_mcr_grp
     if (i_grp_rd_req.valid) rb_group_r <= i_grp_rd_req.group[GROUP_IDX_W-1:0];
   end
 
-  // one table copy per lookup lane
+  // one table copy per lookup lane, even and odd groups apart
   logic [1:0] lane_re;
   logic [1:0][WORD_ADDR_W-1:0] lane_raddr;
   logic [1:0] lane_slot;
-  logic [1:0][WORD_W-1:0] lane_rdata;
+  logic [1:0][1:0][NUM_PORTS-1:0] lane_rdata;
+  logic [1:0] lane_fwd;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -114,34 +104,39 @@ module tn_mcr_grp
       lane_raddr[1] = rb_group_r[1+:WORD_ADDR_W];
       lane_slot[1]  = rb_group_r[0];
     end
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_fwd[lane] = wr_half_r[lane_slot[lane]] && wr_addr_r == lane_raddr[lane];
+    end
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : gen_copy
-    tn_ram_1r1w #(
-        .WIDTH (WORD_W),
-        .DEPTH (NUM_WORDS),
-        .MASK_W(2)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_re   (lane_re[lane]),
-        .i_raddr(lane_raddr[lane]),
-        .o_rdata(lane_rdata[lane]),
-        .i_we   (ram_we),
-        .i_waddr(ram_waddr),
-        .i_wmask(ram_wmask),
-        .i_wdata(ram_wdata)
-    );
+    for (genvar h = 0; h < 2; h++) begin : gen_half
+      tn_ram_1r1w #(
+          .WIDTH(NUM_PORTS),
+          .DEPTH(NUM_WORDS)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_re   (lane_re[lane] && lane_slot[lane] == 1'(h)),
+          .i_raddr(lane_raddr[lane]),
+          .o_rdata(lane_rdata[lane][h]),
+          .i_we   (wr_half_r[h]),
+          .i_waddr(wr_addr_r),
+          .i_wmask(1'b1),
+          .i_wdata(wr_ports_r)
+      );
+    end
   end
 
-  // slot select and output registers
+  // slot select, forwarding and output registers
   logic [1:0] slot_r;
+  logic [1:0] fwd_r;
+  logic [NUM_PORTS-1:0] fwd_ports_r;
   logic rb_read_r;
   logic [1:0][NUM_PORTS-1:0] lane_ports;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      lane_ports[lane] = slot_r[lane] ? lane_rdata[lane][NUM_PORTS+:NUM_PORTS]
-          : lane_rdata[lane][0+:NUM_PORTS];
+      lane_ports[lane] = fwd_r[lane] ? fwd_ports_r : lane_rdata[lane][slot_r[lane]];
     end
   end
 
@@ -153,7 +148,9 @@ module tn_mcr_grp
       rb_read_r    <= rb_issue;
       o_grp_rd_ack <= rb_read_r;
     end
-    slot_r <= lane_slot;
+    slot_r      <= lane_slot;
+    fwd_r       <= lane_fwd;
+    fwd_ports_r <= wr_ports_r;
     for (int lane = 0; lane < 2; lane++) o_grp_ports[lane] <= MAX_PORTS'(lane_ports[lane]);
     o_grp_rd_data <= MAX_PORTS'(lane_ports[1]);
   end

@@ -10,7 +10,8 @@ module tn_mcr_pend
     output tn_enq_t       [          1:0] o_enq,
     input  logic                          i_enq_ready,
     output tn_pend_done_t [          1:0] o_pend_done,
-    output logic          [NUM_PORTS-1:0] o_port_busy
+    output logic          [NUM_PORTS-1:0] o_port_busy,
+    output logic                          o_overflow
 );
 
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
@@ -51,7 +52,19 @@ module tn_mcr_pend
     end
   endfunction
 
-  // pushes, the k-th valid lane to slot wr_ptr + k
+  // pushes past PEND_DEPTH held entries are dropped
+  logic [PTR_W:0] held;
+  logic [PTR_W:0] pend_room;
+  logic [1:0] push;
+
+  always_comb begin
+    pend_room = (PTR_W + 1)'(PEND_DEPTH) - held;
+    push[0] = i_pend[0].valid && pend_room != '0;
+    push[1] = i_pend[1].valid && pend_room > (PTR_W + 1)'(push[0]);
+    o_overflow = (i_pend[0].valid && !push[0]) || (i_pend[1].valid && !push[1]);
+  end
+
+  // pushes, the k-th kept lane to slot wr_ptr + k
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] wr_ptr_nxt;
   logic [1:0][PTR_W-1:0] push_slot;
@@ -62,8 +75,8 @@ module tn_mcr_pend
 
   always_comb begin
     push_slot[0] = wr_ptr_r;
-    push_slot[1] = wr_ptr_r + PTR_W'(i_pend[0].valid);
-    wr_ptr_nxt   = wr_ptr_r + PTR_W'(i_pend[0].valid) + PTR_W'(i_pend[1].valid);
+    push_slot[1] = wr_ptr_r + PTR_W'(push[0]);
+    wr_ptr_nxt   = wr_ptr_r + PTR_W'(push[0]) + PTR_W'(push[1]);
     for (int lane = 0; lane < 2; lane++) begin
       push_entry[lane].copies   = i_pend[lane].copies[NUM_PORTS-1:0];
       push_entry[lane].mark     = i_pend[lane].mark[NUM_PORTS-1:0];
@@ -82,7 +95,7 @@ module tn_mcr_pend
     bank_wdata = '0;
     for (int b = 0; b < 2; b++) begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (i_pend[lane].valid && push_slot[lane][0] == 1'(b)) begin
+        if (push[lane] && push_slot[lane][0] == 1'(b)) begin
           bank_we[b]    = 1'b1;
           bank_waddr[b] = push_slot[lane][1+:HALF_ADDR_W];
           bank_wdata[b] = push_entry[lane];
@@ -300,7 +313,7 @@ module tn_mcr_pend
     for (int p = 0; p < NUM_PORTS; p++) begin
       owed_nxt[p] = owed_r[p];
       for (int lane = 0; lane < 2; lane++) begin
-        if (i_pend[lane].valid && i_pend[lane].copies[p]) owed_nxt[p] = owed_nxt[p] + 1'b1;
+        if (push[lane] && i_pend[lane].copies[p]) owed_nxt[p] = owed_nxt[p] + 1'b1;
         if (o_enq[lane].valid && o_enq[lane].qid[CLASS_IDX_W+:PORT_IDX_W] == PORT_IDX_W'(p)) begin
           owed_nxt[p] = owed_nxt[p] - 1'b1;
         end
@@ -319,8 +332,6 @@ module tn_mcr_pend
   end
 
   // pending queue checks
-  logic [PTR_W:0] held;
-
   assign held = (PTR_W + 1)'(stored) + (PTR_W + 1)'(fetch_count_r) + (PTR_W + 1)'(arrive_count_r)
       + (PTR_W + 1)'(stage_count_r);
 

@@ -7,47 +7,29 @@ module tn_mcr_ref
     input  logic              i_rst_n,
     output logic              o_init_done,
     input  tn_ref_upd_t [1:0] i_ref_upd,
-    output tn_ref_ret_t [1:0] o_ref_ret
+    output tn_ref_ret_t [1:0] o_ref_ret,
+    output logic              o_underflow
 );
 
   localparam int unsigned NUM_ROWS = NUM_CELLS / NUM_BANKS;
   localparam int unsigned ROW_BITS = $clog2(NUM_ROWS);
   localparam int unsigned NUM_WORDS = NUM_ROWS / 2;
   localparam int unsigned WORD_ADDR_W = $clog2(NUM_WORDS);
-  localparam int unsigned WORD_W = 2 * REF_W;
 
-  // initialization sweep, two counts per word in every bank
+  // initialization sweep, both halves of every bank at once
   logic init_active_r;
-  logic init_active_nxt;
   logic init_done_r;
-  logic init_done_nxt;
   logic [WORD_ADDR_W-1:0] init_word_r;
-  logic [WORD_ADDR_W-1:0] init_word_nxt;
 
-  always_comb begin
-    init_word_nxt   = init_word_r;
-    init_active_nxt = init_active_r;
-    init_done_nxt   = init_done_r;
-    if (init_active_r) begin
-      init_word_nxt = init_word_r + 1'b1;
-      if (init_word_r == WORD_ADDR_W'(NUM_WORDS - 1)) begin
-        init_active_nxt = 1'b0;
-        init_done_nxt   = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_active_r <= 1'b1;
-      init_done_r   <= 1'b0;
-      init_word_r   <= '0;
-    end else begin
-      init_active_r <= init_active_nxt;
-      init_done_r   <= init_done_nxt;
-      init_word_r   <= init_word_nxt;
-    end
-  end
+  tn_init_sweep #(
+      .NUM_WORDS(NUM_WORDS)
+  ) u_init (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_active(init_active_r),
+      .o_word  (init_word_r),
+      .o_done  (init_done_r)
+  );
 
   assign o_init_done = init_done_r;
 
@@ -73,48 +55,54 @@ module tn_mcr_ref
 
   // read-modify-write per bank
   logic [NUM_BANKS-1:0] bank_last;
-  logic [NUM_BANKS-1:0] bank_check;
+  logic [NUM_BANKS-1:0] bank_under;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
-    logic                   s1_valid_r;
-    logic [   ROW_BITS-1:0] s1_row_r;
-    logic [      REF_W-1:0] s1_copies_r;
-    logic                   s2_valid_r;
-    logic [   ROW_BITS-1:0] s2_row_r;
-    logic [      REF_W-1:0] s2_copies_r;
-    logic [     WORD_W-1:0] s2_word_r;
-    logic                   s2_fwd_new_r;
-    logic                   s2_fwd_old_r;
-    logic                   new_valid_r;
-    logic [   ROW_BITS-1:0] new_row_r;
-    logic [      REF_W-1:0] new_count_r;
-    logic [      REF_W-1:0] old_count_r;
-    logic [     WORD_W-1:0] ram_rdata;
-    logic [      REF_W-1:0] count;
-    logic [      REF_W-1:0] finished;
-    logic                   last;
-    logic [      REF_W-1:0] count_wr;
-    logic                   ram_we;
-    logic [WORD_ADDR_W-1:0] ram_waddr;
-    logic [            1:0] ram_wmask;
+    logic                              s1_valid_r;
+    logic [   ROW_BITS-1:0]            s1_row_r;
+    logic [      REF_W-1:0]            s1_copies_r;
+    logic                              s2_valid_r;
+    logic [   ROW_BITS-1:0]            s2_row_r;
+    logic [      REF_W-1:0]            s2_copies_r;
+    logic [      REF_W-1:0]            s2_read_r;
+    logic                              s2_fwd_new_r;
+    logic                              s2_fwd_old_r;
+    logic                              new_valid_r;
+    logic [   ROW_BITS-1:0]            new_row_r;
+    logic [      REF_W-1:0]            new_count_r;
+    logic [      REF_W-1:0]            old_count_r;
+    logic [            1:0][REF_W-1:0] ram_rdata;
+    logic [      REF_W-1:0]            count;
+    logic [      REF_W-1:0]            finished;
+    logic                              under;
+    logic                              last;
+    logic [      REF_W-1:0]            count_wr;
+    logic [            1:0]            ram_re;
+    logic [            1:0]            ram_we;
+    logic [WORD_ADDR_W-1:0]            ram_waddr;
 
-    tn_ram_1r1w #(
-        .WIDTH (WORD_W),
-        .DEPTH (NUM_WORDS),
-        .MASK_W(2)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_re   (req_valid[b]),
-        .i_raddr(req_row[b][ROW_BITS-1:1]),
-        .o_rdata(ram_rdata),
-        .i_we   (ram_we),
-        .i_waddr(ram_waddr),
-        .i_wmask(ram_wmask),
-        .i_wdata({count_wr, count_wr})
-    );
+    // Even and odd rows are kept in separate RAMs, so that a write-back never
+    // shares a word with the read of the other count.
+    for (genvar h = 0; h < 2; h++) begin : gen_half
+      tn_ram_1r1w #(
+          .WIDTH(REF_W),
+          .DEPTH(NUM_WORDS)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_re   (ram_re[h]),
+          .i_raddr(req_row[b][ROW_BITS-1:1]),
+          .o_rdata(ram_rdata[h]),
+          .i_we   (ram_we[h]),
+          .i_waddr(ram_waddr),
+          .i_wmask(1'b1),
+          .i_wdata(count_wr)
+      );
+    end
 
     // The read of an update misses the write-backs of the two updates before
     // it in this bank, so those are compared one stage early and forwarded.
+    // The older one is written in the cycle of the read, and the RAM word
+    // read then is never used.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         s1_valid_r  <= 1'b0;
@@ -129,7 +117,7 @@ module tn_mcr_ref
       s1_copies_r  <= req_copies[b];
       s2_row_r     <= s1_row_r;
       s2_copies_r  <= s1_copies_r;
-      s2_word_r    <= ram_rdata;
+      s2_read_r    <= ram_rdata[s1_row_r[0]];
       s2_fwd_new_r <= s2_valid_r && s2_row_r == s1_row_r;
       s2_fwd_old_r <= new_valid_r && new_row_r == s1_row_r;
       new_row_r    <= s2_row_r;
@@ -137,21 +125,31 @@ module tn_mcr_ref
       old_count_r  <= new_count_r;
     end
 
+    // an update that finds its count at or above its copies clears it and
+    // releases nothing
     always_comb begin
       if (s2_fwd_new_r) count = new_count_r;
       else if (s2_fwd_old_r) count = old_count_r;
-      else count = s2_row_r[0] ? s2_word_r[REF_W+:REF_W] : s2_word_r[0+:REF_W];
+      else count = s2_read_r;
       finished = count + 1'b1;
-      last     = finished == s2_copies_r;
-      count_wr = (last || init_active_r) ? '0 : finished;
+      under    = s2_valid_r && count >= s2_copies_r;
+      last     = !under && finished == s2_copies_r;
+      count_wr = (last || under || init_active_r) ? '0 : finished;
     end
 
-    assign ram_we = init_active_r || s2_valid_r;
-    assign ram_waddr = init_active_r ? init_word_r : s2_row_r[ROW_BITS-1:1];
-    assign ram_wmask = init_active_r ? 2'b11 : (s2_row_r[0] ? 2'b10 : 2'b01);
-    assign bank_last[b] = last;
-    assign bank_check[b] = !s2_valid_r || count < s2_copies_r;
+    always_comb begin
+      for (int h = 0; h < 2; h++) begin
+        ram_re[h] = req_valid[b] && req_row[b][0] == 1'(h);
+        ram_we[h] = init_active_r || (s2_valid_r && s2_row_r[0] == 1'(h));
+      end
+      ram_waddr = init_active_r ? init_word_r : s2_row_r[ROW_BITS-1:1];
+    end
+
+    assign bank_last[b]  = last;
+    assign bank_under[b] = under;
   end
+
+  assign o_underflow = |bank_under;
 
   // lane pipeline and answers
   tn_ref_upd_t [1:0] s1_upd_r;
@@ -192,6 +190,6 @@ module tn_mcr_ref
       || i_ref_upd[0].tail[BANK_W-1:0] != i_ref_upd[1].tail[BANK_W-1:0]);
 
   // a count never reaches the packet's copies before its update
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &bank_check);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_under == '0);
 
 endmodule

@@ -16,6 +16,8 @@ module tn_ram_1r1w #(
 
   localparam int unsigned SLICE_W = WIDTH / MASK_W;
 
+  logic [WIDTH-1:0] rdata;
+
 `ifdef TN_ASAP7
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned MACRO_DEPTH = 128;
@@ -38,7 +40,7 @@ module tn_ram_1r1w #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
-      if (i_re) o_rdata <= mem[i_raddr];
+      if (i_re) rdata <= mem[i_raddr];
       if (i_we) begin
         for (int s = 0; s < MASK_W; s++) begin
           if (i_wmask[s]) mem[i_waddr][s*SLICE_W+:SLICE_W] <= i_wdata[s*SLICE_W+:SLICE_W];
@@ -97,6 +99,11 @@ module tn_ram_1r1w #(
       end
     end
 
+    // wmask_in is taken as active high, a set bit being written. The LEF and
+    // Liberty views of the macro name the pin wmask_in, without an inversion
+    // suffix, and give it no function, and the Liberty ties the write to
+    // wen_in high. The platform Verilog of this macro is a single-port model
+    // without the pin, so the model in syn/macros follows the pin name.
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeregfile_128x64 u_macro (
@@ -114,19 +121,36 @@ module tn_ram_1r1w #(
     end
 
     assign rdata_word = row_rdata[rrow_r];
-    assign o_rdata = rdata_word[rslot_r*WIDTH+:WIDTH];
+    assign rdata = rdata_word[rslot_r*WIDTH+:WIDTH];
   end
 `else
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge i_clk) begin
-    if (i_re) o_rdata <= mem[i_raddr];
+    if (i_re) rdata <= mem[i_raddr];
     if (i_we) begin
       for (int s = 0; s < MASK_W; s++) begin
         if (i_wmask[s]) mem[i_waddr][s*SLICE_W+:SLICE_W] <= i_wdata[s*SLICE_W+:SLICE_W];
       end
     end
   end
+`endif
+
+`ifndef SYNTHESIS
+  // same-entry read and write
+  // The macros do not define the word read from an entry written in the same
+  // cycle, so simulation returns a poison word for every build of the wrapper.
+  localparam logic [WIDTH-1:0] POISON = WIDTH'({(WIDTH + 15) / 16{16'hdead}});
+
+  logic collide_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_re) collide_r <= i_we && i_wmask != '0 && i_raddr == i_waddr;
+  end
+
+  assign o_rdata = collide_r ? POISON : rdata;
+`else
+  assign o_rdata = rdata;
 `endif
 
 endmodule

@@ -11,6 +11,8 @@ module tn_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  logic [WIDTH-1:0] rdata;
+
 `ifdef TN_ASAP7
   localparam int unsigned MACRO_W = 256;
   localparam int unsigned MACRO_DEPTH = 256;
@@ -26,7 +28,7 @@ module tn_ram_sp #(
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         if (i_we) mem[i_addr] <= i_wdata;
-        else o_rdata <= mem[i_addr];
+        else rdata <= mem[i_addr];
       end
     end
   end else begin : g_macros
@@ -68,7 +70,7 @@ module tn_ram_sp #(
       end
     end
 
-    assign o_rdata = row_rdata[row_sel_r][WIDTH-1:0];
+    assign rdata = row_rdata[row_sel_r][WIDTH-1:0];
   end
 `else
   logic [WIDTH-1:0] mem[DEPTH];
@@ -76,9 +78,26 @@ module tn_ram_sp #(
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       if (i_we) mem[i_addr] <= i_wdata;
-      else o_rdata <= mem[i_addr];
+      else rdata <= mem[i_addr];
     end
   end
+`endif
+
+`ifndef SYNTHESIS
+  // read data after a write
+  // The macro does not define its output after a write, so simulation
+  // returns a poison word from a write until the next read.
+  localparam logic [WIDTH-1:0] POISON = WIDTH'({(WIDTH + 15) / 16{16'hdead}});
+
+  logic written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) written_r <= i_we;
+  end
+
+  assign o_rdata = written_r ? POISON : rdata;
+`else
+  assign o_rdata = rdata;
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/tn_pkg.sv
 rtl/tn_ram_sp.sv
 rtl/tn_ram_1r1w.sv
+rtl/tn_init_sweep.sv
 rtl/tn_arb.sv
 rtl/tn_fl_bank.sv
 rtl/tn_fl.sv

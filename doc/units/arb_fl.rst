@@ -89,7 +89,14 @@ the tail is odd, one row goes into the high half and the next is held,
 because it belongs to the following word. The held row leaves the tail
 even, so at most three rows are ever pending and one write per cycle
 always suffices. A cell freed into an empty list can be offered again four
-cycles after its free, or five when it was held.
+cycles after its free, or five when it was held. Either takes one cycle more
+when another row of the bank is freed in the cycle after.
+
+A free that would take a bank above ``NUM_ROWS`` free cells is dropped
+before it reaches the bank, because it can only be a second free of a cell
+that is already free. Both lanes are checked against the bank counts of the
+cycle, so the second of two frees into a bank one cell short of full is
+dropped as well. The free count then follows the kept frees only.
 
 Prefetch pipeline
 ~~~~~~~~~~~~~~~~~
@@ -112,6 +119,12 @@ Prefetch pipeline
 A read returns two rows when the head is even and the list holds at least
 two, and one row otherwise. The cache sustains one allocation per cycle
 from a single bank.
+
+A read is held back for one cycle when it addresses the word being written,
+because the RAM does not define the word it returns then. This happens only
+when the list holds one row at an odd tail and the next row of the bank is
+written into the high half of the same word. An assertion checks that the
+RAM is never read and written at one address in the same cycle.
 
 Allocation
 ~~~~~~~~~~
@@ -141,13 +154,30 @@ the pop. It starts a new path from the read grant of ``tn_buf`` through the
 bank choice into ``offer_r``. Neither path has been timed after the change.
 
 ``o_free_count`` is registered. It is reset to ``NUM_CELLS`` and follows
-every free and take exactly, one cycle later.
+every kept free and every take of an offered cell, one cycle later.
+
+Detected errors
+~~~~~~~~~~~~~~~
+
+``o_error`` is a register, set for one cycle after a cycle with either of
+these events and carried to ``ERR_FL`` in tn_csr:
+
+* a free dropped because its bank would overflow;
+* a take (``i_alloc_take[g]``) on a lane without an offer, which would
+  underflow a list.
+
+The block keeps running in both cases. The dropped free and the take without
+an offer change neither the lists nor the free count, so every cell that was
+free before is still offered once. A cell that was freed in error while
+still in use can be freed again by its owner later, which the block cannot
+tell apart from a correct free.
 
 Initialization
 ~~~~~~~~~~~~~~
 
 After reset every bank writes one word per cycle, rows ``2w`` and
-``2w + 1`` into word ``w``, all banks in parallel. ``o_init_done`` is set
+``2w + 1`` into word ``w``, all banks in parallel. The word counter is a
+``tn_init_sweep``, the module that also clears the tables of tn_mcr. ``o_init_done`` is set
 ``NUM_CELLS / 16`` cycles after the first cycle with ``i_rst_n`` high and
 stays set. Prefetch starts when the sweep ends, so the first cells are
 offered three cycles later. No cell is offered and no free is expected
@@ -165,6 +195,10 @@ the init time, that no cell is offered twice, that every cell comes back,
 the exact free count, one allocation per cycle with a single free bank,
 two frees per cycle into one bank, reuse of freed cells in nearly
 empty lists, and that the ownership checker counts an injected double free.
+It checks ``o_error`` in every cycle. The test ``free_into_full_bank`` frees
+a cell into a full bank and frees one allocated cell on both lanes, and
+expects one error pulse in the cycle after each, an unchanged free count,
+and every cell offered exactly once afterwards.
 
 The proofs are unbounded. They use k-induction in SymbiYosys (smtbmc), with
 the default depth for tn_arb and a depth of 2 with bitwuzla for tn_fl.
@@ -236,7 +270,6 @@ fault stops the simulation at the second free.
 Limits
 ------
 
-tn_fl itself does not detect a double free. A cell freed twice is queued
-twice and will be offered twice. The ownership checker catches this in
-simulation only, and the per-bank count assertions of ``tn_fl`` fire only
-when a list overflows.
+tn_fl detects a double free only when the bank would overflow. A cell
+freed twice into a bank with room is queued twice and will be offered twice.
+The ownership checker catches this in simulation only.

@@ -203,7 +203,25 @@ the write mask of the macro selects the entry, so a 15-bit link bank of
 4,096 words uses eight macros. Read data are valid in the cycle after the
 read and hold no meaning in other cycles.
 
+The Liberty views of the macros do not say what a read returns when its word
+is written in the same cycle, so no unit may rely on it. In simulation every
+build of ``tn_ram_1r1w`` returns the poison word ``16'hdead`` (repeated to
+the entry width) for an entry read and written in the same cycle, and
+``tn_ram_sp`` returns it from a write until the next read. The poison is
+left out of synthesis and formal builds (``SYNTHESIS`` defined).
+
 Simulation models of both macros are in ``syn/macros``. Their pin names
 follow the LEF and Liberty views of the ASAP7 platform. The fakeregfile
 model has separate read and write clocks and a bit-wise active-high write
-mask, and both macros return read data one cycle after the read.
+mask, and both macros return read data one cycle after the read. The
+fakeregfile model inverts the bits that are written in the cycle of a read
+of the same word and returns the other bits unchanged. The fakeram model
+returns the inverted old word after a write. The write-mask polarity is
+taken from the pin name ``wmask_in`` in the LEF and Liberty, which give the
+pin no function. The platform's own Verilog of the fakeregfile is a
+single-port model without the pin.
+
+The packing of narrow entries relies on the masked write leaving the other
+bits of the macro word readable in the same cycle, because two entries of
+one macro word can be read and written together. The Liberty does not state
+this either.

@@ -30,12 +30,13 @@ init flags of the group table and of the counts.
 Group table
 -----------
 
-The table is kept twice, one ``tn_ram_1r1w`` per lookup lane, with two
-groups per word (``NUM_GROUPS / 2`` words of ``2 * NUM_PORTS`` bits). Group
-``g`` sits in word ``g / 2``, and ``g[0]`` selects the half. A group write
-from tn_csr writes the same half into both copies through the write mask in
-the cycle it is presented, so the whole mask changes at once. A group at or
-above ``NUM_GROUPS`` is not written.
+The table is kept twice, one copy per lookup lane. Each copy is split into
+two ``tn_ram_1r1w`` of ``NUM_GROUPS / 2`` words of ``NUM_PORTS`` bits, one
+for the even and one for the odd groups. Group ``g`` sits in word ``g / 2``
+of the RAM that ``g[0]`` selects, and a lookup reads only that RAM. A group
+write from tn_csr is registered and written into both copies in the next
+cycle, so the whole mask changes at once. A group at or above
+``NUM_GROUPS`` is not written.
 
 .. list-table:: Lookup timing
    :header-rows: 1
@@ -50,10 +51,13 @@ above ``NUM_GROUPS`` is not written.
      - ``o_grp_ports[l]`` (registered), upper bits zero
 
 A lookup in the cycle of a write to its group returns the old mask, and a
-lookup in any later cycle reads the RAM after the write, so no forwarding is
-needed. The half select is the only logic between the RAM output and the
-output register, because the lookup latency of two cycles is fixed by the
-interface.
+lookup in any later cycle returns the new one. A lookup in the cycle after
+the write reads the RAM while the registered write is applied to the same
+word, and the RAM does not define the word it returns then. The address of
+every lookup is therefore compared with the registered write, and on a match
+the registered mask replaces the RAM output in *t+1*. The half select and
+this mux are the only logic between the RAM output and the output register,
+because the lookup latency of two cycles is fixed by the interface.
 
 Readback
 ~~~~~~~~
@@ -81,7 +85,9 @@ valid lanes before it. Each entry holds the copy mask, the mark mask, the
 class, the lossless bit, the number of copies (counted at the push) and the
 descriptor fields head, tail, bytes, cells, ingress port and group. No
 ready is needed, because tn_adm never holds more than ``PEND_DEPTH``
-entries, and an assertion checks the occupancy.
+entries. A push that would raise the entries held (the RAM banks, the reads
+in flight and the staging ring) above ``PEND_DEPTH`` is dropped and raises
+``ERR_MCR``, and an assertion checks the occupancy.
 
 Up to two entries per cycle are read in queue order into a staging ring of
 eight entries in flops. A read is issued only when the ring, counted with
@@ -133,11 +139,12 @@ Reference counts
 ----------------
 
 The count of finished copies of a packet is kept at the packet's last cell.
-It lies in one of eight banks chosen by ``tail[2:0]``, each a
-``tn_ram_1r1w`` of ``NUM_CELLS / 16`` words with two counts of ``REF_W``
-bits per word. All counts start at zero after init. The two updates of a
-cycle go to distinct banks, so each bank runs its own read-modify-write
-pipeline.
+It lies in one of eight banks chosen by ``tail[2:0]``. Each bank holds two
+``tn_ram_1r1w`` of ``NUM_CELLS / 16`` words of ``REF_W`` bits, one for the
+even and one for the odd rows, so that a write-back never shares a RAM word
+with a read of another count. All counts start at zero after init. The two
+updates of a cycle go to distinct banks, so each bank runs its own
+read-modify-write pipeline.
 
 .. list-table:: Update timing
    :header-rows: 1
@@ -155,15 +162,17 @@ pipeline.
 
 The read of an update misses the write-backs of the two updates before it
 in the same bank. Their rows are compared in *t+1*, and in *t+2* the newer
-matching write-back value replaces the RAM value. An update that finds
-``count + 1 == copies`` answers with ``last`` and ``rel.valid`` set and
-writes zero back, so the cell can carry a new packet at once and the
-replicator never writes a count. Any order of updates to one count, back to
-back from both lanes, is counted exactly once each.
+matching write-back value replaces the RAM value. The older of the two is
+written in the cycle of the read, so the RAM word read then is undefined and
+is always replaced. An update that finds ``count + 1 == copies`` answers
+with ``last`` and ``rel.valid`` set and writes zero back, so the cell can
+carry a new packet at once and the replicator never writes a count. Any
+order of updates to one count, back to back from both lanes, is counted
+exactly once each.
 
-A count read can meet the write-back of the other count of its word in the
-same cycle, and a lookup can meet a group write to its word. Both rely on
-the RAM returning the old word in that case, as the free lists of tn_fl do.
+An update that finds its count at or above its copies has more finished
+copies than the packet has. It writes zero back, answers without ``last``
+and raises ``ERR_MCR``. The cells of that packet are not released.
 
 Assertions check that an update never finds a count of ``copies`` or more,
 that an update carries at least two copies, that the two lanes of a cycle
@@ -172,13 +181,29 @@ use distinct banks and that no update arrives before init is done.
 Initialization
 --------------
 
-The group table and the eight count banks are cleared in parallel, two
-entries per RAM word and cycle. Init takes ``max(NUM_GROUPS / 2,
+The group table and the eight count banks are cleared in parallel, one
+word of each RAM per cycle, by a ``tn_init_sweep`` in each of
+``tn_mcr_grp`` and ``tn_mcr_ref``. Init takes ``max(NUM_GROUPS / 2,
 NUM_CELLS / 16)`` cycles, which is 256 cycles for 4,096 cells and 256
 groups and 2,048 cycles for 32,768 cells and 4,096 groups, inside the bound
 of ``NUM_CELLS / 8 + 64`` cycles. The pending queue needs no clearing.
 Group writes are not accepted before ``o_init_done``, which an assertion
 checks.
+
+Detected errors
+---------------
+
+``o_error`` is a register, set for one cycle after a cycle with either of
+these events and carried to ``ERR_MCR`` in tn_csr:
+
+* a push that finds the pending queue holding ``PEND_DEPTH`` entries, or the
+  second push of a cycle that finds it one short of that;
+* a count update that finds the count at or above the copies of its packet.
+
+In both cases the block keeps running. The push is dropped, so its copies
+are never sent and no done pulse is given for it. The count is cleared and
+the packet's cells are not released. Neither event occurs while tn_adm and
+tn_egr keep their contracts, so software should reset the block.
 
 Connection in tn_top
 --------------------
@@ -225,9 +250,18 @@ cells, 8 classes and 4,096 groups.
    * - ``count_forwarding``
      - one count updated by every port in consecutive cycles, two counts of
        one word taking turns beside a second bank, a count reused at once
+   * - ``pending_overflow``
+     - 1,023 entries held, then a cycle of two pushes and a cycle of two
+       pushes into the full queue, the dropped pushes, the error pulse and
+       every kept entry
 
 Every test checks copy order and content, ``o_pend_done`` timing,
-``o_port_busy`` in every cycle, and every count answer with its latency.
+``o_port_busy`` and ``o_error`` in every cycle, and every count answer with
+its latency. The RAM wrappers return a poison word in simulation for an
+entry read and written in the same cycle (see "Cellizers and cell buffer",
+RAM wrappers), so a lookup or count that used such a word would fail these
+checks. No test raises the count error, because the module's own assertion
+on the same condition stops the simulation first.
 Both parameter sets pass. The figures below were measured by these tests.
 
 .. list-table:: Measured results (``dv/unit/test_mcr.py``)

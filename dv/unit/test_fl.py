@@ -91,6 +91,7 @@ class Bench:
         dut.i_free.value = self.free_word(frees)
         await Timer(1, unit="ns")
 
+        assert int(dut.u_fl.o_error.value) == 0, f"cycle {self.cycle}: error raised"
         assert int(dut.o_free_count.value) == self.count, \
             f"cycle {self.cycle}: free count {int(dut.o_free_count.value)}, model {self.count}"
         ok = int(dut.o_alloc_ok.value)
@@ -312,6 +313,52 @@ async def owner_check_catches_double_free(dut):
     checker.stop_on_error.value = 1
 
 
+@cocotb.test()
+async def free_into_full_bank(dut):
+    """A free into a bank with every cell free raises the error for one cycle and is dropped."""
+    bench = Bench(dut)
+    await bench.reset(3 * bench.num_cells + 3000, watch=0)
+    checker = dut.u_fl.u_cell_owner
+    checker.stop_on_error.value = 0
+
+    async def bad_free(cells, kept=0):
+        dut.i_free.value = bench.free_word(cells)
+        bench.count += kept
+        await Timer(1, unit="ns")
+        assert int(dut.u_fl.o_error.value) == 0
+        await FallingEdge(dut.i_clk)
+        dut.i_free.value = 0
+        await Timer(1, unit="ns")
+        assert int(dut.u_fl.o_error.value) == 1, "error not raised the cycle after the free"
+        assert int(dut.o_free_count.value) == bench.count, "dropped free counted"
+        await FallingEdge(dut.i_clk)
+        await Timer(1, unit="ns")
+        assert int(dut.u_fl.o_error.value) == 0, "error held past one cycle"
+        await FallingEdge(dut.i_clk)
+
+    # every bank full after init
+    cell = random.randrange(bench.num_cells)
+    await bad_free([cell])
+
+    # one cell out of its bank, freed on both lanes: the second free overflows
+    taken = []
+    while not taken:
+        taken = await bench.step(want=1)
+    await bad_free([taken[0], taken[0]], kept=1)
+    bench.out.discard(taken[0])
+    bench.bank_out[bank_of(taken[0])] -= 1
+    assert int(checker.double_frees.value) == 2
+
+    # every cell comes out exactly once afterwards
+    for _ in range(REUSE_LATENCY):
+        await bench.step(want=0)
+    seen = await bench.allocate_all()
+    assert seen == set(range(bench.num_cells))
+    assert int(checker.double_allocs.value) == 0
+    await bench.free_all()
+    checker.stop_on_error.value = 1
+
+
 SIZES = [32, 64, 4096, 32768]
 
 
@@ -319,7 +366,7 @@ SIZES = [32, 64, 4096, 32768]
 def test_fl(num_cells, monkeypatch):
     monkeypatch.setenv("TN_FL_CELLS", str(num_cells))
     sources = [tn_runner.RTL / f for f in (
-        "tn_pkg.sv", "tn_ram_1r1w.sv", "tn_fl_bank.sv", "tn_fl.sv")]
+        "tn_pkg.sv", "tn_ram_1r1w.sv", "tn_init_sweep.sv", "tn_fl_bank.sv", "tn_fl.sv")]
     sources.append(tn_runner.ROOT / "dv" / "formal" / "tn_fl_formal.sv")
     tn_runner.run("tn_fl_formal", sources, "test_fl", f"arbfl/fl_{num_cells}",
                   parameters={"NUM_CELLS": num_cells},

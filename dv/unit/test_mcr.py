@@ -80,6 +80,9 @@ class Bench:
         self.answers = deque()
         self.lasts = 0
 
+        # cycles in which o_error is expected
+        self.errors_due = set()
+
     async def reset(self, budget):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -145,8 +148,11 @@ class Bench:
             self.owed[port] += 1
 
     async def step(self, lookups=(None, None), write=None, rb_group=None, pends=(),
-                   ready=1, updates=()):
-        """One cycle of stimulus; outputs of this cycle are checked against the models."""
+                   ready=1, updates=(), dropped=0):
+        """One cycle of stimulus; outputs of this cycle are checked against the models.
+
+        The last `dropped` entries of `pends` are expected to find the pending queue full.
+        """
         dut = self.dut
         c = self.cycle
 
@@ -174,6 +180,9 @@ class Bench:
         self.check_table(c)
         self.check_copies(c)
         self.check_counts(c)
+        error = value(dut.o_error)
+        assert error == (c in self.errors_due), f"cycle {c}: o_error {error}"
+        self.errors_due.discard(c)
 
         # model state after this cycle
         for lane, g in enumerate(lookups):
@@ -183,10 +192,12 @@ class Bench:
                 self.lookups.append((c + LOOKUP_LATENCY, lane, {old, new}))
         if write:
             self.table[write[0]] = write[1]
-        for entry in pends:
+        for entry in pends[:len(pends) - dropped]:
             if entry.get("valid"):
                 self.expect_entry(entry)
                 self.pend_count += 1
+        if dropped:
+            self.errors_due.add(c + 1)
         if ready and not self.ready:
             self.low_since = None
         if not ready and self.ready:
@@ -369,6 +380,28 @@ async def pending_full(dut):
 
 
 @cocotb.test()
+async def pending_overflow(dut):
+    """Pushes past 1,024 held entries raise the error for one cycle and are dropped."""
+    bench = Bench(dut)
+    await bench.reset(budget(bench, 12000))
+    pushed = 0
+    while pushed < PEND_DEPTH - 1:
+        count = min(2, PEND_DEPTH - 1 - pushed)
+        await bench.step(pends=[bench.make_entry() for _ in range(count)], ready=0)
+        pushed += count
+    await bench.step(pends=[bench.make_entry(), bench.make_entry()], ready=0, dropped=1)
+    await bench.step(ready=0)
+    await bench.step(pends=[bench.make_entry(), bench.make_entry()], ready=0, dropped=2)
+    for _ in range(20):
+        await bench.step(ready=0)
+    assert bench.emitted == 0 and not bench.errors_due
+    total = len(bench.copies)
+    await bench.drain()
+    assert bench.emitted == total
+    assert bench.pend_count == PEND_DEPTH == bench.done_count
+
+
+@cocotb.test()
 async def two_copies_per_cycle(dut):
     """Two pushes per cycle of many-copy entries, and two copies in every ready cycle."""
     bench = Bench(dut)
@@ -522,7 +555,7 @@ def test_mcr(name, params, monkeypatch):
     monkeypatch.setenv("TN_MCR_CLASSES", str(params["NUM_CLASSES"]))
     monkeypatch.setenv("TN_MCR_GROUPS", str(params["NUM_GROUPS"]))
     sources = [tn_runner.RTL / f for f in (
-        "tn_pkg.sv", "tn_ram_1r1w.sv", "tn_mcr_grp.sv", "tn_mcr_pend.sv", "tn_mcr_ref.sv",
-        "tn_mcr.sv")]
+        "tn_pkg.sv", "tn_ram_1r1w.sv", "tn_init_sweep.sv", "tn_mcr_grp.sv", "tn_mcr_pend.sv",
+        "tn_mcr_ref.sv", "tn_mcr.sv")]
     tn_runner.run("tn_mcr", sources, "test_mcr", f"mcr/mcr_{name}",
                   parameters=params, test_dirs=[tn_runner.ROOT / "dv" / "unit"])

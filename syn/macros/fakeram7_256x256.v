@@ -9,11 +9,15 @@ module fakeram7_256x256 (
 
   reg [255:0] mem[0:255];
 
-  // a write also reads the old word, as the macro does
+  // the Liberty does not define rd_out after a write, so it is corrupted
   always @(posedge clk) begin
     if (ce_in) begin
-      rd_out <= mem[addr_in];
-      if (we_in) mem[addr_in] <= wd_in;
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= ~mem[addr_in];
+      end else begin
+        rd_out <= mem[addr_in];
+      end
     end
   end
 

@@ -13,8 +13,14 @@ module fakeregfile_128x64 (
   reg [63:0] mem[0:127];
   integer bit_index;
 
+  // Bits written in the cycle of a read of the same word are returned
+  // inverted, because the Liberty does not define them. Bits outside the
+  // write mask read their stored value. Both clocks are taken as one.
   always @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    if (ren_in) begin
+      if (wen_in && waddr_in == raddr_in) rdata_out <= mem[raddr_in] ^ wmask_in;
+      else rdata_out <= mem[raddr_in];
+    end
   end
 
   always @(posedge wclk) begin
