@@ -53,12 +53,15 @@ module tn_mcr_pend
   endfunction
 
   // pushes past PEND_DEPTH held entries are dropped
+  // held_r is rebuilt every cycle from the queue state, not from itself, so
+  // a value written into it from a testbench lasts for one cycle only.
   logic [PTR_W:0] held;
+  logic [PTR_W:0] held_r;
   logic [PTR_W:0] pend_room;
   logic [1:0] push;
 
   always_comb begin
-    pend_room = (PTR_W + 1)'(PEND_DEPTH) - held;
+    pend_room = (PTR_W + 1)'(PEND_DEPTH) - held_r;
     push[0] = i_pend[0].valid && pend_room != '0;
     push[1] = i_pend[1].valid && pend_room > (PTR_W + 1)'(push[0]);
     o_overflow = (i_pend[0].valid && !push[0]) || (i_pend[1].valid && !push[1]);
@@ -329,6 +332,11 @@ module tn_mcr_pend
       owed_r <= owed_nxt;
       for (int p = 0; p < NUM_PORTS; p++) o_port_busy[p] <= owed_nxt[p] != '0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_r <= '0;
+    else held_r <= held + (PTR_W + 1)'(push[0]) + (PTR_W + 1)'(push[1]) - (PTR_W + 1)'(pops);
   end
 
   // pending queue checks

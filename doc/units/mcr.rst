@@ -87,7 +87,9 @@ descriptor fields head, tail, bytes, cells, ingress port and group. No
 ready is needed, because tn_adm never holds more than ``PEND_DEPTH``
 entries. A push that would raise the entries held (the RAM banks, the reads
 in flight and the staging ring) above ``PEND_DEPTH`` is dropped and raises
-``ERR_MCR``, and an assertion checks the occupancy.
+``ERR_MCR``, and an assertion checks the occupancy. The count of held
+entries that the pushes are checked against (``held_r``) is registered and
+is rebuilt every cycle from the pointers and stage counts.
 
 Up to two entries per cycle are read in queue order into a staging ring of
 eight entries in flops. A read is issued only when the ring, counted with
@@ -254,6 +256,9 @@ cells, 8 classes and 4,096 groups.
      - 1,023 entries held, then a cycle of two pushes and a cycle of two
        pushes into the full queue, the dropped pushes, the error pulse and
        every kept entry
+   * - ``overflow_by_force``
+     - ``held_r`` of ``tn_mcr_pend`` written to 1,024 for one cycle under a
+       push, which is dropped with an error pulse while the queue runs on
 
 Every test checks copy order and content, ``o_pend_done`` timing,
 ``o_port_busy`` and ``o_error`` in every cycle, and every count answer with

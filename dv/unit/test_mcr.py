@@ -402,6 +402,20 @@ async def pending_overflow(dut):
 
 
 @cocotb.test()
+async def overflow_by_force(dut):
+    """The held count written to PEND_DEPTH for one cycle drops that cycle's push."""
+    bench = Bench(dut)
+    await bench.reset(budget(bench, 2000))
+    for _ in range(4):
+        await bench.step(pends=[bench.make_entry()])
+    dut.u_pend.held_r.value = PEND_DEPTH
+    await bench.step(pends=[bench.make_entry()], dropped=1)
+    await bench.step(pends=[bench.make_entry()])
+    await bench.drain()
+    assert bench.pend_count == 5 == bench.done_count
+
+
+@cocotb.test()
 async def two_copies_per_cycle(dut):
     """Two pushes per cycle of many-copy entries, and two copies in every ready cycle."""
     bench = Bench(dut)
