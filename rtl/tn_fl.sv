@@ -59,10 +59,6 @@ module tn_fl
   logic [1:0] free_kept;
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_full[b] = bank_count[b] == COUNT_BITS'(NUM_ROWS);
-      bank_one_left[b] = bank_count[b] == COUNT_BITS'(NUM_ROWS - 1);
-    end
     for (int lane = 0; lane < 2; lane++) free_bank[lane] = i_free[lane].addr[BANK_W-1:0];
     free_drop[0] = i_free[0].valid && bank_full[free_bank[0]];
     free_drop[1] = i_free[1].valid && (bank_full[free_bank[1]] || (bank_one_left[free_bank[1]]
@@ -94,7 +90,9 @@ module tn_fl
         .o_head_valid(head_valid[b]),
         .o_head_next (head_next[b]),
         .o_head_row  (head_row[b]),
-        .o_count     (bank_count[b])
+        .o_count     (bank_count[b]),
+        .o_full      (bank_full[b]),
+        .o_one_left  (bank_one_left[b])
     );
   end
 

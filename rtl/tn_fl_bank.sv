@@ -16,7 +16,9 @@ module tn_fl_bank #(
     output logic                                 o_head_valid,
     output logic [            1:0]               o_head_next,
     output logic [   ROW_BITS-1:0]               o_head_row,
-    output logic [ COUNT_BITS-1:0]               o_count
+    output logic [ COUNT_BITS-1:0]               o_count,
+    output logic                                 o_full,
+    output logic                                 o_one_left
 );
 
   localparam int unsigned CACHE_W = $clog2(CACHE_DEPTH + 1);
@@ -43,6 +45,10 @@ module tn_fl_bank #(
   logic [COUNT_BITS-1:0] count_r;
   logic [COUNT_BITS-1:0] count_nxt;
   logic [COUNT_BITS-1:0] count_kept;
+  logic full_r;
+  logic one_left_r;
+  logic [1:0] full_after;
+  logic [1:0] one_left_after;
 
   // prefetch state
   logic read_valid_r;
@@ -148,6 +154,10 @@ module tn_fl_bank #(
     stored_nxt = stored_r + COUNT_BITS'(written) - COUNT_BITS'(read_amount);
     count_kept = count_r + COUNT_BITS'(push_count);
     count_nxt  = i_pop ? count_kept - COUNT_BITS'(1) : count_kept;
+    for (int pop = 0; pop < 2; pop++) begin
+      full_after[pop] = count_kept == COUNT_BITS'(NUM_ROWS + pop);
+      one_left_after[pop] = count_kept + 1'b1 == COUNT_BITS'(NUM_ROWS + pop);
+    end
   end
 
   // pointer cache
@@ -181,6 +191,8 @@ module tn_fl_bank #(
       stored_r <= '0;
       hold_valid_r <= 1'b0;
       count_r <= COUNT_BITS'(NUM_ROWS);
+      full_r <= 1'b1;
+      one_left_r <= 1'b0;
       read_valid_r <= 1'b0;
       read_two_r <= 1'b0;
       read_high_r <= 1'b0;
@@ -194,6 +206,8 @@ module tn_fl_bank #(
       stored_r <= stored_nxt;
       hold_valid_r <= hold_valid_nxt;
       count_r <= count_nxt;
+      full_r <= full_after[i_pop];
+      one_left_r <= one_left_after[i_pop];
       read_valid_r <= ram_re;
       read_two_r <= read_two;
       read_high_r <= head_r[0];
@@ -232,6 +246,11 @@ module tn_fl_bank #(
   assign o_head_row = cache_row_r[0];
   assign o_count = count_r;
 
+  // The full flags are registered beside the count rather than compared from
+  // it, so a value written into them from a testbench lasts one cycle.
+  assign o_full = full_r;
+  assign o_one_left = one_left_r;
+
   // list invariants
   logic [COUNT_BITS-1:0] held_total;
 
@@ -239,6 +258,16 @@ module tn_fl_bank #(
       + COUNT_BITS'(read_valid_r) + COUNT_BITS'(read_valid_r & read_two_r)
       + COUNT_BITS'(fetch_valid_r) + COUNT_BITS'(fetch_valid_r & fetch_two_r)
       + COUNT_BITS'(cache_count_r);
+
+`ifdef FORMAL
+  // left out of simulation, where a testbench may write the flags
+  always_comb begin
+    if (i_rst_n) begin
+      assert (full_r == (count_r == COUNT_BITS'(NUM_ROWS)));
+      assert (one_left_r == (count_r == COUNT_BITS'(NUM_ROWS - 1)));
+    end
+  end
+`endif
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || o_head_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_total <= count_r);

@@ -94,9 +94,10 @@ when another row of the bank is freed in the cycle after.
 
 A free that would take a bank above ``NUM_ROWS`` free cells is dropped
 before it reaches the bank, because it can only be a second free of a cell
-that is already free. Both lanes are checked against the bank counts of the
-cycle, so the second of two frees into a bank one cell short of full is
-dropped as well. The free count then follows the kept frees only.
+that is already free. Every bank registers two flags beside its count, full
+and one short of full, and both lanes are checked against them, so the
+second of two frees into a bank one cell short of full is dropped as well.
+The free count then follows the kept frees only.
 
 Prefetch pipeline
 ~~~~~~~~~~~~~~~~~
