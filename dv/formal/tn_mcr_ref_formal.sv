@@ -17,6 +17,7 @@ module tn_mcr_ref_formal
   localparam int unsigned LATENCY = 3;
 
   logic init_done;
+  logic underflow;
 
   tn_mcr_ref #(
       .NUM_CELLS(NUM_CELLS)
@@ -25,7 +26,8 @@ module tn_mcr_ref_formal
       .i_rst_n    (i_rst_n),
       .o_init_done(init_done),
       .i_ref_upd  (i_ref_upd),
-      .o_ref_ret  (o_ref_ret)
+      .o_ref_ret  (o_ref_ret),
+      .o_underflow(underflow)
   );
 
   // start in reset
@@ -201,7 +203,6 @@ module tn_mcr_ref_formal
     logic [3:0][REF_W-1:0] held;
     logic [1:0][REF_W-1:0] watch_held;
     logic [REF_W-1:0] read_half;
-    logic [REF_W-1:0] word_half;
 
     // the update of every stage in this bank and the count the RAM holds for its row
     always_comb begin
@@ -216,13 +217,15 @@ module tn_mcr_ref_formal
             copies[k] = (stage_tail[k][lane] == watch_r[0]) ? watch_copies_r[0] : watch_copies_r[1];
           end
         end
-        held[k] = u_ref.gen_bank[b].u_ram.mem[row[k][ROW_BITS-1:1]][row[k][0]*REF_W+:REF_W];
+        held[k] = row[k][0] ? u_ref.gen_bank[b].gen_half[1].u_ram.mem[row[k][ROW_BITS-1:1]]
+            : u_ref.gen_bank[b].gen_half[0].u_ram.mem[row[k][ROW_BITS-1:1]];
       end
       for (int w = 0; w < 2; w++) begin
-        watch_held[w] = u_ref.gen_bank[b].u_ram.mem[watch_r[w][BANK_W+1+:ROW_BITS-1]][watch_r[w][BANK_W]*REF_W+:REF_W];
+        watch_held[w] = watch_r[w][BANK_W]
+            ? u_ref.gen_bank[b].gen_half[1].u_ram.mem[watch_r[w][BANK_W+1+:ROW_BITS-1]]
+            : u_ref.gen_bank[b].gen_half[0].u_ram.mem[watch_r[w][BANK_W+1+:ROW_BITS-1]];
       end
-      read_half = u_ref.gen_bank[b].u_ram.o_rdata[u_ref.gen_bank[b].s1_row_r[0]*REF_W+:REF_W];
-      word_half = u_ref.gen_bank[b].s2_word_r[u_ref.gen_bank[b].s2_row_r[0]*REF_W+:REF_W];
+      read_half = u_ref.gen_bank[b].ram_rdata[u_ref.gen_bank[b].s1_row_r[0]];
     end
 
     always_comb begin
@@ -246,7 +249,7 @@ module tn_mcr_ref_formal
         // every copy of a count agrees with the RAM unless a later write passed it
         if (valid[0] && !(valid[2] && row[2] == row[0])) assert (read_half == held[0]);
         if (valid[1] && !(valid[2] && row[2] == row[1]) && !(valid[3] && row[3] == row[1]))
-          assert (word_half == held[1]);
+          assert (u_ref.gen_bank[b].s2_read_r == held[1]);
         if (valid[2]) assert (u_ref.gen_bank[b].new_count_r == held[2]);
         if (valid[3] && !(valid[2] && row[2] == row[3]))
           assert (u_ref.gen_bank[b].old_count_r == held[3]);
