@@ -59,9 +59,11 @@ timeout 300
 RAMS = ("tn_ram_sp", "tn_ram_1r1w")
 
 # registers left out of the matching, so that temporal induction can follow them from reset
-# (a changed reset value of bank_room_r is unseen, because init_done_r is low in that cycle)
+# (a changed reset value of bank_room_r is unseen, because init_done_r is low in that cycle,
+# and one of live_r is unseen, because an entry is live only while valid_r holds it)
 UNMATCHED = {
     "20": ("bank_room_r", "*init_done_r"),
+    "59": ("live_r", "valid_r"),
 }
 
 # ports that carry an unmatched register, kept inside the partitions that read them
@@ -71,13 +73,14 @@ BOUND = {
 
 # rows too slow with one partition per bit and sat alone get one partition per net and pdr
 # first; the cut points stay those of the bit-wise run
-MERGED = {"20"}
+MERGED = {"20", "59"}
 MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
     "44": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
+    "60": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
 }
 
 
