@@ -59,11 +59,9 @@ timeout 300
 RAMS = ("tn_ram_sp", "tn_ram_1r1w")
 
 # registers left out of the matching, so that temporal induction can follow them from reset
-# (a changed reset value of bank_room_r is unseen, because init_done_r is low in that cycle,
-# and one of live_r is unseen, because an entry is live only while valid_r holds it)
+# (a changed reset value of bank_room_r is unseen, because init_done_r is low in that cycle)
 UNMATCHED = {
     "20": ("bank_room_r", "*init_done_r"),
-    "59": ("live_r", "valid_r"),
 }
 
 # ports that carry an unmatched register, kept inside the partitions that read them
@@ -73,7 +71,7 @@ BOUND = {
 
 # rows too slow with one partition per bit and sat alone get one partition per net and pdr
 # first; the cut points stay those of the bit-wise run
-MERGED = {"20", "59"}
+MERGED = {"20"}
 MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 
 # smallest specified size for a top whose default size makes the proof too slow
@@ -81,6 +79,7 @@ PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
     "44": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
     "60": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
+    "65": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
 }
 
 
@@ -185,6 +184,10 @@ def main():
         return 1
     for row in waived:
         print(f"{row['id']:>3} {row['unit']:<8} waived: {row['note']}")
+    # a survivor still without its killing test or proof is a known issue, listed on every run
+    still_open = [r for r in rows if r["ci"] == "open"]
+    for row in still_open:
+        print(f"{row['id']:>3} {row['unit']:<8} open: {row['note']}")
     rows = [r for r in rows if r["ci"] in ("yes", "eqy")]
     # ids on the command line run only those rows
     if len(sys.argv) > 1:
@@ -202,7 +205,8 @@ def main():
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {outcome}")
         if outcome.split(" (")[0] not in ("killed", "equivalent"):
             bad += 1
-    print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent")
+    print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent, "
+          f"{len(waived)} waived, {len(still_open)} open")
     return 1 if bad else 0
 
 
