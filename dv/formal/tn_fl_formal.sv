@@ -90,6 +90,15 @@ module tn_fl_formal
     end
   end
 
+  // cells handed out, counted at the ports
+  logic [COUNT_W-1:0] handed_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) handed_out_r <= '0;
+    else handed_out_r <= handed_out_r + COUNT_W'(i_alloc_take[0]) + COUNT_W'(i_alloc_take[1])
+        - COUNT_W'(i_free[0].valid) - COUNT_W'(i_free[1].valid);
+  end
+
   // legal environment
 `ifdef FORMAL
   always_comb begin
@@ -112,6 +121,10 @@ module tn_fl_formal
   // a cell is handed out again only after it was freed
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch_out_r && |watch_taken));
 
+  // free count conservation
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_count + handed_out_r == COUNT_W'(NUM_CELLS));
+
 `ifdef FORMAL
   // the bank order is a strict total order, so every pick is one-hot
   always_comb begin
@@ -126,6 +139,10 @@ module tn_fl_formal
         end
       end
     end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) assert (o_free_count + handed_out_r == COUNT_W'(NUM_CELLS));
   end
 
   // copies of the watched cell held in its bank

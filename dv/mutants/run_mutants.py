@@ -77,6 +77,9 @@ MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
+    "44": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
+    "60": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
+    "65": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
 }
 
 
@@ -173,13 +176,18 @@ def run_one(row):
 
 def main():
     with TABLE.open() as fh:
-        rows = list(csv.DictReader(fh, delimiter="\t"))
+        rows = list(csv.DictReader((line for line in fh if not line.startswith("#")),
+                                   delimiter="\t"))
     waived = [r for r in rows if r["ci"] == "waived"]
     if len(waived) > 2:
         print(f"{len(waived)} mutants waived, at most two may be")
         return 1
     for row in waived:
         print(f"{row['id']:>3} {row['unit']:<8} waived: {row['note']}")
+    # a survivor still without its killing test or proof is a known issue, listed on every run
+    still_open = [r for r in rows if r["ci"] == "open"]
+    for row in still_open:
+        print(f"{row['id']:>3} {row['unit']:<8} open: {row['note']}")
     rows = [r for r in rows if r["ci"] in ("yes", "eqy")]
     # ids on the command line run only those rows
     if len(sys.argv) > 1:
@@ -197,7 +205,8 @@ def main():
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {outcome}")
         if outcome.split(" (")[0] not in ("killed", "equivalent"):
             bad += 1
-    print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent")
+    print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent, "
+          f"{len(waived)} waived, {len(still_open)} open")
     return 1 if bad else 0
 
 
