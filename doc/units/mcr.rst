@@ -253,9 +253,9 @@ cells, 8 classes and 4,096 groups.
      - one count updated by every port in consecutive cycles, two counts of
        one word taking turns beside a second bank, a count reused at once
    * - ``pending_overflow``
-     - 1,023 entries held, then a cycle of two pushes and a cycle of two
-       pushes into the full queue, the dropped pushes, the error pulse and
-       every kept entry
+     - 1,023 entries held while tn_qm stalls, then two pushes of which the
+       second is dropped, then two pushes that are both dropped, with one
+       error pulse after each, and every kept entry sent afterwards
    * - ``overflow_by_force``
      - ``held_r`` of ``tn_mcr_pend`` written to 1,024 for one cycle under a
        push, which is dropped with an error pulse while the queue runs on

@@ -548,6 +548,17 @@ async def count_forwarding(dut):
             await bench.step(updates=lanes)
         for _ in range(random.randrange(3)):
             await bench.step()
+    # two counts of one word in turns of two cycles, so that a read meets the
+    # write-back of the other count
+    for trial in range(50):
+        a = random.randrange(bench.num_cells // 16) * 16 + random.randrange(8)
+        for k in range(2 * ports):
+            lanes = [update(a + 8 * ((k // 2) % 2), ports, k // 2), None]
+            if random.random() < 0.5:
+                lanes.reverse()
+            await bench.step(updates=lanes)
+        for _ in range(random.randrange(3)):
+            await bench.step()
     # the same count reused at once after its last copy
     tail = random.randrange(bench.num_cells)
     for trial in range(20):
@@ -555,7 +566,7 @@ async def count_forwarding(dut):
         for k in range(copies):
             await bench.step(updates=[update(tail, copies, k), None])
     await bench.drain()
-    assert bench.lasts == 50 + 4 * 50 + 20
+    assert bench.lasts == 50 + 4 * 50 + 2 * 50 + 20
 
 
 SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4, "NUM_GROUPS": 256}
