@@ -251,7 +251,8 @@ cells, 8 classes and 4,096 groups.
        together
    * - ``count_forwarding``
      - one count updated by every port in consecutive cycles, two counts of
-       one word taking turns beside a second bank, a count reused at once
+       one word taking turns beside a second bank, two counts of one word in
+       turns of two cycles, a count reused at once
    * - ``pending_overflow``
      - 1,023 entries held while tn_qm stalls, then two pushes of which the
        second is dropped, then two pushes that are both dropped, with one
