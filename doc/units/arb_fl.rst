@@ -232,7 +232,9 @@ one. Because the pick is registered, the induction also needs two facts
 that the wrapper asserts: the bank order ``before_r`` is a strict total
 order, and every bank in ``offer_r`` was set in ``i_bank_free_next`` in the
 cycle before. The same wrapper is the toplevel of ``test_fl.py``, so its
-assertion also runs in Verilator.
+assertion also runs in Verilator. ``tn_fl_bank`` adds, under ``FORMAL``
+only, that its full flags agree with its count. Simulation leaves this out,
+because a top-level test writes ``full_r`` to raise ``ERR_FL``.
 
 Commands, from the repository root::
 
