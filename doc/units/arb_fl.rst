@@ -168,20 +168,19 @@ these events and carried to ``ERR_FL`` in tn_csr:
   underflow a list.
 
 The block keeps running in both cases. The dropped free and the take without
-an offer change neither the lists nor the free count, so every cell that was
-free before is still offered once. A cell that was freed in error while
-still in use can be freed again by its owner later, which the block cannot
-tell apart from a correct free.
+an offer change neither the lists nor the free count, so every free cell is
+still offered exactly once. The taker of a lane without an offer receives no
+cell, and what it writes with the cell number it holds is not tracked.
 
 Initialization
 ~~~~~~~~~~~~~~
 
 After reset every bank writes one word per cycle, rows ``2w`` and
 ``2w + 1`` into word ``w``, all banks in parallel. The word counter is a
-``tn_init_sweep``, the module that also clears the tables of tn_mcr. ``o_init_done`` is set
-``NUM_CELLS / 16`` cycles after the first cycle with ``i_rst_n`` high and
-stays set. Prefetch starts when the sweep ends, so the first cells are
-offered three cycles later. No cell is offered and no free is expected
+``tn_init_sweep``, the module that also clears the tables of tn_mcr.
+``o_init_done`` is set ``NUM_CELLS / 16`` cycles after the first cycle with
+``i_rst_n`` high and stays set. Prefetch starts when the sweep ends, so the
+first cells are offered three cycles later. No cell is offered and no free is expected
 before ``o_init_done``.
 
 Verification
