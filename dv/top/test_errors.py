@@ -368,8 +368,8 @@ async def err_egr(dut):
 
 # the detection of these units is built on their own branches, and each testcase
 # holds the signals that the detection there watches
-MERGED = ("err_buf_link", "err_qm", "err_egr")
-PENDING = ("err_adm_count", "err_fl", "err_mcr")
+MERGED = ("err_buf_link", "err_qm", "err_egr", "err_fl", "err_mcr")
+PENDING = ("err_adm_count",)
 
 
 def run_errors(monkeypatch, build, testcases, name):
