@@ -133,8 +133,8 @@ def run_one(row):
     if line is None:
         return row, "line gone"
     moved = "" if line == int(row["line"]) else f" (now line {line})"
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", str(ROOT / "rtl" / "tn_top.f"), "--top-module", "tn_top"],
+    # slang reads the faulted copy in half a second, against 20 s for a Verilator lint
+    lint = subprocess.run(["slang", "-q", "-f", str(ROOT / "rtl" / "tn_top.f"), "--top", "tn_top"],
                           cwd=work, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build" + moved
