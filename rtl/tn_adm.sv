@@ -58,7 +58,6 @@ module tn_adm
   localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
   localparam int unsigned FREE_W = COUNT_W + 2;
   localparam int unsigned DELTA_W = NCELL_W + 4;
-  localparam int unsigned PEND_W = NCELL_W + 3;
   localparam int unsigned SLACK_W = ALPHA_VAL_W + 4;
   localparam int unsigned LIMIT_W = PEND_CNT_W + 2;
   localparam int unsigned COPY_CNT_W = $clog2(NUM_PORTS + 1);
@@ -90,112 +89,100 @@ module tn_adm
     tn_desc_t                  desc;
   } adm_info_t;
 
-  // egress profile fields of one queue, picked per lane and port
-  typedef struct packed {
-    logic               lossless;
-    logic [ALPHA_W-1:0] cell_code;
-    logic [ALPHA_W-1:0] desc_code;
-    logic [COUNT_W-1:0] cell_min;
-    logic [COUNT_W-1:0] desc_min;
-    logic [COUNT_W-1:0] mark;
-  } adm_qsel_t;
-
-  typedef struct packed {
-    logic [ALPHA_VAL_W:0] cells;
-    logic [ALPHA_VAL_W:0] desc;
-    logic [COUNT_W-1:0]   mark;
-  } adm_thr_t;
-
-  typedef struct packed {
-    logic signed [SLACK_W-1:0] cells;
-    logic signed [SLACK_W-1:0] mark;
-    logic signed [SLACK_W-1:0] desc;
-  } adm_slack_t;
-
   typedef struct packed {
     logic signed [DELTA_W-1:0] cells;
     logic signed [DELTA_W-1:0] desc;
   } adm_delta_t;
 
-  typedef struct packed {
-    logic [PEND_W-1:0] cells;
-    logic [PEND_W-1:0] desc;
-  } adm_pend_t;
-
   // pipeline registers
-  tn_pkt_t       [ NUM_LANES-1:0]                                   pkt_r;
-  adm_info_t     [ NUM_LANES-1:0]                                   cfg_info_r;
-  adm_info_t     [ NUM_LANES-1:0]                                   cfg_info_nxt;
-  adm_qsel_t     [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  cfg_qsel_r;
-  adm_qsel_t     [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  cfg_qsel_nxt;
-  logic signed   [    FREE_W-1:0]                                   cfg_pool_thr_r;
-  logic signed   [    FREE_W-1:0]                                   cfg_pool_thr_nxt;
-  adm_info_t     [ NUM_LANES-1:0]                                   look_info_r;
-  adm_info_t     [ NUM_LANES-1:0]                                   look_info_nxt;
-  adm_thr_t      [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  look_thr_r;
-  adm_thr_t      [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  look_thr_nxt;
-  port_mask_t    [ NUM_LANES-1:0]                                   look_lossless_r;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][    COUNT_W-1:0] look_cells_r;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][    COUNT_W-1:0] look_desc_r;
-  adm_delta_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  look_delta_r;
-  logic          [   COUNT_W-1:0]                                   look_pool_r;
-  logic signed   [   DELTA_W-1:0]                                   look_pool_delta_r;
-  logic signed   [    FREE_W-1:0]                                   look_pool_thr_r;
-  logic          [ NUM_LANES-1:0][ PEND_CNT_W-1:0]                  look_pcnt_r;
-  logic signed   [ NUM_LANES-1:0][    DELTA_W-1:0]                  look_pcnt_delta_r;
-  adm_info_t     [ NUM_LANES-1:0]                                   slack_info_r;
-  port_mask_t    [ NUM_LANES-1:0]                                   slack_lossless_r;
-  adm_slack_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  slack_r;
-  adm_slack_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  slack_nxt;
-  logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                  slack_pool_r;
-  logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                  slack_pool_nxt;
-  logic          [ NUM_LANES-1:0]                                   slack_pcnt_r;
-  logic          [ NUM_LANES-1:0]                                   slack_pcnt_nxt;
-  adm_info_t     [ NUM_LANES-1:0]                                   out_info_r;
-  adm_info_t     [ NUM_LANES-1:0]                                   out_info_nxt;
+  tn_pkt_t       [ NUM_LANES-1:0]                                  pkt_r;
+  adm_info_t     [ NUM_LANES-1:0]                                  cfg_info_r;
+  adm_info_t     [ NUM_LANES-1:0]                                  cfg_info_nxt;
+  logic signed   [    FREE_W-1:0]                                  cfg_pool_thr_r;
+  logic signed   [    FREE_W-1:0]                                  cfg_pool_thr_nxt;
+  adm_info_t     [ NUM_LANES-1:0]                                  look_info_r;
+  adm_info_t     [ NUM_LANES-1:0]                                  look_info_nxt;
+  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][ ALPHA_VAL_W:0] look_thr_cells;
+  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][ ALPHA_VAL_W:0] look_thr_desc;
+  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][   COUNT_W-1:0] look_thr_mark;
+  port_mask_t    [ NUM_LANES-1:0]                                  look_lossless_r;
+  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][   COUNT_W-1:0] look_cells_r;
+  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][   COUNT_W-1:0] look_desc_r;
+  adm_delta_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                 look_delta_r;
+  logic          [   COUNT_W-1:0]                                  look_pool_r;
+  logic signed   [   DELTA_W-1:0]                                  look_pool_delta_r;
+  logic signed   [    FREE_W-1:0]                                  look_pool_thr_r;
+  logic          [ NUM_LANES-1:0][ PEND_CNT_W-1:0]                 look_pcnt_r;
+  logic signed   [ NUM_LANES-1:0][    DELTA_W-1:0]                 look_pcnt_delta_r;
+  adm_info_t     [ NUM_LANES-1:0]                                  slack_info_r;
+  port_mask_t    [ NUM_LANES-1:0]                                  slack_lossless_r;
+  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_cells_r;
+  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_cells_nxt;
+  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_mark_r;
+  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_mark_nxt;
+  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_desc_r;
+  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_desc_nxt;
+  logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                 slack_pool_r;
+  logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                 slack_pool_nxt;
+  logic          [ NUM_LANES-1:0]                                  slack_pcnt_r;
+  logic          [ NUM_LANES-1:0]                                  slack_pcnt_nxt;
+  adm_info_t     [ NUM_LANES-1:0]                                  out_info_r;
+  adm_info_t     [ NUM_LANES-1:0]                                  out_info_nxt;
 
   // input registers
-  tn_enq_t       [ NUM_LANES-1:0]                                   deq_r;
-  tn_pend_done_t [ NUM_LANES-1:0]                                   pend_done_r;
+  tn_enq_t       [ NUM_LANES-1:0]                                  deq_r;
+  tn_pend_done_t [ NUM_LANES-1:0]                                  pend_done_r;
 
   // counters
-  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][    COUNT_W-1:0] dpg_r;
-  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                  qcells_r;
-  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                  qdesc_r;
-  logic          [   COUNT_W-1:0]                                   dused_r;
-  logic          [   COUNT_W-1:0]                                   free_cells;
-  logic          [   COUNT_W-1:0]                                   free_desc_r;
-  port_mask_t    [ NUM_LANES-1:0]                                   admit_copies;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                  admit_tc;
-  logic          [ NUM_LANES-1:0][    NCELL_W-1:0]                  admit_cells;
-  logic          [ NUM_LANES-1:0][     PORT_W-1:0]                  admit_port;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                  admit_pg;
-  logic          [PEND_CNT_W-1:0]                                   pused;
-  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][ PEND_CNT_W-1:0] ppg;
-  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][ PEND_CNT_W-1:0] pcnt;
-  logic          [ NUM_LANES-1:0]                                   take;
-  logic          [ NUM_LANES-1:0][     PORT_W-1:0]                  take_port;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                  take_tc;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                  take_pg;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][ALPHA_VAL_W-1:0] cell_alpha;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][ALPHA_VAL_W-1:0] desc_alpha;
+  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][   COUNT_W-1:0] dpg_r;
+  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                 qcells_r;
+  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                 qdesc_r;
+  logic          [   COUNT_W-1:0]                                  dused_r;
+  logic          [   COUNT_W-1:0]                                  free_cells;
+  logic          [   COUNT_W-1:0]                                  free_desc_r;
+  port_mask_t    [ NUM_LANES-1:0]                                  admit_copies;
+  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 admit_tc;
+  logic          [ NUM_LANES-1:0][    NCELL_W-1:0]                 admit_cells;
+  logic          [ NUM_LANES-1:0][     PORT_W-1:0]                 admit_port;
+  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 admit_pg;
+  logic          [PEND_CNT_W-1:0]                                  pused;
+  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] ppg;
+  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] pcnt;
+  logic          [ NUM_LANES-1:0]                                  take;
+  logic          [ NUM_LANES-1:0][     PORT_W-1:0]                 take_port;
+  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 take_tc;
+  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 take_pg;
 
-  logic                                                             pkt_ready_r;
-  logic                                                             ready_last_r;
-  logic          [ NUM_PORTS-1:0]                                   port_busy_r;
-  logic          [ NUM_PORTS-1:0]                                   port_busy_nxt;
-  logic          [     TAG_W-1:0]                                   cycle_r;
-  logic          [     TAG_W-1:0]                                   cycle_nxt;
-  logic          [    SKID_W-1:0]                                   enq_skid_r;
-  logic          [    SKID_W-1:0]                                   enq_skid_nxt;
-  logic          [    SKID_W-1:0]                                   rel_skid_r;
-  logic          [    SKID_W-1:0]                                   rel_skid_nxt;
+  logic          [           2:0]                                  wrap;
+  logic                                                            error_r;
+  logic                                                            pkt_ready_r;
+  logic                                                            ready_last_r;
+  logic          [ NUM_PORTS-1:0]                                  port_busy_r;
+  logic          [ NUM_PORTS-1:0]                                  port_busy_nxt;
+  logic          [     TAG_W-1:0]                                  cycle_r;
+  logic          [     TAG_W-1:0]                                  cycle_nxt;
+  logic          [    SKID_W-1:0]                                  enq_skid_r;
+  logic          [    SKID_W-1:0]                                  enq_skid_nxt;
+  logic          [    SKID_W-1:0]                                  rel_skid_r;
+  logic          [    SKID_W-1:0]                                  rel_skid_nxt;
 
   // counter updates of this cycle, seen from each lane
-  adm_delta_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                  now_delta;
-  logic signed   [   DELTA_W-1:0]                                   now_pool_delta;
-  logic signed   [ NUM_LANES-1:0][    DELTA_W-1:0]                  now_pcnt_delta;
-  logic          [ NUM_LANES-1:0]                                   out_admit;
+  adm_delta_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                 now_delta;
+  logic signed   [   DELTA_W-1:0]                                  now_pool_delta;
+  logic signed   [ NUM_LANES-1:0][    DELTA_W-1:0]                 now_pcnt_delta;
+  logic          [ NUM_LANES-1:0]                                  out_admit;
+
+  logic          [ NUM_LANES-1:0][CLASS_IDX_W-1:0]                 pkt_tc;
+  tn_color_e     [ NUM_LANES-1:0]                                  pkt_color;
+
+  // decision ports
+  tn_drop_e      [ NUM_LANES-1:0]                                  out_reason;
+  logic          [ NUM_LANES-1:0]                                  out_entry;
+  logic          [ NUM_LANES-1:0]                                  out_admit_nxt;
+  port_mask_t    [ NUM_LANES-1:0]                                  out_copies;
+  port_mask_t    [ NUM_LANES-1:0]                                  out_over_cells;
+  port_mask_t    [ NUM_LANES-1:0]                                  out_over_desc;
+  port_mask_t    [ NUM_LANES-1:0]                                  out_mark;
 
   function automatic logic [COPY_CNT_W-1:0] count_copies(input port_mask_t mask);
     return COPY_CNT_W'($countones(mask));
@@ -211,12 +198,6 @@ module tn_adm
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < NUM_LANES; k++) begin
-      out_admit[k] = out_info_r[k].valid && out_info_r[k].reason == DROP_NONE
-          && out_info_r[k].copies != '0;
-    end
-  end
 
   // descriptor and queue accounting
   always_comb begin
@@ -247,7 +228,8 @@ module tn_adm
       .o_q_cells  (qcells_r),
       .o_q_desc   (qdesc_r),
       .o_desc_used(dused_r),
-      .o_free_desc(free_desc_r)
+      .o_free_desc(free_desc_r),
+      .o_wrap     (wrap[0])
   );
 
   // pending entries
@@ -273,7 +255,8 @@ module tn_adm
       .i_done     (pend_done_r),
       .o_used     (pused),
       .o_group    (ppg),
-      .o_class    (pcnt)
+      .o_class    (pcnt),
+      .o_wrap     (wrap[1])
   );
 
   tn_adm_ing #(
@@ -294,7 +277,8 @@ module tn_adm
       .o_doom         (o_doom),
       .o_cells        (o_ing_cells),
       .o_shared_used  (o_shared_used),
-      .o_headroom_used(o_headroom_used)
+      .o_headroom_used(o_headroom_used),
+      .o_wrap         (wrap[2])
   );
 
   // counter changes of this cycle as seen by queue (port, tc)
@@ -389,6 +373,8 @@ module tn_adm
       cfg_info_nxt[l].queue_valid = !pkt.meta.mcast && dest_ok;
       cfg_info_nxt[l].dest = pkt.meta.dest[PORT_IDX_W-1:0];
       cfg_info_nxt[l].tc = tc;
+      pkt_tc[l] = tc;
+      pkt_color[l] = pkt.meta.color;
       cfg_info_nxt[l].lossless = lossless;
       cfg_info_nxt[l].ecn = pkt.meta.ecn;
       if (lossless) begin
@@ -414,39 +400,25 @@ module tn_adm
         cfg_info_nxt[l].reason = DROP_NONE;
       end
 
-      // egress profile of every queue (e, tc)
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        tn_q_cfg_t qcfg;
-        qcfg = i_q_cfg[i_q_profile[{PORT_IDX_W'(e), tc}]];
-        cfg_qsel_nxt[l][e].lossless = qcfg.lossless;
-        case (pkt.meta.color)
-          COLOR_GREEN: cfg_qsel_nxt[l][e].cell_code = qcfg.alpha[0];
-          COLOR_YELLOW: cfg_qsel_nxt[l][e].cell_code = qcfg.alpha[1];
-          default: cfg_qsel_nxt[l][e].cell_code = qcfg.alpha[2];
-        endcase
-        cfg_qsel_nxt[l][e].desc_code = qcfg.desc_alpha;
-        cfg_qsel_nxt[l][e].cell_min = qcfg.min;
-        cfg_qsel_nxt[l][e].desc_min = qcfg.desc_min;
-        cfg_qsel_nxt[l][e].mark = qcfg.mark;
-      end
     end
   end
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_alpha
-    for (genvar e = 0; e < NUM_PORTS; e++) begin : g_port_alpha
-      tn_adm_alpha u_cell_alpha (
-          .i_code (cfg_qsel_r[l][e].cell_code),
-          .i_free (free_cells),
-          .o_value(cell_alpha[l][e])
-      );
-
-      tn_adm_alpha u_desc_alpha (
-          .i_code (cfg_qsel_r[l][e].desc_code),
-          .i_free (free_desc_r),
-          .o_value(desc_alpha[l][e])
-      );
-    end
-  end
+  tn_adm_thr #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_thr (
+      .i_clk       (i_clk),
+      .i_q_cfg     (i_q_cfg),
+      .i_q_profile (i_q_profile),
+      .i_tc        (pkt_tc),
+      .i_color     (pkt_color),
+      .i_free_cells(free_cells),
+      .i_free_desc (free_desc_r),
+      .o_lossless  (look_lossless_r),
+      .o_cells     (look_thr_cells),
+      .o_desc      (look_thr_desc),
+      .o_mark      (look_thr_mark)
+  );
 
   // lookup stage: destination set, copy checks and thresholds
   always_comb begin
@@ -472,14 +444,6 @@ module tn_adm
       look_info_nxt[l].watchdog = dests & ~i_flush & watchdog;
       look_info_nxt[l].copies = dests & ~i_flush & ~watchdog;
       if (info.reason == DROP_NONE && dests == '0) look_info_nxt[l].reason = DROP_BAD_DEST;
-
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        look_thr_nxt[l][e].cells = (ALPHA_VAL_W + 1)'(cfg_qsel_r[l][e].cell_min)
-                                 + (ALPHA_VAL_W + 1)'(cell_alpha[l][e]);
-        look_thr_nxt[l][e].desc = (ALPHA_VAL_W + 1)'(cfg_qsel_r[l][e].desc_min)
-                                + (ALPHA_VAL_W + 1)'(desc_alpha[l][e]);
-        look_thr_nxt[l][e].mark = cfg_qsel_r[l][e].mark;
-      end
     end
   end
 
@@ -501,9 +465,9 @@ module tn_adm
             SLACK_W'(now_delta[l][e].cells);
         desc_before = $signed(SLACK_W'(look_desc_r[l][e])) + SLACK_W'(look_delta_r[l][e].desc) +
             SLACK_W'(now_delta[l][e].desc);
-        slack_nxt[l][e].cells = $signed(SLACK_W'(look_thr_r[l][e].cells)) - cells_before;
-        slack_nxt[l][e].mark = $signed(SLACK_W'(look_thr_r[l][e].mark)) - cells_before;
-        slack_nxt[l][e].desc = $signed(SLACK_W'(look_thr_r[l][e].desc)) - desc_before;
+        slack_cells_nxt[l][e] = $signed(SLACK_W'(look_thr_cells[l][e])) - cells_before;
+        slack_mark_nxt[l][e] = $signed(SLACK_W'(look_thr_mark[l][e])) - cells_before;
+        slack_desc_nxt[l][e] = $signed(SLACK_W'(look_thr_desc[l][e])) - desc_before;
       end
 
       // the reserve is open only when every copy goes to a lossless queue
@@ -522,149 +486,50 @@ module tn_adm
   end
 
   // decision stage
-  // Lane 1 sees lane 0 through the late terms only: lane 0's copy count, its entry and its
-  // charge per port. Both versions of each lane 1 compare are built and one is picked.
+  tn_adm_dec #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_dec (
+      .i_valid      ({slack_info_r[1].valid, slack_info_r[0].valid}),
+      .i_reason     ({slack_info_r[1].reason, slack_info_r[0].reason}),
+      .i_copies     ({slack_info_r[1].copies, slack_info_r[0].copies}),
+      .i_lossless   (slack_lossless_r),
+      .i_mcast      ({slack_info_r[1].mcast, slack_info_r[0].mcast}),
+      .i_port       ({slack_info_r[1].desc.port, slack_info_r[0].desc.port}),
+      .i_tc         ({slack_info_r[1].tc, slack_info_r[0].tc}),
+      .i_first_cells(slack_info_r[0].desc.cells),
+      .i_ecn        ({slack_info_r[1].ecn, slack_info_r[0].ecn}),
+      .i_pend_limit ({slack_info_r[1].pend_limit, slack_info_r[0].pend_limit}),
+      .i_slack_cells(slack_cells_r),
+      .i_slack_mark (slack_mark_r),
+      .i_slack_desc (slack_desc_r),
+      .i_slack_pool (slack_pool_r),
+      .i_pcnt_busy  (slack_pcnt_r),
+      .i_prev_admit (out_admit),
+      .i_prev_entry ({out_info_r[1].entry, out_info_r[0].entry}),
+      .i_prev_copies({out_info_r[1].copies, out_info_r[0].copies}),
+      .i_prev_port  ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
+      .i_prev_tc    ({out_info_r[1].tc, out_info_r[0].tc}),
+      .i_prev_cells ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
+      .i_pused      (pused),
+      .o_reason     (out_reason),
+      .o_entry      (out_entry),
+      .o_admit      (out_admit_nxt),
+      .o_copies     (out_copies),
+      .o_over_cells (out_over_cells),
+      .o_over_desc  (out_over_desc),
+      .o_mark       (out_mark)
+  );
+
   always_comb begin
-    adm_pend_t [NUM_LANES-1:0][NUM_PORTS-1:0] pend;
-    logic [PEND_W-1:0] pend_pool;
-    logic [1:0] pend_entries;
-    port_mask_t [NUM_LANES-1:0] over_cells;
-    port_mask_t [NUM_LANES-1:0] over_desc;
-    port_mask_t [NUM_LANES-1:0] marked;
-    logic [NUM_LANES-1:0] entry;
-    logic first_pend_full;
-    logic first_pool_full;
-    logic [NUM_LANES-1:0] same_source;
-    logic first_entry;
-    logic [COPY_CNT_W-1:0] first_copies;
-    logic same_tc;
-    logic entry_with_first;
-    logic pend_full_alone;
-    logic pend_full_with_first;
-    logic signed [SLACK_W-1:0] pool_room;
-    port_mask_t over_cells_with_first;
-    port_mask_t over_desc_with_first;
-    port_mask_t marked_with_first;
-    port_mask_t first_here;
-    port_mask_t cells_hit;
-    port_mask_t desc_hit;
-    port_mask_t mark_hit;
-
-    pend_pool = '0;
-    pend_entries = '0;
-    for (int k = 0; k < NUM_LANES; k++) begin
-      if (out_admit[k]) begin
-        pend_pool = pend_pool + PEND_W'(count_copies(out_info_r[k].copies));
-        pend_entries = pend_entries + 2'(out_info_r[k].entry);
-      end
-    end
-
-    for (int l = 0; l < NUM_LANES; l++) begin
-      same_source[l] = 1'b0;
-      for (int k = 0; k < NUM_LANES; k++) begin
-        same_source[l] |= out_admit[k] && out_info_r[k].entry
-            && out_info_r[k].desc.port == slack_info_r[l].desc.port
-            && out_info_r[k].tc == slack_info_r[l].tc;
-      end
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        pend[l][e] = '0;
-        for (int k = 0; k < NUM_LANES; k++) begin
-          if (out_admit[k] && out_info_r[k].copies[e] && out_info_r[k].tc == slack_info_r[l].tc)
-          begin
-            pend[l][e].cells = pend[l][e].cells + PEND_W'(out_info_r[k].desc.cells);
-            pend[l][e].desc  = pend[l][e].desc + 1'b1;
-          end
-        end
-      end
-    end
-
     out_info_nxt = slack_info_r;
-
-    // lane 0
-    entry[0] = slack_info_r[0].mcast || slack_pcnt_r[0] || same_source[0];
-    first_pend_full = $signed(LIMIT_W'(pused)) + $signed(LIMIT_W'(pend_entries)) >=
-        slack_info_r[0].pend_limit;
-    first_pool_full = $signed(slack_pool_r[0]) < $signed(SLACK_W'(pend_pool));
-    for (int e = 0; e < NUM_PORTS; e++) begin
-      over_cells[0][e] = slack_r[0][e].cells <= $signed(SLACK_W'(pend[0][e].cells));
-      over_desc[0][e] = slack_r[0][e].desc <= $signed(SLACK_W'(pend[0][e].desc));
-      marked[0][e] = slack_r[0][e].mark <= $signed(SLACK_W'(pend[0][e].cells));
-    end
-
-    // lane 1, with lane 0's terms taken late
-    first_copies = '0;
-    first_entry = 1'b0;
-    same_tc = slack_info_r[0].tc == slack_info_r[1].tc;
-    entry[1] = slack_info_r[1].mcast || slack_pcnt_r[1] || same_source[1];
-    begin
-      entry_with_first = entry[1] || (slack_info_r[1].desc.port == slack_info_r[0].desc.port
-          && same_tc);
-      pend_full_alone = $signed(LIMIT_W'(pused)) + $signed(LIMIT_W'(pend_entries)) >=
-          slack_info_r[1].pend_limit;
-      pend_full_with_first = $signed(LIMIT_W'(pused)) + $signed(LIMIT_W'(pend_entries)) + 1 >=
-          slack_info_r[1].pend_limit;
-      pool_room = $signed(slack_pool_r[1]) - $signed(SLACK_W'(pend_pool));
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        logic [PEND_W-1:0] cells_with_first;
-        over_cells[1][e] = slack_r[1][e].cells <= $signed(SLACK_W'(pend[1][e].cells));
-        over_desc[1][e] = slack_r[1][e].desc <= $signed(SLACK_W'(pend[1][e].desc));
-        marked[1][e] = slack_r[1][e].mark <= $signed(SLACK_W'(pend[1][e].cells));
-        cells_with_first = pend[1][e].cells + PEND_W'(slack_info_r[0].desc.cells);
-        over_cells_with_first[e] = slack_r[1][e].cells <= $signed(SLACK_W'(cells_with_first));
-        over_desc_with_first[e] = slack_r[1][e].desc <= $signed(SLACK_W'(pend[1][e].desc + 1'b1));
-        marked_with_first[e] = slack_r[1][e].mark <= $signed(SLACK_W'(cells_with_first));
-      end
-
-      // lane 0 result
-      out_info_nxt[0].entry = entry[0];
-      if (slack_info_r[0].reason == DROP_NONE && slack_info_r[0].copies != '0) begin
-        if (entry[0] && first_pend_full) begin
-          out_info_nxt[0].reason = DROP_PENDING_FULL;
-        end else if (first_pool_full) begin
-          out_info_nxt[0].reason = DROP_DESC_POOL;
-        end
-      end
-      if (out_info_nxt[0].reason == DROP_NONE) begin
-        out_info_nxt[0].over_cells = slack_info_r[0].copies & ~slack_lossless_r[0] & over_cells[0];
-        out_info_nxt[0].over_desc = slack_info_r[0].copies & ~slack_lossless_r[0]
-            & ~over_cells[0] & over_desc[0];
-        out_info_nxt[0].copies = slack_info_r[0].copies & ~out_info_nxt[0].over_cells
-            & ~out_info_nxt[0].over_desc;
-        out_info_nxt[0].mark = slack_info_r[0].ecn ? out_info_nxt[0].copies & marked[0] : '0;
-      end else begin
-        out_info_nxt[0].copies = '0;
-      end
-      first_copies = count_copies(out_info_nxt[0].copies);
-      first_entry  = slack_info_r[0].valid && out_info_nxt[0].copies != '0 && entry[0];
-
-      // lane 1 result
-      if (first_entry && entry_with_first) entry[1] = 1'b1;
-      out_info_nxt[1].entry = entry[1];
-      if (slack_info_r[1].reason == DROP_NONE && slack_info_r[1].copies != '0) begin
-        if (entry[1] && (first_entry ? pend_full_with_first : pend_full_alone)) begin
-          out_info_nxt[1].reason = DROP_PENDING_FULL;
-        end else if (pool_room < $signed(SLACK_W'(first_copies))) begin
-          out_info_nxt[1].reason = DROP_DESC_POOL;
-        end
-      end
-      first_here = '0;
-      cells_hit  = '0;
-      desc_hit   = '0;
-      mark_hit   = '0;
-      if (out_info_nxt[1].reason == DROP_NONE) begin
-        first_here = slack_info_r[0].valid && same_tc ? out_info_nxt[0].copies : '0;
-        cells_hit = (first_here & over_cells_with_first) | (~first_here & over_cells[1]);
-        desc_hit = (first_here & over_desc_with_first) | (~first_here & over_desc[1]);
-        mark_hit = (first_here & marked_with_first) | (~first_here & marked[1]);
-        out_info_nxt[1].over_cells = slack_info_r[1].copies & ~slack_lossless_r[1] & cells_hit;
-        out_info_nxt[1].over_desc = slack_info_r[1].copies & ~slack_lossless_r[1] & ~cells_hit
-            & desc_hit;
-        out_info_nxt[1].copies = slack_info_r[1].copies & ~out_info_nxt[1].over_cells
-            & ~out_info_nxt[1].over_desc;
-        out_info_nxt[1].mark = slack_info_r[1].ecn ? out_info_nxt[1].copies & mark_hit : '0;
-      end else begin
-        out_info_nxt[1].copies = '0;
-      end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      out_info_nxt[l].reason = out_reason[l];
+      out_info_nxt[l].entry = out_entry[l];
+      out_info_nxt[l].copies = out_copies[l];
+      out_info_nxt[l].over_cells = out_over_cells[l];
+      out_info_nxt[l].over_desc = out_over_desc[l];
+      out_info_nxt[l].mark = out_mark[l];
     end
   end
 
@@ -675,29 +540,28 @@ module tn_adm
       look_info_r  <= '0;
       slack_info_r <= '0;
       out_info_r   <= '0;
+      out_admit    <= '0;
     end else begin
       pkt_r        <= i_pkt;
       cfg_info_r   <= cfg_info_nxt;
       look_info_r  <= look_info_nxt;
       slack_info_r <= look_info_r;
       out_info_r   <= out_info_nxt;
+      out_admit    <= out_admit_nxt;
     end
   end
 
   // datapath registers
   always_ff @(posedge i_clk) begin
-    cfg_qsel_r <= cfg_qsel_nxt;
     cfg_pool_thr_r <= cfg_pool_thr_nxt;
-    look_thr_r <= look_thr_nxt;
     for (int l = 0; l < NUM_LANES; l++) begin
       logic [ PORT_IDX_W-1:0] port;
       logic [CLASS_IDX_W-1:0] tc;
       port = cfg_info_r[l].desc.port[PORT_IDX_W-1:0];
       tc   = cfg_info_r[l].tc;
       for (int e = 0; e < NUM_PORTS; e++) begin
-        look_lossless_r[l][e] <= cfg_qsel_r[l][e].lossless;
         look_cells_r[l][e] <= qcells_r[{PORT_IDX_W'(e), tc}];
-        look_desc_r[l][e] <= qdesc_r[{PORT_IDX_W'(e), tc}];
+        look_desc_r[l][e]  <= qdesc_r[{PORT_IDX_W'(e), tc}];
         look_delta_r[l][e] <= queue_delta(PORT_IDX_W'(e), tc, out_info_r, out_admit, deq_r);
       end
       look_pcnt_r[l] <= pcnt[port][tc];
@@ -709,7 +573,9 @@ module tn_adm
     look_pool_delta_r <= now_pool_delta;
     look_pool_thr_r <= cfg_pool_thr_r;
     slack_lossless_r <= look_lossless_r;
-    slack_r <= slack_nxt;
+    slack_cells_r <= slack_cells_nxt;
+    slack_mark_r <= slack_mark_nxt;
+    slack_desc_r <= slack_desc_nxt;
     slack_pool_r <= slack_pool_nxt;
     slack_pcnt_r <= slack_pcnt_nxt;
   end
@@ -785,14 +651,17 @@ module tn_adm
     if (!i_rst_n) begin
       pkt_ready_r <= 1'b0;
       port_busy_r <= '0;
+      error_r     <= 1'b0;
     end else begin
       pkt_ready_r <= i_enq_ready && i_rel_ready && !i_hold;
       port_busy_r <= port_busy_nxt;
+      error_r     <= wrap != '0;
     end
   end
 
   assign o_pkt_ready = pkt_ready_r;
   assign o_port_busy = port_busy_r;
+  assign o_error = error_r;
   assign o_pend_used = COUNT_W'(pused);
   assign o_ing_desc = dpg_r;
   assign o_q_cells = qcells_r;
@@ -850,7 +719,5 @@ module tn_adm
         | out_info_r[l].over_cells | out_info_r[l].over_desc)) == '0)
       && ((out_info_r[l].mark & ~out_info_r[l].copies) == '0));
   end
-  // detected errors
-  assign o_error = 1'b0;
 
 endmodule

@@ -18,14 +18,45 @@ module tn_adm_ing
     output logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0]                 o_doom,
     output logic       [   NUM_PORTS-1:0][NUM_CLASSES-1:0][   COUNT_W-1:0] o_cells,
     output logic       [     COUNT_W-1:0]                                  o_shared_used,
-    output logic       [     COUNT_W-1:0]                                  o_headroom_used
+    output logic       [     COUNT_W-1:0]                                  o_headroom_used,
+    output logic                                                           o_wrap
 );
 
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
   localparam int unsigned FREE_W = COUNT_W + 2;
   localparam int unsigned LANE_CNT_W = $clog2(NUM_LANES + 1) + 1;
-  localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam int unsigned SUM_W = COUNT_W + 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // selected profile fields, the alpha and xoff terms are kept per profile
+  typedef struct packed {
+    logic                  lossless;
+    logic [COUNT_W-1:0]    minimum;
+    logic [COUNT_W-1:0]    headroom;
+    logic [COUNT_W-1:0]    xon;
+    logic [COUNT_W-1:0]    desc_xoff;
+    logic [COUNT_W-1:0]    desc_xon;
+    logic [PEND_CNT_W-1:0] pend_xoff;
+    logic [PEND_CNT_W-1:0] pend_xon;
+  } adm_pg_sel_t;
+
+  // Charges are added before frees are taken away, so the top is checked on the charges
+  // alone. A count that would leave [0, max] is held at the bound it passed.
+  function automatic logic [COUNT_W:0] update(input logic [COUNT_W-1:0] count,
+                                              input logic [LANE_CNT_W-1:0] up,
+                                              input logic [LANE_CNT_W-1:0] down);
+    sum_t raised;
+    sum_t sum;
+    logic wrap;
+    raised = sum_t'(count) + sum_t'(up);
+    sum = raised - sum_t'(down);
+    wrap = sum < 0 || raised > sum_t'({COUNT_W{1'b1}});
+    if (sum < 0) return {wrap, COUNT_W'(0)};
+    if (sum > sum_t'({COUNT_W{1'b1}})) return {wrap, {COUNT_W{1'b1}}};
+    return {wrap, sum[COUNT_W-1:0]};
+  endfunction
 
   // a part's count plus this cycle's charges to it, capped at the lane count
   function automatic logic [LANE_CNT_W-1:0] saturate_lanes(input logic [COUNT_W-1:0] count,
@@ -37,7 +68,8 @@ module tn_adm_ing
     return sum > LANE_CNT_W'(NUM_LANES) ? LANE_CNT_W'(NUM_LANES) : sum;
   endfunction
 
-  tn_pg_cfg_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_cfg;
+  adm_pg_sel_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_sel_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PROFILE_W-1:0] profile_r;
   tn_charge_t [NUM_LANES-1:0] charge_r;
   tn_free_t [NUM_LANES-1:0] free_r;
 
@@ -59,7 +91,9 @@ module tn_adm_ing
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_LANES-1:0] charge_headroom_hit;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_LANES-1:0] free_shared_hit;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_LANES-1:0] free_headroom_hit;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ing_wrap;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][3:0] ing_wrap;
+  logic [1:0] pool_wrap;
+  logic wrapped_r;
   logic [NUM_LANES-1:0] charge_shared_r;
   logic [NUM_LANES-1:0] charge_shared_nxt;
   logic [NUM_LANES-1:0] charge_headroom_r;
@@ -81,10 +115,25 @@ module tn_adm_ing
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] doom_r;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] doom_nxt;
 
-  always_comb begin
+  // The selected profile of every (port, group) is registered, which cuts the select and its
+  // fanout out of the counter paths. A commit therefore reaches this block one cycle late.
+  always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int g = 0; g < NUM_CLASSES; g++) begin
-        pg_cfg[p][g] = i_pg_cfg[i_pg_profile[p][g]];
+        /* verilator lint_off UNUSEDSIGNAL */
+        // the alpha and xoff fields are read once per profile
+        tn_pg_cfg_t cfg;
+        /* verilator lint_on UNUSEDSIGNAL */
+        cfg = i_pg_cfg[i_pg_profile[p][g]];
+        profile_r[p][g] <= i_pg_profile[p][g];
+        pg_sel_r[p][g].lossless <= cfg.lossless;
+        pg_sel_r[p][g].minimum <= cfg.min;
+        pg_sel_r[p][g].headroom <= cfg.headroom;
+        pg_sel_r[p][g].xon <= cfg.xon;
+        pg_sel_r[p][g].desc_xoff <= cfg.desc_xoff;
+        pg_sel_r[p][g].desc_xon <= cfg.desc_xon;
+        pg_sel_r[p][g].pend_xoff <= cfg.pend_xoff;
+        pg_sel_r[p][g].pend_xon <= cfg.pend_xon;
       end
     end
   end
@@ -129,7 +178,8 @@ module tn_adm_ing
         frees = LANE_CNT_W'($countones(free_hit));
 
         // charges
-        room = $signed((COUNT_W + 2)'(pg_cfg[p][g].min)) - $signed((COUNT_W + 2)'(imin_r[p][g]));
+        room = $signed((COUNT_W + 2)'(pg_sel_r[p][g].minimum)) -
+            $signed((COUNT_W + 2)'(imin_r[p][g]));
         if (room >= $signed((COUNT_W + 2)'(charges))) begin
           to_min = charges;
         end else if (room > 0) begin
@@ -137,7 +187,7 @@ module tn_adm_ing
         end else begin
           to_min = '0;
         end
-        if (pg_cfg[p][g].lossless && xoff_r[p][g]) begin
+        if (pg_sel_r[p][g].lossless && xoff_r[p][g]) begin
           to_headroom = charges - to_min;
           to_shared   = '0;
         end else begin
@@ -152,13 +202,10 @@ module tn_adm_ing
         from_shared = frees - from_headroom < shared_left ? frees - from_headroom : shared_left;
         from_min = frees - from_headroom - from_shared;
 
-        imin_nxt[p][g] = imin_r[p][g] + COUNT_W'(to_min) - COUNT_W'(from_min);
-        ishr_nxt[p][g] = ishr_r[p][g] + COUNT_W'(to_shared) - COUNT_W'(from_shared);
-        ihdr_nxt[p][g] = ihdr_r[p][g] + COUNT_W'(to_headroom) - COUNT_W'(from_headroom);
-        icells_nxt[p][g] = icells_r[p][g] + COUNT_W'(charges) - COUNT_W'(frees);
-        ing_wrap[p][g] = (COUNT_W + 1)'(icells_r[p][g]) + (COUNT_W + 1)'(charges)
-            < (COUNT_W + 1)'(frees)
-            || (COUNT_W + 1)'(icells_r[p][g]) + (COUNT_W + 1)'(charges) > (COUNT_W + 1)'(COUNT_MAX);
+        {ing_wrap[p][g][0], imin_nxt[p][g]} = update(imin_r[p][g], to_min, from_min);
+        {ing_wrap[p][g][1], ishr_nxt[p][g]} = update(ishr_r[p][g], to_shared, from_shared);
+        {ing_wrap[p][g][2], ihdr_nxt[p][g]} = update(ihdr_r[p][g], to_headroom, from_headroom);
+        {ing_wrap[p][g][3], icells_nxt[p][g]} = update(icells_r[p][g], charges, frees);
 
         // lane of each move, in lane order
         for (int k = 0; k < NUM_LANES; k++) begin
@@ -193,12 +240,16 @@ module tn_adm_ing
   end
 
   always_comb begin
-    shared_nxt   = shared_r;
-    headroom_nxt = headroom_r;
-    for (int k = 0; k < NUM_LANES; k++) begin
-      shared_nxt   = shared_nxt + COUNT_W'(charge_shared_r[k]) - COUNT_W'(free_shared_r[k]);
-      headroom_nxt = headroom_nxt + COUNT_W'(charge_headroom_r[k]) - COUNT_W'(free_headroom_r[k]);
-    end
+    {pool_wrap[0], shared_nxt} = update(shared_r, LANE_CNT_W'($countones(charge_shared_r)),
+                                        LANE_CNT_W'($countones(free_shared_r)));
+    {pool_wrap[1], headroom_nxt} = update(
+      headroom_r,
+      LANE_CNT_W'($countones(
+          charge_headroom_r
+      )),
+      LANE_CNT_W'($countones(
+          free_headroom_r))
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -213,6 +264,7 @@ module tn_adm_ing
       charge_headroom_r <= '0;
       free_shared_r     <= '0;
       free_headroom_r   <= '0;
+      wrapped_r         <= 1'b0;
     end else begin
       imin_r            <= imin_nxt;
       ishr_r            <= ishr_nxt;
@@ -224,6 +276,7 @@ module tn_adm_ing
       charge_headroom_r <= charge_headroom_nxt;
       free_shared_r     <= free_shared_nxt;
       free_headroom_r   <= free_headroom_nxt;
+      wrapped_r         <= wrapped_r || o_wrap;
     end
   end
 
@@ -255,17 +308,14 @@ module tn_adm_ing
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int g = 0; g < NUM_CLASSES; g++) begin
-        /* verilator lint_off UNUSEDSIGNAL */
-        // the alpha and xoff fields are read once per profile
-        tn_pg_cfg_t cfg;
-        /* verilator lint_on UNUSEDSIGNAL */
+        adm_pg_sel_t cfg;
         logic [PROFILE_W-1:0] profile;
         logic above_min;
         logic set_xoff;
         logic clear_xoff;
-        cfg = pg_cfg[p][g];
-        profile = i_pg_profile[p][g];
-        above_min = imin_r[p][g] >= cfg.min;
+        cfg = pg_sel_r[p][g];
+        profile = profile_r[p][g];
+        above_min = imin_r[p][g] >= cfg.minimum;
         set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[p][g]) >= pg_xoff_thr_r[profile])
                  || i_desc[p][g] >= cfg.desc_xoff || i_pend[p][g] >= cfg.pend_xoff;
         clear_xoff = ishr_r[p][g] < cfg.xon && ihdr_r[p][g] == '0
@@ -303,33 +353,17 @@ module tn_adm_ing
   assign o_shared_used = shared_r;
   assign o_headroom_used = headroom_r;
 
-  a_ingress_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ing_wrap == '0);
+  assign o_wrap = ing_wrap != '0 || pool_wrap != '0;
 
-  a_shared_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (COUNT_W + 2)'(shared_r) + (COUNT_W + 2)'($countones(
-      charge_shared_r
-  )) >= (COUNT_W + 2)'($countones(
-      free_shared_r
-  )));
-
-  a_headroom_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (COUNT_W + 2)'(headroom_r) + (COUNT_W + 2)'($countones(
-      charge_headroom_r
-  )) >= (COUNT_W + 2)'($countones(
-      free_headroom_r
-  )));
-
+  // the parts of a count held at a bound no longer add up
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_check
       a_min_bound :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        imin_nxt[p][g] <= imin_r[p][g] || imin_nxt[p][g] <= pg_cfg[p][g].min);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || wrapped_r)
+        imin_nxt[p][g] <= imin_r[p][g] || imin_nxt[p][g] <= pg_sel_r[p][g].minimum);
 
       a_parts_sum :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || wrapped_r)
         icells_r[p][g] == imin_r[p][g] + ishr_r[p][g] + ihdr_r[p][g]);
     end
   end

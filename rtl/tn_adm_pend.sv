@@ -13,12 +13,18 @@ module tn_adm_pend
     input  tn_pend_done_t [           1:0]                                  i_done,
     output logic          [PEND_CNT_W-1:0]                                  o_used,
     output logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] o_group,
-    output logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] o_class
+    output logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] o_class,
+    output logic                                                            o_wrap
 );
 
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
+
+  localparam int unsigned LANE_CNT_W = 2;
+  localparam int unsigned SUM_W = PEND_CNT_W + 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
 
   logic [PEND_CNT_W-1:0] used_r;
   logic [PEND_CNT_W-1:0] used_nxt;
@@ -26,43 +32,52 @@ module tn_adm_pend
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] group_nxt;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] class_r;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] class_nxt;
-  logic wrap;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] group_wrap;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_wrap;
+  logic used_wrap;
 
+  // count plus takes less releases, held inside [0, max] when it would leave it
+  function automatic logic [PEND_CNT_W:0] update(
+      input logic [PEND_CNT_W-1:0] count, input logic [LANE_CNT_W-1:0] up,
+      input logic [LANE_CNT_W-1:0] down, input logic [PEND_CNT_W-1:0] max);
+    sum_t sum;
+    sum = sum_t'(count) + sum_t'(up) - sum_t'(down);
+    if (sum < 0) return {1'b1, PEND_CNT_W'(0)};
+    if (sum > sum_t'(max)) return {1'b1, max};
+    return {1'b0, sum[PEND_CNT_W-1:0]};
+  endfunction
+
+  // takes before releases, every counter from its own hit counts
   always_comb begin
-    used_nxt  = used_r;
-    group_nxt = group_r;
-    class_nxt = class_r;
-    wrap      = 1'b0;
+    logic [LANE_CNT_W-1:0] takes;
+    logic [LANE_CNT_W-1:0] dones;
+    takes = LANE_CNT_W'($countones(i_take));
+    dones = '0;
+    for (int k = 0; k < NUM_LANES; k++) dones += LANE_CNT_W'(i_done[k].valid);
+    {used_wrap, used_nxt} = update(used_r, takes, dones, PEND_CNT_W'(PEND_DEPTH));
 
-    // entries taken at the decision
-    for (int k = 0; k < NUM_LANES; k++) begin
-      logic [ PORT_IDX_W-1:0] port;
-      logic [CLASS_IDX_W-1:0] tc;
-      logic [CLASS_IDX_W-1:0] group;
-      port  = i_take_port[k][PORT_IDX_W-1:0];
-      tc    = i_take_tc[k][CLASS_IDX_W-1:0];
-      group = i_take_pg[k][CLASS_IDX_W-1:0];
-      if (i_take[k]) begin
-        wrap |= used_nxt == PEND_CNT_W'(PEND_DEPTH);
-        used_nxt += 1'b1;
-        group_nxt[port][group] += 1'b1;
-        class_nxt[port][tc] += 1'b1;
-      end
-    end
-
-    // entries whose last copy reached its queue
-    for (int k = 0; k < NUM_LANES; k++) begin
-      logic [ PORT_IDX_W-1:0] port;
-      logic [CLASS_IDX_W-1:0] tc;
-      logic [CLASS_IDX_W-1:0] group;
-      port  = i_done[k].port[PORT_IDX_W-1:0];
-      tc    = i_done[k].tc[CLASS_IDX_W-1:0];
-      group = i_done[k].pg[CLASS_IDX_W-1:0];
-      if (i_done[k].valid) begin
-        wrap |= used_nxt == '0 || group_nxt[port][group] == '0 || class_nxt[port][tc] == '0;
-        used_nxt -= 1'b1;
-        group_nxt[port][group] -= 1'b1;
-        class_nxt[port][tc] -= 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [LANE_CNT_W-1:0] group_up;
+        logic [LANE_CNT_W-1:0] group_down;
+        logic [LANE_CNT_W-1:0] class_up;
+        logic [LANE_CNT_W-1:0] class_down;
+        group_up   = '0;
+        group_down = '0;
+        class_up   = '0;
+        class_down = '0;
+        for (int k = 0; k < NUM_LANES; k++) begin
+          if (i_take[k] && i_take_port[k][PORT_IDX_W-1:0] == PORT_IDX_W'(p)) begin
+            group_up += LANE_CNT_W'(i_take_pg[k][CLASS_IDX_W-1:0] == CLASS_IDX_W'(c));
+            class_up += LANE_CNT_W'(i_take_tc[k][CLASS_IDX_W-1:0] == CLASS_IDX_W'(c));
+          end
+          if (i_done[k].valid && i_done[k].port[PORT_IDX_W-1:0] == PORT_IDX_W'(p)) begin
+            group_down += LANE_CNT_W'(i_done[k].pg[CLASS_IDX_W-1:0] == CLASS_IDX_W'(c));
+            class_down += LANE_CNT_W'(i_done[k].tc[CLASS_IDX_W-1:0] == CLASS_IDX_W'(c));
+          end
+        end
+        {group_wrap[p][c], group_nxt[p][c]} = update(group_r[p][c], group_up, group_down, '1);
+        {class_wrap[p][c], class_nxt[p][c]} = update(class_r[p][c], class_up, class_down, '1);
       end
     end
   end
@@ -82,9 +97,7 @@ module tn_adm_pend
   assign o_used  = used_r;
   assign o_group = group_r;
   assign o_class = class_r;
-
-  a_pend_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wrap);
+  assign o_wrap  = used_wrap || group_wrap != '0 || class_wrap != '0;
 
   a_pend_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= PEND_CNT_W'(PEND_DEPTH));

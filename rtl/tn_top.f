@@ -12,6 +12,8 @@ rtl/tn_adm_alpha.sv
 rtl/tn_adm_ing.sv
 rtl/tn_adm_pend.sv
 rtl/tn_adm_queue.sv
+rtl/tn_adm_thr.sv
+rtl/tn_adm_dec.sv
 rtl/tn_adm.sv
 rtl/tn_qm_fifo.sv
 rtl/tn_qm_bank.sv

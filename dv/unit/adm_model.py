@@ -152,6 +152,8 @@ class AdmModel:
         self.pg_xthr = [0] * NUM_PROFILES
         self.pkt_ready = 0
         self.port_busy = 0
+        # ingress accounting takes each commit one cycle after the decisions do
+        self.ing_cfg = None
         self.cycle = 0
         # decision-time views of the counters
         self.view_qc = [0] * self.queues
@@ -329,7 +331,8 @@ class AdmModel:
             pcnt[(port, tc)] -= 1
         assert pused <= PEND_DEPTH and min(ppg.values()) >= 0 and min(pcnt.values()) >= 0
 
-        imin, ishr, ihdr, moves = self._ingress(prev["charges"], prev["frees"], cfg)
+        ing_cfg = self.ing_cfg or cfg
+        imin, ishr, ihdr, moves = self._ingress(prev["charges"], prev["frees"], ing_cfg)
 
         # free counts, thresholds, xoff and doom from this cycle's registers
         fsc = max(0, cfg.glb.shared_size - self.shared - FREE_MARGIN)
@@ -338,8 +341,8 @@ class AdmModel:
         pg_xthr = [min(cfg.pg[i].xoff, pg_alpha[i]) for i in range(NUM_PROFILES)]
         xoff, doom = {}, {}
         for k in self.imin:
-            profile = cfg.pg_profile[k[0]][k[1]]
-            pg = cfg.pg[profile]
+            profile = ing_cfg.pg_profile[k[0]][k[1]]
+            pg = ing_cfg.pg[profile]
             above_min = self.imin[k] >= pg.min
             set_xoff = ((above_min and self.ishr[k] >= self.pg_xthr[profile])
                         or self.dpg[k] >= pg.desc_xoff or self.ppg[k] >= pg.pend_xoff)
@@ -369,6 +372,7 @@ class AdmModel:
         self.xoff, self.doom = xoff, doom
         self.pkt_ready = int(bool(enq_ready and rel_ready and not hold))
         self.port_busy = busy
+        self.ing_cfg = cfg
         self.last_decisions = decisions
         self.decisions = decisions
         self.history.pop(n - 4, None)

@@ -1,5 +1,6 @@
 """Unit testbench of tn_adm against the cycle model of the admission rules."""
 
+import copy
 import os
 import random
 
@@ -86,6 +87,7 @@ class Bench:
         self.ready_before = 0
         self.sent = [[None, None] for _ in range(GROUP_LATENCY + 1)]
         self.idle_fields = {}
+        self.error = 0
         self.rng = random.Random(11)
 
     async def reset(self, budget):
@@ -99,6 +101,7 @@ class Bench:
         dut.i_enq_ready.value = 1
         dut.i_rel_ready.value = 1
         self.drive_cfg()
+        self.model.ing_cfg = self.cfg
         await ClockCycles(dut.i_clk, 3)
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -122,7 +125,8 @@ class Bench:
                                          for q, v in enumerate(self.cfg.q_profile))
 
     def commit(self, cfg):
-        self.cfg = cfg
+        # a copy, so that a test may edit its own cfg and commit it again
+        self.cfg = copy.deepcopy(cfg)
         self.drive_cfg()
 
     def check_lane(self, lane, d, out):
@@ -209,6 +213,7 @@ class Bench:
         assert value(dut.o_pend_used) == m.pused, f"cycle {m.cycle}: Pused"
         assert value(dut.o_pkt_ready) == m.pkt_ready, f"cycle {m.cycle}: pkt_ready"
         assert value(dut.o_port_busy) == m.port_busy, f"cycle {m.cycle}: port_busy"
+        assert value(dut.o_error) == self.error, f"cycle {m.cycle}: error"
 
     def noise(self):
         """Fields of an idle lane, which must be ignored."""
@@ -971,6 +976,67 @@ async def test_idle_lane(dut):
     await bench.drain()
 
 
+@cocotb.test()
+async def test_commit_collision(dut):
+    """Commits that switch the ingress profile of a busy (port, group) land on every offset of
+    its charges, frees and packets. The ingress counters, XOFF and doom take the new profile
+    one cycle after the decisions do."""
+    bench = await start(dut)
+    group = 1 % bench.classes
+    key = (1, group)
+    other = default_cfg(bench.ports, bench.classes)
+    configs = []
+    for profile, pg in ((2, PgCfg(lossless=1, min=3, headroom=40, xoff=6, xon=2, alpha=10)),
+                        (5, PgCfg(min=8, alpha=0)),
+                        (6, PgCfg(lossless=1, min=0, headroom=4, xoff=1, xon=1, alpha=0))):
+        cfg = lossy_cfg(bench, shared_size=FREE_MARGIN + 60, q_min=1000)
+        cfg.pg[profile] = pg
+        cfg.pg_profile[1][group] = profile
+        configs.append(cfg)
+    bench.commit(configs[0])
+    await bench.idle(3)
+    m = bench.model
+    turn = 0
+    for n in range(600):
+        if n % 7 == n // 60 % 7:
+            turn += 1
+            bench.commit(configs[turn % len(configs)] if turn % 5 else other)
+        charges = [key] * (n % 3) if m.icells(*key) < 30 else []
+        frees = [key] * ((n >> 1) % 3) if bench.live.get(key, 0) >= 2 else []
+        pkts = [None, None]
+        if n % 4 == 0:
+            pkts[n // 4 % 2] = Pkt(port=1, pg=group, dest=2, tc=0, cells=1,
+                                   reason=DROP_INGRESS if n % 8 == 0 else DROP_NONE)
+        await bench.cycle(charges=charges, frees=frees, pkts=pkts)
+    reasons = {d.reason for d in bench.decided}
+    assert {DROP_INGRESS, DROP_HEADROOM} <= reasons, f"reasons {reasons}"
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_count_error(dut):
+    """A dequeue from an empty queue raises o_error for one cycle, the counts it would take
+    below zero stay at zero, and admission goes on."""
+    bench = await start(dut)
+    bench.commit(lossy_cfg(bench, q_min=1000))
+    await bench.idle(3)
+
+    # lane 0 of the registered dequeue: valid, queue 0, no cells, port 0, group 0
+    dut.deq_r.value = 1 << (width(ENQ_FIELDS) - 1)
+    await bench.cycle()
+    bench.error = 1
+    await bench.cycle()
+    bench.error = 0
+    m = bench.model
+    assert m.qd[0] == 0 and m.dused == 0 and m.dpg[(0, 0)] == 0
+
+    for i in range(6):
+        await bench.cycle(pkts=[Pkt(dest=0, tc=0, cells=2, head=i), Pkt(port=1, dest=1, tc=0)])
+    await bench.idle(DECISION_LATENCY + 1)
+    assert all(d.admit for d in bench.decided)
+    await bench.drain()
+
+
 SIZES = {
     "small": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4, "NUM_GROUPS": 256},
     "full": {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8, "NUM_GROUPS": 4096},
@@ -983,7 +1049,9 @@ def test_adm(name, monkeypatch):
     monkeypatch.setenv("TN_ADM_CELLS", str(params["NUM_CELLS"]))
     monkeypatch.setenv("TN_ADM_GROUPS", str(params["NUM_GROUPS"]))
     sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_adm_alpha.sv", "tn_adm_ing.sv",
-                                           "tn_adm_pend.sv", "tn_adm_queue.sv", "tn_adm.sv")]
+                                           "tn_adm_pend.sv", "tn_adm_queue.sv", "tn_adm_thr.sv",
+                                           "tn_adm_dec.sv",
+                                           "tn_adm.sv")]
     tn_runner.run("tn_adm", sources, "test_adm", f"adm/{name}", parameters=params,
                   testcase=os.environ.get("TN_ADM_TESTCASE"),
                   test_dirs=[tn_runner.ROOT / "dv" / "unit"])

@@ -1,0 +1,200 @@
+module tn_adm_dec
+  import tn_pkg::*;
+#(
+    parameter  int unsigned NUM_PORTS   = 16,
+    parameter  int unsigned NUM_CLASSES = 8,
+    localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES),
+    localparam int unsigned SLACK_W     = COUNT_W + ALPHA_MAX - ALPHA_ONE + 4,
+    localparam int unsigned LIMIT_W     = PEND_CNT_W + 2
+) (
+    input  logic        [           1:0]                               i_valid,
+    input  tn_drop_e    [           1:0]                               i_reason,
+    input  logic        [           1:0][  NUM_PORTS-1:0]              i_copies,
+    input  logic        [           1:0][  NUM_PORTS-1:0]              i_lossless,
+    input  logic        [           1:0]                               i_mcast,
+    input  logic        [           1:0][     PORT_W-1:0]              i_port,
+    input  logic        [           1:0][CLASS_IDX_W-1:0]              i_tc,
+    input  logic        [   NCELL_W-1:0]                               i_first_cells,
+    input  logic        [           1:0]                               i_ecn,
+    input  logic signed [           1:0][    LIMIT_W-1:0]              i_pend_limit,
+    input  logic signed [           1:0][  NUM_PORTS-1:0][SLACK_W-1:0] i_slack_cells,
+    input  logic signed [           1:0][  NUM_PORTS-1:0][SLACK_W-1:0] i_slack_mark,
+    input  logic signed [           1:0][  NUM_PORTS-1:0][SLACK_W-1:0] i_slack_desc,
+    input  logic signed [           1:0][    SLACK_W-1:0]              i_slack_pool,
+    input  logic        [           1:0]                               i_pcnt_busy,
+    input  logic        [           1:0]                               i_prev_admit,
+    input  logic        [           1:0]                               i_prev_entry,
+    input  logic        [           1:0][  NUM_PORTS-1:0]              i_prev_copies,
+    input  logic        [           1:0][     PORT_W-1:0]              i_prev_port,
+    input  logic        [           1:0][CLASS_IDX_W-1:0]              i_prev_tc,
+    input  logic        [           1:0][    NCELL_W-1:0]              i_prev_cells,
+    input  logic        [PEND_CNT_W-1:0]                               i_pused,
+    output tn_drop_e    [           1:0]                               o_reason,
+    output logic        [           1:0]                               o_entry,
+    output logic        [           1:0]                               o_admit,
+    output logic        [           1:0][  NUM_PORTS-1:0]              o_copies,
+    output logic        [           1:0][  NUM_PORTS-1:0]              o_over_cells,
+    output logic        [           1:0][  NUM_PORTS-1:0]              o_over_desc,
+    output logic        [           1:0][  NUM_PORTS-1:0]              o_mark
+);
+
+  localparam int unsigned NUM_LANES = 2;
+  localparam int unsigned PEND_W = NCELL_W + 3;
+  localparam int unsigned COPY_CNT_W = $clog2(NUM_PORTS + 1);
+
+  typedef logic [NUM_PORTS-1:0] port_mask_t;
+
+  typedef struct packed {
+    logic [PEND_W-1:0] cells;
+    logic [PEND_W-1:0] desc;
+  } adm_pend_t;
+
+  function automatic logic [COPY_CNT_W-1:0] count_copies(input port_mask_t mask);
+    return COPY_CNT_W'($countones(mask));
+  endfunction
+
+  // Lane 1 sees lane 0 through the late terms only: lane 0's copy count, its entry and its
+  // charge per port. Both versions of each lane 1 compare are built and one is picked.
+  always_comb begin
+    adm_pend_t [NUM_LANES-1:0][NUM_PORTS-1:0] pend;
+    logic [PEND_W-1:0] pend_pool;
+    logic [1:0] pend_entries;
+    port_mask_t [NUM_LANES-1:0] over_cells;
+    port_mask_t [NUM_LANES-1:0] over_desc;
+    port_mask_t [NUM_LANES-1:0] marked;
+    logic [NUM_LANES-1:0] entry;
+    logic first_pend_full;
+    logic first_pool_full;
+    logic [NUM_LANES-1:0] same_source;
+    logic first_entry;
+    logic [COPY_CNT_W-1:0] first_copies;
+    logic same_tc;
+    logic entry_with_first;
+    logic pend_full_alone;
+    logic pend_full_with_first;
+    logic signed [SLACK_W-1:0] pool_room;
+    port_mask_t over_cells_with_first;
+    port_mask_t over_desc_with_first;
+    port_mask_t marked_with_first;
+    port_mask_t first_here;
+    port_mask_t cells_hit;
+    port_mask_t desc_hit;
+    port_mask_t mark_hit;
+
+    // decisions of the cycle before
+    pend_pool = '0;
+    pend_entries = '0;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (i_prev_admit[k]) begin
+        pend_pool = pend_pool + PEND_W'(count_copies(i_prev_copies[k]));
+        pend_entries = pend_entries + 2'(i_prev_entry[k]);
+      end
+    end
+
+    for (int l = 0; l < NUM_LANES; l++) begin
+      same_source[l] = 1'b0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        same_source[l] |= i_prev_admit[k] && i_prev_entry[k] && i_prev_port[k] == i_port[l]
+            && i_prev_tc[k] == i_tc[l];
+      end
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        pend[l][e] = '0;
+        for (int k = 0; k < NUM_LANES; k++) begin
+          if (i_prev_admit[k] && i_prev_copies[k][e] && i_prev_tc[k] == i_tc[l]) begin
+            pend[l][e].cells = pend[l][e].cells + PEND_W'(i_prev_cells[k]);
+            pend[l][e].desc  = pend[l][e].desc + 1'b1;
+          end
+        end
+      end
+    end
+
+    o_reason = i_reason;
+    o_over_cells = '0;
+    o_over_desc = '0;
+    o_mark = '0;
+
+    // lane 0
+    entry[0] = i_mcast[0] || i_pcnt_busy[0] || same_source[0];
+    first_pend_full = $signed(LIMIT_W'(i_pused)) + $signed(LIMIT_W'(pend_entries)) >=
+        $signed(i_pend_limit[0]);
+    first_pool_full = $signed(i_slack_pool[0]) < $signed(SLACK_W'(pend_pool));
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      over_cells[0][e] = $signed(i_slack_cells[0][e]) <= $signed(SLACK_W'(pend[0][e].cells));
+      over_desc[0][e] = $signed(i_slack_desc[0][e]) <= $signed(SLACK_W'(pend[0][e].desc));
+      marked[0][e] = $signed(i_slack_mark[0][e]) <= $signed(SLACK_W'(pend[0][e].cells));
+    end
+
+    // lane 1, with lane 0's terms taken late
+    same_tc = i_tc[0] == i_tc[1];
+    entry[1] = i_mcast[1] || i_pcnt_busy[1] || same_source[1];
+    entry_with_first = entry[1] || (i_port[1] == i_port[0] && same_tc);
+    pend_full_alone = $signed(LIMIT_W'(i_pused)) + $signed(LIMIT_W'(pend_entries)) >=
+        $signed(i_pend_limit[1]);
+    pend_full_with_first = $signed(LIMIT_W'(i_pused)) + $signed(LIMIT_W'(pend_entries)) + 1 >=
+        $signed(i_pend_limit[1]);
+    pool_room = $signed(i_slack_pool[1]) - $signed(SLACK_W'(pend_pool));
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      logic [PEND_W-1:0] cells_with_first;
+      over_cells[1][e] = $signed(i_slack_cells[1][e]) <= $signed(SLACK_W'(pend[1][e].cells));
+      over_desc[1][e] = $signed(i_slack_desc[1][e]) <= $signed(SLACK_W'(pend[1][e].desc));
+      marked[1][e] = $signed(i_slack_mark[1][e]) <= $signed(SLACK_W'(pend[1][e].cells));
+      cells_with_first = pend[1][e].cells + PEND_W'(i_first_cells);
+      over_cells_with_first[e] = $signed(i_slack_cells[1][e]) <=
+          $signed(SLACK_W'(cells_with_first));
+      over_desc_with_first[e] = $signed(i_slack_desc[1][e]) <=
+          $signed(SLACK_W'(pend[1][e].desc + 1'b1));
+      marked_with_first[e] = $signed(i_slack_mark[1][e]) <= $signed(SLACK_W'(cells_with_first));
+    end
+
+    // lane 0 result
+    o_entry[0] = entry[0];
+    if (i_reason[0] == DROP_NONE && i_copies[0] != '0) begin
+      if (entry[0] && first_pend_full) begin
+        o_reason[0] = DROP_PENDING_FULL;
+      end else if (first_pool_full) begin
+        o_reason[0] = DROP_DESC_POOL;
+      end
+    end
+    if (o_reason[0] == DROP_NONE) begin
+      o_over_cells[0] = i_copies[0] & ~i_lossless[0] & over_cells[0];
+      o_over_desc[0] = i_copies[0] & ~i_lossless[0] & ~over_cells[0] & over_desc[0];
+      o_copies[0] = i_copies[0] & ~o_over_cells[0] & ~o_over_desc[0];
+      o_mark[0] = i_ecn[0] ? o_copies[0] & marked[0] : '0;
+    end else begin
+      o_copies[0] = '0;
+    end
+    first_copies = count_copies(o_copies[0]);
+    first_entry  = i_valid[0] && o_copies[0] != '0 && entry[0];
+
+    // lane 1 result
+    if (first_entry && entry_with_first) entry[1] = 1'b1;
+    o_entry[1] = entry[1];
+    if (i_reason[1] == DROP_NONE && i_copies[1] != '0) begin
+      if (entry[1] && (first_entry ? pend_full_with_first : pend_full_alone)) begin
+        o_reason[1] = DROP_PENDING_FULL;
+      end else if (pool_room < $signed(SLACK_W'(first_copies))) begin
+        o_reason[1] = DROP_DESC_POOL;
+      end
+    end
+    first_here = '0;
+    cells_hit  = '0;
+    desc_hit   = '0;
+    mark_hit   = '0;
+    if (o_reason[1] == DROP_NONE) begin
+      first_here = i_valid[0] && same_tc ? o_copies[0] : '0;
+      cells_hit = (first_here & over_cells_with_first) | (~first_here & over_cells[1]);
+      desc_hit = (first_here & over_desc_with_first) | (~first_here & over_desc[1]);
+      mark_hit = (first_here & marked_with_first) | (~first_here & marked[1]);
+      o_over_cells[1] = i_copies[1] & ~i_lossless[1] & cells_hit;
+      o_over_desc[1] = i_copies[1] & ~i_lossless[1] & ~cells_hit & desc_hit;
+      o_copies[1] = i_copies[1] & ~o_over_cells[1] & ~o_over_desc[1];
+      o_mark[1] = i_ecn[1] ? o_copies[1] & mark_hit : '0;
+    end else begin
+      o_copies[1] = '0;
+    end
+
+    for (int l = 0; l < NUM_LANES; l++) begin
+      o_admit[l] = i_valid[l] && o_reason[l] == DROP_NONE && o_copies[l] != '0;
+    end
+  end
+endmodule
