@@ -83,12 +83,18 @@ module tn_sch
   logic     [NUM_QUEUES-1:0]                  refill;
   logic     [NUM_QUEUES-1:0]                  min_credit;
   logic     [NUM_QUEUES-1:0]                  max_debt;
-  logic     [NUM_QUEUES-1:0]                  min_charge;
-  logic     [NUM_QUEUES-1:0]                  max_charge;
-  logic     [NUM_QUEUES-1:0][   CHARGE_W-1:0] q_charge_bytes;
+  logic     [NUM_QUEUES-1:0]                  min_charge_nxt;
+  logic     [NUM_QUEUES-1:0]                  min_charge_r;
+  logic     [NUM_QUEUES-1:0]                  max_charge_nxt;
+  logic     [NUM_QUEUES-1:0]                  max_charge_r;
+  logic     [NUM_QUEUES-1:0][   CHARGE_W-1:0] q_bytes_nxt;
+  logic     [NUM_QUEUES-1:0][   CHARGE_W-1:0] q_bytes_r;
   logic     [ NUM_PORTS-1:0]                  port_debt;
-  logic     [ NUM_PORTS-1:0]                  port_charge;
-  logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_charge_bytes;
+  logic     [ NUM_PORTS-1:0]                  port_charge_nxt;
+  logic     [ NUM_PORTS-1:0]                  port_charge_r;
+  logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_nxt;
+  logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_r;
+  logic     [ NUM_PORTS-1:0]                  port_selected_last;
   logic     [ NUM_PORTS-1:0]                  req_drain;
   logic     [ NUM_PORTS-1:0]                  offer;
   logic     [           1:0][  NUM_PORTS-1:0] port_gnt;
@@ -104,8 +110,8 @@ module tn_sch
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_cfg         (i_sch_cfg[q].min_shaper),
-        .i_charge      (min_charge[q]),
-        .i_charge_bytes(q_charge_bytes[q]),
+        .i_charge      (min_charge_r[q]),
+        .i_charge_bytes(q_bytes_r[q]),
         .o_credit      (min_credit[q]),
         .o_debt        ()
     );
@@ -114,8 +120,8 @@ module tn_sch
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_cfg         (i_sch_cfg[q].max_shaper),
-        .i_charge      (max_charge[q]),
-        .i_charge_bytes(q_charge_bytes[q]),
+        .i_charge      (max_charge_r[q]),
+        .i_charge_bytes(q_bytes_r[q]),
         .o_credit      (),
         .o_debt        (max_debt[q])
     );
@@ -126,8 +132,8 @@ module tn_sch
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_cfg         (i_port_shaper[p]),
-        .i_charge      (port_charge[p]),
-        .i_charge_bytes(p_charge_bytes[p]),
+        .i_charge      (port_charge_r[p]),
+        .i_charge_bytes(p_bytes_r[p]),
         .o_credit      (),
         .o_debt        (port_debt[p])
     );
@@ -135,27 +141,33 @@ module tn_sch
   /* verilator lint_on PINCONNECTEMPTY */
 
   // charges from the descriptors read two cycles earlier
+  // Each bucket's charge is decoded before the charge register rather than after it, so the
+  // bucket update starts from a flop of its own.
   always_comb begin
-    min_charge = '0;
-    max_charge = '0;
-    q_charge_bytes = '0;
-    port_charge = '0;
-    p_charge_bytes = '0;
+    min_charge_nxt = '0;
+    max_charge_nxt = '0;
+    q_bytes_nxt = '0;
+    port_charge_nxt = '0;
+    p_bytes_nxt = '0;
     for (int k = 0; k < 2; k++) begin
-      if (charge_r[k].valid && !charge_r[k].drain) begin
-        max_charge[charge_r[k].qid[Q_W-1:0]] = 1'b1;
-        min_charge[charge_r[k].qid[Q_W-1:0]] = charge_r[k].minimum;
-        q_charge_bytes[charge_r[k].qid[Q_W-1:0]] = charge_r[k].bytes;
-        port_charge[charge_r[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
-        p_charge_bytes[charge_r[k].qid[Q_W-1:CLASS_SH]] = charge_r[k].bytes;
+      if (charge_nxt[k].valid && !charge_nxt[k].drain) begin
+        max_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = 1'b1;
+        min_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = charge_nxt[k].minimum;
+        q_bytes_nxt[charge_nxt[k].qid[Q_W-1:0]] = charge_nxt[k].bytes;
+        port_charge_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
+        p_bytes_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].bytes;
       end
     end
   end
 
   always_comb begin
     selected_last = '0;
+    port_selected_last = '0;
     for (int k = 0; k < 2; k++) begin
-      if (sel_r[k].valid) selected_last[sel_r[k].qid[Q_W-1:0]] = 1'b1;
+      if (sel_r[k].valid) begin
+        selected_last[sel_r[k].qid[Q_W-1:0]] = 1'b1;
+        port_selected_last[sel_r[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
+      end
     end
   end
 
@@ -168,8 +180,8 @@ module tn_sch
         drain[q] = flush_r[p] || wd_drop_r[q];
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
         waiting[q] = !drain[q]
-            && (((i_sch_cfg[q].max_shaper.rate != '0) && (q_flight_r[q] != '0))
-            || ((i_port_shaper[p].rate != '0) && (p_flight_r[p] != '0)));
+            && (((i_sch_cfg[q].max_shaper.rate != '0) && (q_flight_r[q] != '0 || selected_last[q]))
+            || ((i_port_shaper[p].rate != '0) && (p_flight_r[p] != '0 || port_selected_last[p])));
         eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
@@ -277,6 +289,8 @@ module tn_sch
   end
 
   // credits, class pointers and charges in flight
+  // A selection is counted in flight from the cycle after it leaves on o_deq, which keeps the
+  // arbiter out of the flight counters. Until then waiting takes it from sel_r.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p] - CREDIT_W'(granted[p]) + CREDIT_W'(i_desc_taken[p]);
@@ -286,10 +300,10 @@ module tn_sch
     end
     q_flight_nxt = q_flight_r;
     for (int k = 0; k < 2; k++) begin
-      if (sel_nxt[k].valid) begin
-        q_flight_nxt[sel_nxt[k].qid[Q_W-1:0]] = q_flight_nxt[sel_nxt[k].qid[Q_W-1:0]] + 1'b1;
-        p_flight_nxt[sel_nxt[k].qid[Q_W-1:CLASS_SH]] =
-            p_flight_nxt[sel_nxt[k].qid[Q_W-1:CLASS_SH]] + 1'b1;
+      if (sel_r[k].valid) begin
+        q_flight_nxt[sel_r[k].qid[Q_W-1:0]] = q_flight_nxt[sel_r[k].qid[Q_W-1:0]] + 1'b1;
+        p_flight_nxt[sel_r[k].qid[Q_W-1:CLASS_SH]] =
+            p_flight_nxt[sel_r[k].qid[Q_W-1:CLASS_SH]] + 1'b1;
       end
       if (charge_r[k].valid) begin
         q_flight_nxt[charge_r[k].qid[Q_W-1:0]] = q_flight_nxt[charge_r[k].qid[Q_W-1:0]] - 1'b1;
@@ -325,37 +339,45 @@ module tn_sch
     req_class_r <= req_class_nxt;
     req_min_r   <= req_min_nxt;
     charge_r    <= charge_nxt;
+    q_bytes_r   <= q_bytes_nxt;
+    p_bytes_r   <= p_bytes_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pause_r     <= '0;
-      flush_r     <= '0;
-      wd_fwd_r    <= '0;
-      wd_drop_r   <= '0;
-      credit_r    <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
-      deficit_r   <= '0;
-      q_flight_r  <= '0;
-      p_flight_r  <= '0;
-      req_r       <= '0;
-      repeat_r    <= '0;
-      class_ptr_r <= '0;
-      sel_r       <= '0;
-      ret_r       <= '0;
+      pause_r       <= '0;
+      flush_r       <= '0;
+      wd_fwd_r      <= '0;
+      wd_drop_r     <= '0;
+      credit_r      <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
+      deficit_r     <= '0;
+      q_flight_r    <= '0;
+      p_flight_r    <= '0;
+      req_r         <= '0;
+      repeat_r      <= '0;
+      class_ptr_r   <= '0;
+      sel_r         <= '0;
+      ret_r         <= '0;
+      min_charge_r  <= '0;
+      max_charge_r  <= '0;
+      port_charge_r <= '0;
     end else begin
-      pause_r     <= i_pause;
-      flush_r     <= i_flush;
-      wd_fwd_r    <= i_wd_fwd;
-      wd_drop_r   <= i_wd_drop;
-      credit_r    <= credit_nxt;
-      deficit_r   <= deficit_nxt;
-      q_flight_r  <= q_flight_nxt;
-      p_flight_r  <= p_flight_nxt;
-      req_r       <= req_nxt;
-      repeat_r    <= repeat_nxt;
-      class_ptr_r <= class_ptr_nxt;
-      sel_r       <= sel_nxt;
-      ret_r       <= sel_r;
+      pause_r       <= i_pause;
+      flush_r       <= i_flush;
+      wd_fwd_r      <= i_wd_fwd;
+      wd_drop_r     <= i_wd_drop;
+      credit_r      <= credit_nxt;
+      deficit_r     <= deficit_nxt;
+      q_flight_r    <= q_flight_nxt;
+      p_flight_r    <= p_flight_nxt;
+      req_r         <= req_nxt;
+      repeat_r      <= repeat_nxt;
+      class_ptr_r   <= class_ptr_nxt;
+      sel_r         <= sel_nxt;
+      ret_r         <= sel_r;
+      min_charge_r  <= min_charge_nxt;
+      max_charge_r  <= max_charge_nxt;
+      port_charge_r <= port_charge_nxt;
     end
   end
 

@@ -24,7 +24,10 @@ module tn_sch_bucket
   logic                     carry_r;
   logic                     carry_nxt;
   logic                     enabled;
-  sum_t                     sum;
+  sum_t                     refill;
+  sum_t                     charge;
+  token_t                   sum;
+  sum_t                     over;
   sum_t                     limit;
 
   assign enabled = (i_cfg.rate != '0);
@@ -33,15 +36,17 @@ module tn_sch_bucket
   // whole-byte add short and loses no tokens
   always_comb begin
     {carry_nxt, frac_nxt} = {1'b0, frac_r} + {1'b0, i_cfg.rate[RATE_FRAC_W-1:0]};
-    sum = sum_t'(tokens_r)
-        + sum_t'({1'b0, i_cfg.rate[RATE_W-1:RATE_FRAC_W]})
-        + sum_t'({1'b0, carry_r})
-        - (i_charge ? sum_t'({1'b0, i_charge_bytes}) : '0);
+    refill = sum_t'({1'b0, i_cfg.rate[RATE_W-1:RATE_FRAC_W]}) + sum_t'({1'b0, carry_r});
+    charge = i_charge ? sum_t'({1'b0, i_charge_bytes}) : '0;
     limit = sum_t'({1'b0, i_cfg.burst});
 
+    // the limit test is its own sum beside the update rather than a compare after it
+    sum = token_t'(sum_t'(tokens_r) + refill - charge);
+    over = sum_t'(tokens_r) + refill - charge - limit;
+
     if (!enabled) tokens_nxt = token_t'(limit);
-    else if (sum > limit) tokens_nxt = token_t'(limit);
-    else tokens_nxt = token_t'(sum);
+    else if (over > 0) tokens_nxt = token_t'(limit);
+    else tokens_nxt = sum;
   end
 
   always_ff @(posedge i_clk) begin

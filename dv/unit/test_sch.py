@@ -587,6 +587,50 @@ async def watchdog_actions(dut):
         assert counts[drained[port]] >= 500, f"port {port}: drained queue held back {counts}"
 
 
+@cocotb.test()
+async def bucket_exact(dut):
+    """Token count of one bucket against the rule, cycle by cycle, with charges that land in
+    the cycle of a rate or burst change, bursts cut below the tokens, and shapers turned on
+    and off."""
+    rng = random.Random(33)
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    watchdog.start(dut.i_clk, 25000)
+    dut.i_rst_n.value = 0
+    dut.i_charge.value = 0
+    dut.i_charge_bytes.value = 0
+    dut.i_cfg.value = 0
+    await ClockCycles(dut.i_clk, 3)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    tokens, frac, carry = 0, 0, 0
+    rate, burst = 0, 0
+    changes = 0
+    for n in range(20000):
+        got = dut.tokens_r.value.to_signed()
+        on = rate != 0
+        assert got == tokens, f"cycle {n}: tokens {got}, expected {tokens}"
+        assert value(dut.o_credit) == int(on and tokens > 0), f"cycle {n}: credit"
+        assert value(dut.o_debt) == int(on and tokens < 0), f"cycle {n}: debt"
+        if rng.random() < 0.02:
+            rate = rng.choice([0, rng.randrange(1, 1 << 20), rate_code(rng.random())])
+            burst = rng.choice([9216 + 200, rng.randrange(0, 1 << 20), max(tokens - 100, 0)])
+            changes += 1
+        on = rate != 0
+        charge = on and tokens >= 0 and rng.random() < 0.3
+        size = rng.randrange(64, 9217) + GAP_BYTES
+        dut.i_cfg.value = shaper_word(rate, burst)
+        dut.i_charge.value = int(charge)
+        dut.i_charge_bytes.value = size
+        if on:
+            total = tokens + (rate >> 16) + carry - (size if charge else 0)
+            tokens = burst if total > burst else total
+            carry, frac = divmod(frac + (rate & 0xFFFF), 1 << 16)
+        else:
+            tokens, frac, carry = burst, 0, 0
+        await FallingEdge(dut.i_clk)
+    dut._log.info("%d configuration changes checked", changes)
+
+
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
@@ -604,3 +648,9 @@ def test_sch(name, params, testcase):
     tn_runner.run("tn_sch", sources, "test_sch", f"qmsch/sch_{name}", parameters=params,
                   testcase=testcase, test_name=testcase,
                   test_dirs=[tn_runner.ROOT / "dv" / "unit"])
+
+
+def test_sch_bucket():
+    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_sch_bucket.sv")]
+    tn_runner.run("tn_sch_bucket", sources, "test_sch", "qmsch/sch_bucket",
+                  testcase="bucket_exact", test_dirs=[tn_runner.ROOT / "dv" / "unit"])
