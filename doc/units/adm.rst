@@ -5,13 +5,19 @@ tn_adm keeps the ingress, egress and pending-queue accounting in flops and
 decides two packets per cycle against the admission rules of the interface
 specification. A packet is decided as a set of copies, one per egress port of
 its destination set, so unicast and multicast packets share one datapath. It
-is built from four modules:
+is built from these modules:
 
 ================ ================================================================
 module           contents
 ================ ================================================================
-``tn_adm``       decision pipeline, per-port comparators, queue and descriptor
-                 counters
+``tn_adm``       decision pipeline, packet checks, forwarding, slack stage,
+                 outputs and the error flag
+``tn_adm_thr``   egress profile of every queue of the packet's class and its
+                 thresholds, per lane and port
+``tn_adm_dec``   decision stage: packet checks 5 and 6, queue checks, marks and
+                 the lane 1 resolution
+``tn_adm_queue`` queue and descriptor counters (Qc, Qd, Dpg, Dused) and the
+                 free descriptor count
 ``tn_adm_ing``   ingress counters (Imin, Ishr, Ihdr per port and group), S, H,
                  the free shared count, XOFF and doom
 ``tn_adm_pend``  pending-entry counters Pused, Ppg per (port, group) and Pcnt per
@@ -41,9 +47,10 @@ decision   c+4     packet checks 5 and 6, queue checks per port, marks, lane 1
 output     c+5     registered outputs, counters updated at the end of the cycle
 ========== ======= ==============================================================
 
-The profiles, ``i_glb_cfg`` and the ingress lossless bit are sampled in the
-config stage, and ``i_flush``, ``i_wd_drop`` and the free counts in the lookup
-stage. A commit that lands while a packet is in the pipeline therefore never
+The decision stage is registered together with its admit bit, so the
+counter updates and the outputs start from flops. The profiles,
+``i_glb_cfg`` and the ingress lossless bit are sampled in the config stage,
+and ``i_flush``, ``i_wd_drop`` and the free counts in the lookup stage. A commit that lands while a packet is in the pipeline therefore never
 mixes two settings in one decision.
 
 Every lane carries one comparator set per egress port. For port *e* it holds
@@ -122,8 +129,14 @@ Profiles
 
 The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
 ``tn_adm_ing`` the alpha term and the XOFF threshold ``min(xoff, alpha * FSc)``
-are held once per profile and selected per (port, group), and the remaining
-fields are read through an 8-way mux per (port, group). The egress profile of
+are held once per profile and selected per (port, group). The profile select
+and the remaining fields (lossless, min, headroom, xon and the descriptor and
+pending thresholds) are registered per (port, group), so the select and its
+fanout of several hundred mux inputs end at flops and no counter update
+passes through them. The ingress counters, XOFF and doom therefore take a
+commit one cycle after the decisions do. XOFF and doom follow a new profile
+one cycle later, and the charges and frees of the commit cycle are split
+between the parts of their counter by the old profile. The egress profile of
 queue *q* is ``i_q_cfg[i_q_profile[q]]``. It is selected per lane and port in
 the config stage, where only the 8 queues of the packet's class are candidates,
 and registered.
@@ -140,6 +153,8 @@ dequeues and releases.
 =============================== =================================================
 input in cycle *t*              visible in cycle
 =============================== =================================================
+commit of ``i_pg_cfg`` or       *t* in the config stage of a packet, *t+1* in the
+``i_pg_profile``                ingress split of charges, XOFF and doom
 ``i_charge``, ``i_free``        *t+2* on ``o_ing_cells``, *t+3* on
                                 ``o_shared_used`` and ``o_headroom_used``
 ``i_deq``                       *t+2* on ``o_q_cells``, ``o_q_desc``,
@@ -165,6 +180,29 @@ alpha term through a falling free pool      3 cycles
 Both are within the 8-cycle limit. A pending-entry crossing takes the same
 path as the descriptor count.
 
+Accounting errors
+-----------------
+
+Every accounting count is checked in the cycle it is updated. A count that
+would pass zero or the top of its width (``COUNT_W`` bits for the ingress
+parts and sums, S, H, Qc, Qd, Dpg and Dused, ``PEND_CNT_W`` bits for Ppg and
+Pcnt) raises the flag, and so does Pused above ``PEND_DEPTH``. The flag is
+registered as ``o_error`` (``ERR_ADM_COUNT``, bit 0 of ``i_error`` in
+``tn_csr``), which is high in the cycle after the update for as long as
+updates keep failing the check.
+
+The count is then held at the bound it would have passed, zero or its
+maximum (``PEND_DEPTH`` for Pused), and the block keeps running. A count
+held at zero lets traffic through rather than blocking a queue or a group
+with a wrapped count. The counts are no longer exact after such an event,
+and they become exact again only after a reset, because nothing in the
+block can tell which update was wrong. The other sums of the same packets
+(for example the ingress parts against their sum) can disagree afterwards.
+
+Only a fault elsewhere can raise the flag, for example a dequeue or a
+pending-entry release without a matching admission, or a free of a cell
+that was never charged.
+
 Handshake
 ---------
 
@@ -177,10 +215,9 @@ drop, within ``PKT_SKID``. ``o_pend`` has no ready, because tn_mcr holds
 Assertions
 ----------
 
-* No ingress, queue, descriptor, pending, S or H counter wraps in either
-  direction, and Pused stays within ``PEND_DEPTH``.
-* Imin is never raised above the group minimum.
-* The ingress parts add up to the ingress cell count.
+* Pused stays within ``PEND_DEPTH``.
+* Imin is never raised above the group minimum, and the ingress parts add up
+  to the ingress cell count, until the first accounting error.
 * No descriptor arrives after ``o_pkt_ready`` was low.
 * Entries sent while a receiver's ready is low stay within ``PKT_SKID``.
 * Every output lane carries the packet that arrived exactly five cycles
@@ -196,7 +233,8 @@ written from the rules. The model decides packets one at a time in lane order
 with running counts, so it contains no forwarding logic. The testbench plays
 the group table and tn_mcr (``i_grp_ports`` two cycles after the lookup,
 ``i_pend_done`` for entries in order) and compares every output and counter in
-every cycle. Both parameter ends pass with
+every cycle, ``o_error`` included, which is expected low in every test but
+``test_count_error``. Both parameter ends pass with
 ``python3 -m pytest -q -n 2 dv/unit/test_adm.py``:
 
 =========================== =====================================================
@@ -221,6 +259,14 @@ test                        what it covers
 ``test_idle_lane``          an idle lane 0 with admissible fields beside lane 1
 ``test_random``             random masks, profiles, flush, watchdog, holds,
                             releases and backpressure for 6,000 cycles
+``test_commit_collision``   commits that switch the ingress profile of a busy
+                            (port, group) between lossless, lossy and the reset
+                            setting, at every offset of its charges, frees and
+                            packets
+``test_count_error``        a dequeue of an empty queue written into ``deq_r``
+                            for one cycle: ``o_error`` high in the next cycle
+                            only, Qd, Dpg and Dused held at zero, and admission
+                            and drain go on as the model says
 =========================== =====================================================
 
 Known limitations
@@ -229,4 +275,4 @@ Known limitations
 * A decision ignores dequeues and pending-entry releases of the last two
   cycles before it, as described above.
 * The per-port comparators of both lanes and the lane 1 resolution have not
-  been timed in the flow yet.
+  been timed at full size in the flow yet.

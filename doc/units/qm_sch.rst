@@ -193,23 +193,29 @@ Token buckets
 ``tn_sch_bucket`` holds one bucket: a signed 22-bit count of whole bytes and
 a 16-bit fraction. Every cycle the fraction adds the low 16 bits of the rate,
 and its carry is added to the whole bytes one cycle later together with the
-upper four bits of the rate and the charge. This keeps the stage to one
-22-bit three-input add and a compare with the burst, and no token is lost
-to rounding. A bucket whose rate is zero is held at its burst. There are two
-buckets per queue and one per port.
+upper four bits of the rate and the charge. No token is lost to rounding. The
+new count and the test against the burst are formed as two separate sums of
+the same terms (count, refill and charge, and the same less the burst), so
+the burst compare does not wait for the count. A bucket whose rate is zero
+is held at its burst. There are two buckets per queue and one per port.
 
 A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
 ``ret_r``, carrying whether it was made in the minimum tier and whether the
 queue was being drained. The descriptor returned on ``i_deq_desc`` in the
-lane of ``ret_r`` is registered with these bits as ``charge_r``, and in the
-next cycle its wire bytes (``bytes + WIRE_OVERHEAD``) are taken from the
-maximum and port buckets, and from the minimum bucket for a minimum-tier
-selection. A drained selection charges no bucket.
+lane of ``ret_r`` is decoded to its buckets in the same cycle and registered
+per bucket (a charge bit and the wire bytes ``bytes + WIRE_OVERHEAD``). In
+the next cycle the bytes are taken from the maximum and port buckets, and
+from the minimum bucket for a minimum-tier selection. A drained selection
+charges no bucket. Each bucket update therefore starts from flops of its
+own.
 
 The charge is seen four cycles after the grant, so a 2-bit count of
-selections in flight is kept per queue and per port. While the count is not
-zero, a queue with a maximum shaper, or any queue of a port with a port
-shaper, is not eligible. The request formed in the cycle of a grant is
+selections in flight is kept per queue and per port. A selection is added to
+the count from ``sel_r``, one cycle after the grant, which keeps the arbiter
+out of the count's update. In the cycle in between, ``sel_r`` itself stands
+for the selection. While the count is not zero or ``sel_r`` holds the queue
+(or, for the port shaper, the port), a queue with a maximum shaper, or any
+queue of a port with a port shaper, is not eligible. The request formed in the cycle of a grant is
 removed in the second stage by the same test. A maximum or port bucket is
 therefore never below zero by more than one packet, and a shaped queue or
 port is selected at most once every four cycles, which is more than line
@@ -239,7 +245,8 @@ Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
    python3 -m pytest -q -n 2 dv/unit/test_qm.py dv/unit/test_sch.py
 
 Each ``tn_sch`` test is its own pytest item, so the two builds are shared by
-12 items each.
+12 items each. ``bucket_exact`` runs once on a build of its own
+(``test_sch_bucket``).
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
 against a FIFO model per queue, and checks ``o_q_backlog`` and
@@ -308,6 +315,11 @@ test                             check
                                  served but stays shaped, a drained queue is
                                  served at once regardless of its 1% shaper
                                  and the 2% port shaper, and the others wait
+``bucket_exact``                 ``tn_sch_bucket`` alone, its count compared
+                                 with the bucket rule in every cycle for
+                                 20,000 cycles, with rate and burst changes
+                                 in the cycle of a charge, bursts cut below
+                                 the count, and rates turned off and on
 ================================ ============================================
 
 The last run gave these results, the worst over both sizes:
