@@ -87,8 +87,6 @@ module tn_sch
   logic     [NUM_QUEUES-1:0]                  min_charge_r;
   logic     [NUM_QUEUES-1:0]                  max_charge_nxt;
   logic     [NUM_QUEUES-1:0]                  max_charge_r;
-  logic     [NUM_QUEUES-1:0][   CHARGE_W-1:0] q_bytes_nxt;
-  logic     [NUM_QUEUES-1:0][   CHARGE_W-1:0] q_bytes_r;
   logic     [ NUM_PORTS-1:0]                  port_debt;
   logic     [ NUM_PORTS-1:0]                  port_charge_nxt;
   logic     [ NUM_PORTS-1:0]                  port_charge_r;
@@ -111,7 +109,7 @@ module tn_sch
         .i_rst_n       (i_rst_n),
         .i_cfg         (i_sch_cfg[q].min_shaper),
         .i_charge      (min_charge_r[q]),
-        .i_charge_bytes(q_bytes_r[q]),
+        .i_charge_bytes(p_bytes_r[q/NUM_CLASSES]),
         .o_credit      (min_credit[q]),
         .o_debt        ()
     );
@@ -121,7 +119,7 @@ module tn_sch
         .i_rst_n       (i_rst_n),
         .i_cfg         (i_sch_cfg[q].max_shaper),
         .i_charge      (max_charge_r[q]),
-        .i_charge_bytes(q_bytes_r[q]),
+        .i_charge_bytes(p_bytes_r[q/NUM_CLASSES]),
         .o_credit      (),
         .o_debt        (max_debt[q])
     );
@@ -142,18 +140,17 @@ module tn_sch
 
   // charges from the descriptors read two cycles earlier
   // Each bucket's charge is decoded before the charge register rather than after it, so the
-  // bucket update starts from a flop of its own.
+  // bucket update starts from a flop of its own. The two lanes always charge different ports,
+  // so the queue buckets take their bytes from the port's register.
   always_comb begin
     min_charge_nxt = '0;
     max_charge_nxt = '0;
-    q_bytes_nxt = '0;
     port_charge_nxt = '0;
     p_bytes_nxt = '0;
     for (int k = 0; k < 2; k++) begin
       if (charge_nxt[k].valid && !charge_nxt[k].drain) begin
         max_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = 1'b1;
         min_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = charge_nxt[k].minimum;
-        q_bytes_nxt[charge_nxt[k].qid[Q_W-1:0]] = charge_nxt[k].bytes;
         port_charge_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
         p_bytes_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].bytes;
       end
@@ -339,7 +336,6 @@ module tn_sch
     req_class_r <= req_class_nxt;
     req_min_r   <= req_min_nxt;
     charge_r    <= charge_nxt;
-    q_bytes_r   <= q_bytes_nxt;
     p_bytes_r   <= p_bytes_nxt;
   end
 

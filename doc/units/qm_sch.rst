@@ -203,11 +203,13 @@ A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
 ``ret_r``, carrying whether it was made in the minimum tier and whether the
 queue was being drained. The descriptor returned on ``i_deq_desc`` in the
 lane of ``ret_r`` is decoded to its buckets in the same cycle and registered
-per bucket (a charge bit and the wire bytes ``bytes + WIRE_OVERHEAD``). In
-the next cycle the bytes are taken from the maximum and port buckets, and
-from the minimum bucket for a minimum-tier selection. A drained selection
-charges no bucket. Each bucket update therefore starts from flops of its
-own.
+as a charge bit per bucket and the wire bytes (``bytes + WIRE_OVERHEAD``) per
+port. The two lanes always hold different ports, so the queue buckets take
+the bytes of their port. In the next cycle the bytes are taken from the
+maximum and port buckets, and from the minimum bucket for a minimum-tier
+selection. A drained selection charges no bucket. Each bucket update
+therefore starts from flops, and no decode lies between them and the
+bucket.
 
 The charge is seen four cycles after the grant, so a 2-bit count of
 selections in flight is kept per queue and per port. A selection is added to
