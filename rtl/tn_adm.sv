@@ -140,18 +140,10 @@ module tn_adm
   logic          [   COUNT_W-1:0]                                  dused_r;
   logic          [   COUNT_W-1:0]                                  free_cells;
   logic          [   COUNT_W-1:0]                                  free_desc_r;
-  port_mask_t    [ NUM_LANES-1:0]                                  admit_copies;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 admit_tc;
-  logic          [ NUM_LANES-1:0][    NCELL_W-1:0]                 admit_cells;
-  logic          [ NUM_LANES-1:0][     PORT_W-1:0]                 admit_port;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 admit_pg;
   logic          [PEND_CNT_W-1:0]                                  pused;
   logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] ppg;
   logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] pcnt;
   logic          [ NUM_LANES-1:0]                                  take;
-  logic          [ NUM_LANES-1:0][     PORT_W-1:0]                 take_port;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 take_tc;
-  logic          [ NUM_LANES-1:0][    CLASS_W-1:0]                 take_pg;
 
   logic          [           2:0]                                  wrap;
   logic                                                            error_r;
@@ -198,18 +190,7 @@ module tn_adm
     end
   end
 
-
   // descriptor and queue accounting
-  always_comb begin
-    for (int k = 0; k < NUM_LANES; k++) begin
-      admit_copies[k] = out_info_r[k].copies;
-      admit_tc[k]     = CLASS_W'(out_info_r[k].tc);
-      admit_cells[k]  = out_info_r[k].desc.cells;
-      admit_port[k]   = out_info_r[k].desc.port;
-      admit_pg[k]     = out_info_r[k].desc.pg;
-    end
-  end
-
   tn_adm_queue #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
@@ -218,11 +199,11 @@ module tn_adm
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_admit    (out_admit),
-      .i_copies   (admit_copies),
-      .i_tc       (admit_tc),
-      .i_cells    (admit_cells),
-      .i_port     (admit_port),
-      .i_pg       (admit_pg),
+      .i_copies   ({out_info_r[1].copies, out_info_r[0].copies}),
+      .i_tc       ({CLASS_W'(out_info_r[1].tc), CLASS_W'(out_info_r[0].tc)}),
+      .i_cells    ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
+      .i_port     ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
+      .i_pg       ({out_info_r[1].desc.pg, out_info_r[0].desc.pg}),
       .i_deq      (deq_r),
       .o_ing_desc (dpg_r),
       .o_q_cells  (qcells_r),
@@ -235,10 +216,7 @@ module tn_adm
   // pending entries
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
-      take[k]      = out_admit[k] && out_info_r[k].entry;
-      take_port[k] = out_info_r[k].desc.port;
-      take_tc[k]   = CLASS_W'(out_info_r[k].tc);
-      take_pg[k]   = out_info_r[k].desc.pg;
+      take[k] = out_admit[k] && out_info_r[k].entry;
     end
   end
 
@@ -249,9 +227,9 @@ module tn_adm
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_take     (take),
-      .i_take_port(take_port),
-      .i_take_tc  (take_tc),
-      .i_take_pg  (take_pg),
+      .i_take_port({out_info_r[1].desc.port, out_info_r[0].desc.port}),
+      .i_take_tc  ({CLASS_W'(out_info_r[1].tc), CLASS_W'(out_info_r[0].tc)}),
+      .i_take_pg  ({out_info_r[1].desc.pg, out_info_r[0].desc.pg}),
       .i_done     (pend_done_r),
       .o_used     (pused),
       .o_group    (ppg),
