@@ -92,7 +92,12 @@ module tn_sch
   logic     [ NUM_PORTS-1:0]                  port_charge_r;
   logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_nxt;
   logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_r;
-  logic     [ NUM_PORTS-1:0]                  port_selected_last;
+  logic     [NUM_QUEUES-1:0]                  max_on_r;
+  logic     [ NUM_PORTS-1:0]                  port_on_r;
+  logic     [NUM_QUEUES-1:0]                  q_busy_r;
+  logic     [NUM_QUEUES-1:0]                  q_busy_nxt;
+  logic     [ NUM_PORTS-1:0]                  p_busy_r;
+  logic     [ NUM_PORTS-1:0]                  p_busy_nxt;
   logic     [ NUM_PORTS-1:0]                  req_drain;
   logic     [ NUM_PORTS-1:0]                  offer;
   logic     [           1:0][  NUM_PORTS-1:0] port_gnt;
@@ -159,26 +164,23 @@ module tn_sch
 
   always_comb begin
     selected_last = '0;
-    port_selected_last = '0;
     for (int k = 0; k < 2; k++) begin
-      if (sel_r[k].valid) begin
-        selected_last[sel_r[k].qid[Q_W-1:0]] = 1'b1;
-        port_selected_last[sel_r[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
-      end
+      if (sel_r[k].valid) selected_last[sel_r[k].qid[Q_W-1:0]] = 1'b1;
     end
   end
 
   // eligibility
+  // The wait for a charge reads whether a shaper is on from a register, which keeps the
+  // configuration inputs out of the path through the arbiter. A commit reaches it one cycle
+  // late, which a burst of at least one packet covers.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        int q;
-        q = p * NUM_CLASSES + c;
+        logic [Q_W-1:0] q;
+        q = Q_W'(p * NUM_CLASSES + c);
         drain[q] = flush_r[p] || wd_drop_r[q];
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
-        waiting[q] = !drain[q]
-            && (((i_sch_cfg[q].max_shaper.rate != '0) && (q_flight_r[q] != '0 || selected_last[q]))
-            || ((i_port_shaper[p].rate != '0) && (p_flight_r[p] != '0 || port_selected_last[p])));
+        waiting[q] = !drain[q] && ((max_on_r[q] && q_busy_r[q]) || (port_on_r[p] && p_busy_r[p]));
         eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
@@ -286,8 +288,9 @@ module tn_sch
   end
 
   // credits, class pointers and charges in flight
-  // A selection is counted in flight from the cycle after it leaves on o_deq, which keeps the
-  // arbiter out of the flight counters. Until then waiting takes it from sel_r.
+  // A selection is counted in flight from the cycle after it shows on o_deq, which keeps the
+  // arbiter out of the flight counters. The busy bits, which the wait for a charge reads, take
+  // it at once, and are registered so that no decode of sel_r lies ahead of the arbiter.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p] - CREDIT_W'(granted[p]) + CREDIT_W'(i_desc_taken[p]);
@@ -306,6 +309,17 @@ module tn_sch
         q_flight_nxt[charge_r[k].qid[Q_W-1:0]] = q_flight_nxt[charge_r[k].qid[Q_W-1:0]] - 1'b1;
         p_flight_nxt[charge_r[k].qid[Q_W-1:CLASS_SH]] =
             p_flight_nxt[charge_r[k].qid[Q_W-1:CLASS_SH]] - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) q_busy_nxt[q] = q_flight_nxt[q] != '0;
+    for (int p = 0; p < NUM_PORTS; p++) p_busy_nxt[p] = p_flight_nxt[p] != '0;
+    for (int k = 0; k < 2; k++) begin
+      if (sel_nxt[k].valid) begin
+        q_busy_nxt[sel_nxt[k].qid[Q_W-1:0]] = 1'b1;
+        p_busy_nxt[sel_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
       end
     end
   end
@@ -357,6 +371,10 @@ module tn_sch
       min_charge_r  <= '0;
       max_charge_r  <= '0;
       port_charge_r <= '0;
+      max_on_r      <= '0;
+      port_on_r     <= '0;
+      q_busy_r      <= '0;
+      p_busy_r      <= '0;
     end else begin
       pause_r       <= i_pause;
       flush_r       <= i_flush;
@@ -374,6 +392,10 @@ module tn_sch
       min_charge_r  <= min_charge_nxt;
       max_charge_r  <= max_charge_nxt;
       port_charge_r <= port_charge_nxt;
+      q_busy_r      <= q_busy_nxt;
+      p_busy_r      <= p_busy_nxt;
+      for (int q = 0; q < NUM_QUEUES; q++) max_on_r[q] <= i_sch_cfg[q].max_shaper.rate != '0;
+      for (int p = 0; p < NUM_PORTS; p++) port_on_r[p] <= i_port_shaper[p].rate != '0;
     end
   end
 
