@@ -214,12 +214,18 @@ bucket.
 The charge is seen four cycles after the grant, so a 2-bit count of
 selections in flight is kept per queue and per port. A selection is added to
 the count from ``sel_r``, one cycle after the grant, which keeps the arbiter
-out of the count's update. In the cycle in between, ``sel_r`` itself stands
-for the selection. While the count is not zero or ``sel_r`` holds the queue
-(or, for the port shaper, the port), a queue with a maximum shaper, or any
-queue of a port with a port shaper, is not eligible. The request formed in the cycle of a grant is
-removed in the second stage by the same test. A maximum or port bucket is
-therefore never below zero by more than one packet, and a shaped queue or
+out of the count's update. A registered busy bit per queue and per port is
+set by the grant itself and held while the count is not zero. While the busy
+bit is set, a queue with a maximum shaper, or any queue of a port with a
+port shaper, is not eligible. Whether a shaper is on is read from a register
+as well, so no configuration input and no decode of ``sel_r`` lies ahead of
+the arbiter. A shaper that a commit turns on is therefore seen by this wait
+one cycle late, while its bucket already starts from a full burst. With the
+burst the specification asks for, one more selection in that cycle cannot
+take the bucket below the bound that its assertion checks. The request formed in the cycle of a grant is
+removed in the second stage by the same test. Apart from the commit case
+above, a maximum or port bucket is therefore never below zero by more than
+one packet, and a shaped queue or
 port is selected at most once every four cycles, which is more than line
 rate for 64-byte packets. The minimum tier has no such wait, because it
 only orders the queues. Two of its selections can be in flight, so a
