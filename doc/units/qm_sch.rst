@@ -193,25 +193,39 @@ Token buckets
 ``tn_sch_bucket`` holds one bucket: a signed 22-bit count of whole bytes and
 a 16-bit fraction. Every cycle the fraction adds the low 16 bits of the rate,
 and its carry is added to the whole bytes one cycle later together with the
-upper four bits of the rate and the charge. This keeps the stage to one
-22-bit three-input add and a compare with the burst, and no token is lost
-to rounding. A bucket whose rate is zero is held at its burst. There are two
-buckets per queue and one per port.
+upper four bits of the rate and the charge. No token is lost to rounding. The
+new count and the test against the burst are formed as two separate sums of
+the same terms (count, refill and charge, and the same less the burst), so
+the burst compare does not wait for the count. A bucket whose rate is zero
+is held at its burst. There are two buckets per queue and one per port.
 
 A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
 ``ret_r``, carrying whether it was made in the minimum tier and whether the
 queue was being drained. The descriptor returned on ``i_deq_desc`` in the
-lane of ``ret_r`` is registered with these bits as ``charge_r``, and in the
-next cycle its wire bytes (``bytes + WIRE_OVERHEAD``) are taken from the
+lane of ``ret_r`` is decoded to its buckets in the same cycle and registered
+as a charge bit per bucket and the wire bytes (``bytes + WIRE_OVERHEAD``) per
+port. The two lanes always hold different ports, so the queue buckets take
+the bytes of their port. In the next cycle the bytes are taken from the
 maximum and port buckets, and from the minimum bucket for a minimum-tier
-selection. A drained selection charges no bucket.
+selection. A drained selection charges no bucket. Each bucket update
+therefore starts from flops, and no decode lies between them and the
+bucket.
 
 The charge is seen four cycles after the grant, so a 2-bit count of
-selections in flight is kept per queue and per port. While the count is not
-zero, a queue with a maximum shaper, or any queue of a port with a port
-shaper, is not eligible. The request formed in the cycle of a grant is
-removed in the second stage by the same test. A maximum or port bucket is
-therefore never below zero by more than one packet, and a shaped queue or
+selections in flight is kept per queue and per port. A selection is added to
+the count from ``sel_r``, one cycle after the grant, which keeps the arbiter
+out of the count's update. A registered busy bit per queue and per port is
+set by the grant itself and held while the count is not zero. While the busy
+bit is set, a queue with a maximum shaper, or any queue of a port with a
+port shaper, is not eligible. Whether a shaper is on is read from a register
+as well, so no configuration input and no decode of ``sel_r`` lies ahead of
+the arbiter. A shaper that a commit turns on is therefore seen by this wait
+one cycle late, while its bucket already starts from a full burst. With the
+burst the specification asks for, one more selection in that cycle cannot
+take the bucket below the bound that its assertion checks. The request formed in the cycle of a grant is
+removed in the second stage by the same test. Apart from the commit case
+above, a maximum or port bucket is therefore never below zero by more than
+one packet, and a shaped queue or
 port is selected at most once every four cycles, which is more than line
 rate for 64-byte packets. The minimum tier has no such wait, because it
 only orders the queues. Two of its selections can be in flight, so a
@@ -239,7 +253,8 @@ Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
    python3 -m pytest -q -n 2 dv/unit/test_qm.py dv/unit/test_sch.py
 
 Each ``tn_sch`` test is its own pytest item, so the two builds are shared by
-12 items each.
+12 items each. ``bucket_exact`` runs once on a build of its own
+(``test_sch_bucket``).
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
 against a FIFO model per queue, and checks ``o_q_backlog`` and
@@ -308,6 +323,11 @@ test                             check
                                  served but stays shaped, a drained queue is
                                  served at once regardless of its 1% shaper
                                  and the 2% port shaper, and the others wait
+``bucket_exact``                 ``tn_sch_bucket`` alone, its count compared
+                                 with the bucket rule in every cycle for
+                                 20,000 cycles, with rate and burst changes
+                                 in the cycle of a charge, bursts cut below
+                                 the count, and rates turned off and on
 ================================ ============================================
 
 The last run gave these results, the worst over both sizes:
@@ -324,9 +344,16 @@ minimum rate error, 15% under a full queue  0.0021 (limit 0.01)
 shapers together (port, capped, guaranteed) 0.6000, 0.1993 to 0.2009,
                                             0.1497 to 0.1503 of line rate
 most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
-``tn_sch`` setup slack, slow corner         not measured since the shapers
-                                            were added (+200 ps before)
+``tn_sch`` setup slack, slow corner, 16     -171 ps from ``i_port_shaper``,
+ports and 8 classes, before placement       +296 ps register to register
+                                            (target +300 ps, not met)
 =========================================== ===============================
+
+The slack was measured with the flow's synthesis and ``syn/report_unit.tcl``
+on ``tn_sch`` alone, as ``make synth-units UNITS=tn_sch TN_SIZE=full`` runs
+them. The worst path runs from the rate of a port shaper through the
+bucket's enable, the debt output, the request offer and ``tn_arb`` into a
+busy bit. The register-to-register worst starts at ``flush_r``.
 
 The mutants of ``tn_sch`` in ``dv/mutants/mutants.tsv`` (rows 21 to 23) were
 moved to the new lines and each is killed by the test named in its row.
