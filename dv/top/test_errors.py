@@ -366,10 +366,7 @@ async def err_egr(dut):
     await error_case(dut, "ERR_EGR", orphan_return, seed=75, own_unit=False)
 
 
-# the detection of these units is built on their own branches, and each testcase
-# holds the signals that the detection there watches
-MERGED = ("err_buf_link", "err_qm", "err_egr", "err_fl", "err_mcr")
-PENDING = ("err_adm_count",)
+CASES = ("err_adm_count", "err_fl", "err_buf_link", "err_qm", "err_mcr", "err_egr")
 
 
 def run_errors(monkeypatch, build, testcases, name):
@@ -392,12 +389,10 @@ def run_errors(monkeypatch, build, testcases, name):
     )
 
 
-@pytest.mark.parametrize("testcase", MERGED + tuple(
-    pytest.param(name, marks=pytest.mark.xfail(strict=False, reason="detection not merged"))
-    for name in PENDING))
+@pytest.mark.parametrize("testcase", CASES)
 def test_errors(monkeypatch, testcase):
     run_errors(monkeypatch, "small", [testcase], testcase)
 
 
 def test_errors_full(monkeypatch):
-    run_errors(monkeypatch, "full", MERGED, "merged")
+    run_errors(monkeypatch, "full", CASES, "all")
