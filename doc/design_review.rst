@@ -186,3 +186,104 @@ Second review
        link banks.
      - ``dv/unit/test_egr.py`` (``release_rate``);
        ``dv/top/test_overload.py`` (``test_lossy_overload``, 16 ports)
+
+Review of the first release
+---------------------------
+
+The landed RTL of the first release was read against the specification and
+the known issues, with the same rules. The faults below were fixed in the RTL
+or in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - A link or skip write queue overflows, a free list overflows, a
+       descriptor count passes zero, a pending queue overflows or a read
+       returns to a port with no read in flight, and nothing reports it,
+       because the error input of tn_csr is tied to zero.
+     - medium
+     - Registered detection in tn_adm, tn_fl, tn_buf, tn_qm, tn_mcr and
+       tn_egr drives ``ERROR_STATUS``. Each unit keeps running as the
+       register description says.
+     - ``dv/top/test_errors.py`` (one case per bit at 4 ports, all six at
+       16 ports); ``dv/unit/test_adm.py`` (``test_count_error``);
+       ``dv/unit/test_fl.py`` (``free_into_full_bank``);
+       ``dv/unit/test_mcr.py`` (``pending_overflow``);
+       ``dv/unit/test_egr.py`` (``orphan_returns``); ``ERROR_STATUS`` read
+       after the drain of every top-level test
+   * - 2
+     - Ports 0, 8 and 15 are flushed with 64-byte packets while every port
+       receives broadcast copies. Finished-copy records are taken from the
+       lowest and the highest waiting port, and a record of a middle port
+       waits 110 cycles, so its next packet waits too.
+     - high
+     - Records are served two per cycle in rotating priority. A same-bank
+       pair keeps the skipped port first in the next cycle. The wait bound
+       is stated and asserted.
+     - ``dv/unit/test_egr.py`` (``record_rotation``);
+       ``dv/top/test_finish_fair.py``; assertion ``a_fin_wait`` in every
+       test
+   * - 3
+     - One-beat packets read at the bus rate on every port leave the
+       release engine 0.038 free slots per cycle, so dropped chains are not
+       released and admission stalls on every port.
+     - high
+     - Release takes a free slot once its ready cell has waited three
+       cycles. Inline frees that lose their slot wait in a skid buffer, and
+       packets that have not started stop reading while it fills.
+     - ``dv/unit/test_egr.py`` (``release_share``); assertion
+       ``a_rel_share`` in every test
+   * - 4
+     - The specification gives no bound on the time from a shared packet's
+       last copy to the return of its last cell, so the multicast tests
+       accept 4,000 cycles.
+     - medium
+     - The bound is stated in the specification, and the tests use it.
+     - ``dv/top/test_mcast.py`` (``mcast_sixteen_copies``, 600 cycles)
+   * - 5
+     - The free-list prefetch reads a word in the cycle it is written, the
+       group lookup reads a word being rewritten, and a count read meets the
+       write-back of the other count of its word. Each relies on the macro
+       returning the old word, which its Liberty file does not state.
+     - high
+     - The prefetch read waits a cycle, group and count RAMs are split into
+       even and odd rows with the written mask forwarded, and the
+       simulation models return a poison word on a same-address read and
+       write.
+     - ``dv/unit/test_fl.py``; ``dv/unit/test_mcr.py``
+       (``count_forwarding``, ``init_and_lookups``, ``readback_with_hold``);
+       formal ``tn_fl`` and ``tn_mcr_ref``
+   * - 6
+     - All 16 ports complete 129-byte frames in the same cycles. 32 cells
+       wait for two write grants a cycle, the crossing cell is charged late,
+       and ``o_xoff`` rises 18 cycles after its last beat, beyond the 12
+       that the specification claimed from the ports.
+     - medium
+     - The specification counts the write grant wait of up to 16 cycles. The
+       requirement of 8 cycles from the counter update is unchanged and
+       holds.
+     - ``dv/top/test_contention.py`` (``xoff_contention``, 4 and 16 ports)
+   * - 7
+     - The lossless incast partner waited for each frame to finish, so it
+       sent below line rate and a headroom shortfall could hide.
+     - medium
+     - The partner sends back to back at line rate.
+     - ``dv/top/test_admission.py`` (``test_lossless_incast_129``)
+   * - 8
+     - At full size tn_sch fails setup by 1,047 ps, from the port shaper
+       through the arbiter into the flight counts, and tn_adm's profile
+       select drives about 270 loads into the doom registers.
+     - high
+     - Flight counts are taken from the registered selection, the busy and
+       shaper-on bits are registered, and the ingress profile and its
+       thresholds are registered per (port, group).
+     - ``make synth`` (see the known issues for the remaining tn_sch
+       figure); ``dv/unit/test_sch.py``; ``dv/unit/test_adm.py``
+       (``test_commit_collision``)
