@@ -42,15 +42,21 @@ formal:
 mutants:
 	MUTANT_JOBS=$(JOBS) python3 dv/mutants/run_mutants.py
 
+# every unit mapped and timed on its own at full size, smallest first, one at a
+# time on two threads, summary in build/synth/logs/asap7/<unit>/full/1_4_unit.log
+SYNTH_UNITS := tn_arb tn_wd tn_fl tn_sch tn_csr tn_ing_port tn_egr_port tn_adm \
+               tn_mcr tn_qm tn_egr tn_buf tn_ing
+FULL_FLOW    = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=2 TN_SIZE=full TN_UNIT=$(unit)
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
-	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
-	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl RUN_LOG_NAME_STEM=1_3_timing run
+	$(foreach unit,$(SYNTH_UNITS),$(FULL_FLOW) synth && \
+	  $(FULL_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run &&) true
 
 # each unit synthesized and timed on its own at the small size, one at a time
 # on two threads, summary in build/units/logs/asap7/<unit>/small/1_4_unit.log
 UNITS     := tn_arb tn_wd tn_fl tn_sch tn_mcr tn_csr tn_ing tn_adm tn_buf tn_egr tn_qm
-UNIT_FLOW  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_UNIT=$(unit)
+UNIT_FLOW  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_SIZE=small TN_UNIT=$(unit)
 
 synth-units:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }

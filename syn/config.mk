@@ -2,11 +2,10 @@ TN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM    = asap7
 
-# TN_UNIT names one unit to synthesize or lay out on its own at the small size
+# TN_UNIT names one module that the flow runs in place of tn_top, at either size
 TN_UNIT ?=
 ifneq ($(TN_UNIT),)
 export DESIGN_NAME = $(TN_UNIT)
-TN_SIZE = small
 else
 export DESIGN_NAME = tn_top
 endif
@@ -23,11 +22,22 @@ ifeq ($(TN_SIZE),small)
 # the same list, NUM_REQ sizes tn_arb as tn_top does
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CELLS 4096 NUM_CLASSES 4 NUM_GROUPS 256 NUM_REQ 4
 else
-export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUPS 4096
+export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUPS 4096 NUM_REQ 16
 # map each unit on its own with the single-pass area script, because abc on
 # the flat netlist grew past 13 GB and ran out of memory on the build machines
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
+endif
+
+# the port modules are mapped once on their own, so a unit made of them
+# leaves them as black boxes at full size
+TN_PORT_MODULES = tn_ing_port tn_egr_port
+ifeq ($(TN_SIZE),full)
+ifneq ($(TN_UNIT),)
+ifeq ($(filter $(TN_UNIT),$(TN_PORT_MODULES)),)
+export SYNTH_BLACKBOXES = $(TN_PORT_MODULES)
+endif
+endif
 endif
 
 # synthesis

@@ -31,6 +31,7 @@ proc path_summary {label path_end} {
 set cells 0
 set flops 0
 set macros 0
+set macro_types [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [[$inst getMaster] getName]
   incr cells
@@ -39,6 +40,7 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
   if {[string match "fake*" $master]} {
     incr macros
+    dict incr macro_types $master
   }
 }
 
@@ -46,6 +48,9 @@ puts "unit $::env(DESIGN_NAME)"
 puts "cells $cells"
 puts "flops $flops"
 puts "macros $macros"
+dict for {master count} $macro_types {
+  puts "macro $master $count"
+}
 report_design_area
 
 set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
