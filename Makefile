@@ -63,13 +63,15 @@ synth-units:
 	$(foreach unit,$(UNITS),$(UNIT_FLOW) synth && \
 	  $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run &&) true
 
-# every partition laid out on its own to global route at the small size,
-# PARTITIONS=<module> runs one, the top assembly is not set up (syn/README)
-PARTITIONS ?= tn_ing_port tn_egr_port tn_fl tn_sch tn_egr_rel
+# every partition laid out on its own through detailed route at the small size,
+# PARTITIONS=<module> runs one, the table is printed from the reports of all
+PARTITIONS ?= tn_fl tn_sch tn_egr_port tn_ing_port tn_wd tn_arb tn_egr_rel
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
-	$(foreach unit,$(PARTITIONS),$(UNIT_FLOW) grt &&) true
+	$(foreach unit,$(PARTITIONS),$(UNIT_FLOW) route && \
+	  $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_route.tcl RUN_LOG_NAME_STEM=5_4_layout run &&) true
+	python3 syn/pnr_table.py $(BUILD)/units $(PARTITIONS)
 
 clean:
 	rm -rf $(BUILD)
