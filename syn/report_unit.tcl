@@ -26,6 +26,21 @@ proc path_summary {label path_end} {
   puts "$label start [get_full_name $start_pin]"
   puts "$label end [get_full_name [get_property $path_end endpoint]]"
   puts "$label depth $depth"
+
+  # an unbuffered net of high fanout shows as one slow stage
+  set previous 0
+  set stage 0
+  set stage_pin ""
+  foreach point [get_property $path_end points] {
+    set arrival [get_property $point arrival]
+    if {$arrival - $previous > $stage} {
+      set stage [expr {$arrival - $previous}]
+      set stage_pin [get_property $point pin]
+    }
+    set previous $arrival
+  }
+  set loads [get_pins -quiet -of_objects [get_nets -of_objects $stage_pin] -filter "direction==input"]
+  puts "$label slowest stage (ps) [format %.0f $stage] fanout [llength $loads]"
 }
 
 set cells 0
@@ -62,3 +77,22 @@ set internal [lindex [find_timing_paths -path_delay max -group_path_count 1 \
 path_summary "internal path" $internal
 
 report_checks -path_delay max -fields {fanout} -digits 0
+
+# worst slack of every port bus, for the budgets between units
+set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
+set port_slack [dict create]
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+  set slack [get_property $port slack_max]
+  if {$slack eq "INF" || $slack eq ""} {
+    continue
+  }
+  set key "$name [get_property $port direction]"
+  if {![dict exists $port_slack $key] || $slack < [dict get $port_slack $key]} {
+    dict set port_slack $key $slack
+  }
+}
+dict for {key slack} $port_slack {
+  puts $port_file "$key [format %.0f $slack]"
+}
+close $port_file
