@@ -28,10 +28,11 @@ proc path_summary {label path_end} {
   puts "$label depth $depth"
 
   # an unbuffered net of high fanout shows as one slow stage
-  set previous 0
+  set points [get_property $path_end points]
+  set previous [get_property [lindex $points 0] arrival]
   set stage 0
-  set stage_pin ""
-  foreach point [get_property $path_end points] {
+  set stage_pin [get_property [lindex $points 0] pin]
+  foreach point [lrange $points 1 end] {
     set arrival [get_property $point arrival]
     if {$arrival - $previous > $stage} {
       set stage [expr {$arrival - $previous}]
