@@ -10,7 +10,7 @@ BUILD     := build
 JOBS      ?= $(shell nproc)
 ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check lint test elab formal mutants synth synth-units pnr clean
+.PHONY: all check lint test elab formal mutants synth synth-units pnr gate clean
 
 all: lint test elab
 
@@ -72,6 +72,15 @@ pnr:
 	$(foreach unit,$(PARTITIONS),$(UNIT_FLOW) route && \
 	  $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_route.tcl RUN_LOG_NAME_STEM=5_4_layout run &&) true
 	python3 syn/pnr_table.py $(BUILD)/units $(PARTITIONS)
+
+# unit tests on the small netlists of tn_sch and tn_egr_port in Icarus Verilog,
+# tn_egr_port inside a generic netlist of the rest of tn_egr
+GATE_UNITS := tn_sch tn_egr_port
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	$(foreach unit,$(GATE_UNITS),$(UNIT_FLOW) synth &&) true
+	python3 -m pytest -q -n 2 dv/gate/run_gate.py
 
 clean:
 	rm -rf $(BUILD)

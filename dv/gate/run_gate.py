@@ -1,0 +1,92 @@
+"""Unit tests run on synthesized netlists in Icarus Verilog."""
+
+import os
+import re
+import subprocess
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+BUILD = Path(os.environ.get("TN_BUILD_DIR", ROOT / "build"))
+NETLISTS = BUILD / "units" / "results" / "asap7"
+GATE = BUILD / "gate"
+SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
+
+SCH_TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
+             "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
+             "shaper_reconfigured", "max_shaper_burst", "watchdog_actions"]
+EGR_TESTS = ["mixed_traffic", "back_to_back", "long_read_waits", "release_rate",
+             "release_backpressure", "flush_port", "shared_copies", "update_collisions",
+             "watchdog_drop", "same_bank_reads", "flush_isolation"]
+
+
+def cell_models():
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        raise RuntimeError("FLOW_HOME must name the flow folder of OpenROAD-flow-scripts")
+    folder = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
+    missing = [m for m in models if not m.is_file()]
+    if len(models) < 6 or missing:
+        raise RuntimeError(f"ASAP7 cell models incomplete in {folder}")
+    return models
+
+
+def netlist(unit):
+    path = NETLISTS / unit / "small" / "1_2_yosys.v"
+    if not path.is_file():
+        raise RuntimeError(f"no netlist {path}, run make gate")
+    return path
+
+
+def egr_with_gate_ports():
+    """tn_egr as a generic netlist around the mapped tn_egr_port.
+
+    The mapped port has no parameters left, so the overrides are removed. The testbench
+    reads NUM_CLASSES and NUM_CELLS from the top module, so they are put back as constants.
+    """
+    GATE.mkdir(parents=True, exist_ok=True)
+    rest = GATE / "tn_egr_rest.v"
+    rtl = [ROOT / "rtl" / name for name in (
+        "tn_pkg.sv", "tn_egr_port.sv", "tn_egr_rel_lane.sv", "tn_egr_rel.sv", "tn_egr.sv")]
+    params = " ".join(f"-G {key}={value}" for key, value in SMALL.items())
+    script = (f"read_slang --ignore-assertions --top tn_egr {params} "
+              f"--blackboxed-module tn_egr_port {' '.join(map(str, rtl))}; "
+              "hierarchy -top tn_egr; proc; flatten; opt_clean; "
+              f"write_verilog -noattr {rest}")
+    subprocess.run(["yosys", "-q", "-p", script], check=True)
+    text = re.sub(r"tn_egr_port #\(\n.*?\n  \)\s+(\S+)\s+\(", r"tn_egr_port \1 (",
+                  rest.read_text(), flags=re.DOTALL)
+    header = re.search(r"^module tn_egr\(.*?\);\n", text, re.MULTILINE | re.DOTALL)
+    if header is None:
+        raise RuntimeError(f"no tn_egr module in {rest}")
+    constants = "".join(f"  parameter {key} = {value};\n" for key, value in SMALL.items())
+    rest.write_text(text[:header.end()] + constants + text[header.end():])
+    return [rest, netlist("tn_egr_port")]
+
+
+def run(toplevel, sources, test_module, testcase):
+    build_dir = GATE / toplevel
+    runner = get_runner("icarus")
+    runner.build(sources=[str(s) for s in sources], hdl_toplevel=toplevel, build_dir=build_dir,
+                 timescale=("1ns", "1ps"), build_args=["-gspecify"], always=False)
+    results = runner.test(
+        test_module=test_module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
+        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase,
+        extra_env={"PYTHONPATH": os.pathsep.join(
+            [str(ROOT / "dv"), str(ROOT / "dv" / "unit"), os.environ.get("PYTHONPATH", "")])})
+    total, failed = get_results(results)
+    assert total > 0, "no test ran"
+    assert failed == 0, f"{failed} of {total} tests failed"
+
+
+@pytest.mark.parametrize("testcase", SCH_TESTS)
+def test_sch_gate(testcase):
+    run("tn_sch", cell_models() + [netlist("tn_sch")], "test_sch", testcase)
+
+
+@pytest.mark.parametrize("testcase", EGR_TESTS)
+def test_egr_port_gate(testcase):
+    run("tn_egr", cell_models() + egr_with_gate_ports(), "test_egr", testcase)
