@@ -1,8 +1,10 @@
 """Unit tests run on synthesized netlists in Icarus Verilog."""
 
+import fcntl
 import os
 import re
 import subprocess
+import sys
 from pathlib import Path
 
 import pytest
@@ -12,6 +14,11 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 BUILD = Path(os.environ.get("TN_BUILD_DIR", ROOT / "build"))
 NETLISTS = BUILD / "units" / "results" / "asap7"
 GATE = BUILD / "gate"
+# the simulator takes its python path from this process
+for folder in ("dv", "dv/unit", "dv/gate"):
+    if str(ROOT / folder) not in sys.path:
+        sys.path.insert(0, str(ROOT / folder))
+
 SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
 
 SCH_TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
@@ -49,44 +56,62 @@ def egr_with_gate_ports():
     """
     GATE.mkdir(parents=True, exist_ok=True)
     rest = GATE / "tn_egr_rest.v"
+    generated = GATE / "tn_egr_generic.v"
     rtl = [ROOT / "rtl" / name for name in (
         "tn_pkg.sv", "tn_egr_port.sv", "tn_egr_rel_lane.sv", "tn_egr_rel.sv", "tn_egr.sv")]
     params = " ".join(f"-G {key}={value}" for key, value in SMALL.items())
     script = (f"read_slang --ignore-assertions --top tn_egr {params} "
               f"--blackboxed-module tn_egr_port {' '.join(map(str, rtl))}; "
-              "hierarchy -top tn_egr; proc; flatten; opt_clean; "
-              f"write_verilog -noattr {rest}")
+              "hierarchy -top tn_egr; proc; flatten; bwmuxmap; opt_clean; "
+              f"write_verilog -noattr {generated}")
     subprocess.run(["yosys", "-q", "-p", script], check=True)
     text = re.sub(r"tn_egr_port #\(\n.*?\n  \)\s+(\S+)\s+\(", r"tn_egr_port \1 (",
-                  rest.read_text(), flags=re.DOTALL)
+                  generated.read_text(), flags=re.DOTALL)
     header = re.search(r"^module tn_egr\(.*?\);\n", text, re.MULTILINE | re.DOTALL)
     if header is None:
         raise RuntimeError(f"no tn_egr module in {rest}")
     constants = "".join(f"  parameter {key} = {value};\n" for key, value in SMALL.items())
-    rest.write_text(text[:header.end()] + constants + text[header.end():])
+    text = text[:header.end()] + constants + text[header.end():]
+    # rewritten only on a change, to leave the built model alone
+    if not rest.is_file() or rest.read_text() != text:
+        rest.write_text(text)
     return [rest, netlist("tn_egr_port")]
 
 
 def run(toplevel, sources, test_module, testcase):
+    """Build once per netlist under a lock, then run one testcase in its own folder."""
     build_dir = GATE / toplevel
+    build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("icarus")
-    runner.build(sources=[str(s) for s in sources], hdl_toplevel=toplevel, build_dir=build_dir,
-                 timescale=("1ns", "1ps"), build_args=["-gspecify"], always=False)
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(sources=[str(s) for s in sources()], hdl_toplevel=toplevel,
+                     build_dir=build_dir, timescale=("1ns", "1ps"), build_args=["-gspecify"],
+                     always=False)
     results = runner.test(
         test_module=test_module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
-        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase,
-        extra_env={"PYTHONPATH": os.pathsep.join(
-            [str(ROOT / "dv"), str(ROOT / "dv" / "unit"), os.environ.get("PYTHONPATH", "")])})
+        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase)
     total, failed = get_results(results)
     assert total > 0, "no test ran"
     assert failed == 0, f"{failed} of {total} tests failed"
 
 
+SOURCES = {
+    "tn_sch": lambda: cell_models() + [netlist("tn_sch")],
+    "tn_egr": lambda: cell_models() + egr_with_gate_ports(),
+}
+
+
+@pytest.mark.parametrize("unit", sorted(SOURCES))
+def test_reset_gate(unit):
+    run(unit, SOURCES[unit], "gate_reset", "outputs_known_after_reset")
+
+
 @pytest.mark.parametrize("testcase", SCH_TESTS)
 def test_sch_gate(testcase):
-    run("tn_sch", cell_models() + [netlist("tn_sch")], "test_sch", testcase)
+    run("tn_sch", SOURCES["tn_sch"], "test_sch", testcase)
 
 
 @pytest.mark.parametrize("testcase", EGR_TESTS)
 def test_egr_port_gate(testcase):
-    run("tn_egr", cell_models() + egr_with_gate_ports(), "test_egr", testcase)
+    run("tn_egr", SOURCES["tn_egr"], "test_egr", testcase)
