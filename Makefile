@@ -43,7 +43,8 @@ mutants:
 	MUTANT_JOBS=$(JOBS) python3 dv/mutants/run_mutants.py
 
 # every unit mapped and timed on its own at full size, smallest first, one at a
-# time on two threads, summary in build/synth/logs/asap7/<unit>/full/1_4_unit.log
+# time on two threads, summary in build/synth/logs/asap7/<unit>/full/1_4_unit.log,
+# then the largest structures of each and the connections between them
 SYNTH_UNITS := tn_arb tn_wd tn_fl tn_sch tn_csr tn_ing_port tn_egr_port tn_adm \
                tn_mcr tn_qm tn_egr tn_buf tn_ing
 FULL_FLOW    = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=2 TN_SIZE=full TN_UNIT=$(unit)
@@ -52,6 +53,8 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
 	$(foreach unit,$(SYNTH_UNITS),$(FULL_FLOW) synth && \
 	  $(FULL_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run &&) true
+	python3 syn/area_table.py $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/reports/asap7/$(unit)/full/synth_stat.txt)
+	python3 syn/port_budget.py $(BUILD)/synth
 
 # each unit synthesized and timed on its own at the small size, one at a time
 # on two threads, summary in build/units/logs/asap7/<unit>/small/1_4_unit.log
