@@ -14,6 +14,7 @@ def structures(stat):
     top = re.search(r"^=== (\S+) ===", text, re.MULTILINE)
     if top is None:
         raise SystemExit(f"{stat}: no module statistics")
+    top = top.group(1)
     groups = defaultdict(lambda: [0, 0])
     if "=== design hierarchy ===" not in text:
         total = CELLS.search(text)
@@ -28,12 +29,12 @@ def structures(stat):
         rows = [(int(row.group(2)), row.group(3).split("$")[0]) for row in rows if row]
         if not rows:
             raise SystemExit(f"{stat}: no cell counts")
-        total = rows[0][0]
+        total, top = rows[0]
         for cells, kind in rows[1:]:
             groups[kind][0] += cells
             groups[kind][1] += 1
     own = total - sum(cells for cells, _ in groups.values())
-    groups[f"{top.group(1)} own logic"] = [own, 1]
+    groups[f"{top} own logic"] = [own, 1]
     return total, sorted(groups.items(), key=lambda item: -item[1][0])
 
 
@@ -43,7 +44,7 @@ def registers(netlist):
         raise SystemExit(f"{netlist}: missing")
     counts = defaultdict(int)
     for name in re.findall(r"^\s*DFF\w+ \\?(\S+)", netlist.read_text(), re.MULTILINE):
-        counts[re.sub(r"(\[\d+\])?\$.*$", "", name)] += 1
+        counts[re.sub(r"\[\d+\]", "", name.split("$")[0])] += 1
     return sorted(counts.items(), key=lambda item: -item[1])
 
 
