@@ -56,7 +56,8 @@ def main():
         print(f"{stat.parent.parent.name} {total} cells")
         for kind, (cells, count) in ranked[:3]:
             print(f"  {kind} x{count} {cells} {100 * cells / total:.1f}%")
-        netlist = Path(str(stat.parent).replace("/reports/", "/results/")) / "1_2_yosys.v"
+        netlist = Path(*["results" if part == "reports" else part
+                         for part in stat.parent.parts]) / "1_2_yosys.v"
         for name, flops in registers(netlist)[:3]:
             print(f"  register {name} {flops} flops")
 
