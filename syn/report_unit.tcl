@@ -1,5 +1,17 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+# a unit with black boxes stops the flow's loader, so plain OpenSTA links it and
+# leaves the black boxes out of the counts
+set flow [expr {[info commands ord::get_db_block] ne ""}]
+if {$flow} {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 1_synth.odb 1_synth.sdc
+} else {
+  foreach lib $::env(LIB_FILES) {
+    read_liberty $lib
+  }
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+}
 
 # depth counts the cells a path passes through between its start and end points
 proc path_summary {label path_end} {
@@ -47,9 +59,27 @@ proc path_summary {label path_end} {
 set cells 0
 set flops 0
 set macros 0
+set area 0
 set macro_types [dict create]
-foreach inst [[ord::get_db_block] getInsts] {
-  set master [[$inst getMaster] getName]
+if {$flow} {
+  set masters {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    lappend masters [[$inst getMaster] getName]
+  }
+} else {
+  set masters {}
+  set black_boxes 0
+  foreach inst [get_cells -hierarchical * -filter "is_hierarchical==0"] {
+    set cell [get_property $inst liberty_cell]
+    if {$cell eq ""} {
+      incr black_boxes
+      continue
+    }
+    lappend masters [get_name $cell]
+    set area [expr {$area + [get_property $cell area]}]
+  }
+}
+foreach master $masters {
   incr cells
   if {[string match "DFF*" $master]} {
     incr flops
@@ -67,7 +97,12 @@ puts "macros $macros"
 dict for {master count} $macro_types {
   puts "macro $master $count"
 }
-report_design_area
+if {$flow} {
+  report_design_area
+} else {
+  puts "black boxes $black_boxes"
+  puts "Design area [format %.0f $area] um^2"
+}
 
 set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
 path_summary "worst path" $worst
