@@ -78,7 +78,7 @@ def egr_with_gate_ports():
     return [rest, netlist("tn_egr_port")]
 
 
-def run(toplevel, sources, test_module, testcase):
+def run(toplevel, sources, test_module, testcase, extra_env=None):
     """Build once per netlist under a lock, then run one testcase in its own folder."""
     build_dir = GATE / toplevel
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -90,7 +90,8 @@ def run(toplevel, sources, test_module, testcase):
                      always=False)
     results = runner.test(
         test_module=test_module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
-        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase)
+        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase,
+        extra_env=extra_env or {})
     total, failed = get_results(results)
     assert total > 0, "no test ran"
     assert failed == 0, f"{failed} of {total} tests failed"
@@ -114,4 +115,7 @@ def test_sch_gate(testcase):
 
 @pytest.mark.parametrize("testcase", EGR_TESTS)
 def test_egr_port_gate(testcase):
-    run("tn_egr", SOURCES["tn_egr"], "test_egr", testcase)
+    # the testbench reads the stream payload in every cycle, also while tvalid is low and
+    # the payload is unknown, so unknown bits read as random values, which a stuck unknown
+    # in a control signal would turn into a failed check
+    run("tn_egr", SOURCES["tn_egr"], "test_egr", testcase, {"COCOTB_RESOLVE_X": "random"})
