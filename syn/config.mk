@@ -36,6 +36,8 @@ ifeq ($(TN_SIZE),full)
 ifneq ($(TN_UNIT),)
 ifeq ($(filter $(TN_UNIT),$(TN_PORT_MODULES)),)
 export SYNTH_BLACKBOXES = $(TN_PORT_MODULES)
+# keep_hierarchy wants a cost for every module and has none for a black box
+export SYNTH_HIERARCHICAL = 0
 endif
 endif
 endif
