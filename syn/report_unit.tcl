@@ -8,7 +8,14 @@ if {$flow} {
   foreach lib $::env(LIB_FILES) {
     read_liberty $lib
   }
-  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  # OpenSTA reads no parameter overrides, which Yosys writes on black boxes
+  set stream [open $::env(RESULTS_DIR)/1_2_yosys.v]
+  set netlist [regsub -all {#\(\n.*?\n  \)} [read $stream] ""]
+  close $stream
+  set stream [open $::env(RESULTS_DIR)/1_2_yosys_sta.v w]
+  puts -nonewline $stream $netlist
+  close $stream
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys_sta.v
   link_design $::env(DESIGN_NAME)
   read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 }
@@ -71,7 +78,7 @@ if {$flow} {
   set black_boxes 0
   foreach inst [get_cells -hierarchical * -filter "is_hierarchical==0"] {
     set cell [get_property $inst liberty_cell]
-    if {$cell eq ""} {
+    if {$cell eq "" || $cell eq "NULL"} {
       incr black_boxes
       continue
     }
