@@ -48,10 +48,10 @@ def main():
     widths = [max(len(str(cell)) for cell in column) for column in zip(header, *rows)]
     rule = " ".join("=" * width for width in widths)
     print(rule)
-    print(" ".join(title.ljust(width) for title, width in zip(header, widths)))
+    print(" ".join(title.ljust(width) for title, width in zip(header, widths)).rstrip())
     print(rule)
     for row in rows:
-        print(" ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
+        print(" ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
     print(rule)
 
 
