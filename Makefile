@@ -10,7 +10,7 @@ BUILD     := build
 JOBS      ?= $(shell nproc)
 ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check lint test measure coverage elab formal mutants synth synth-units pnr clean
+.PHONY: all check lint test measure coverage elab formal mutants synth synth-units pnr gate clean
 
 all: lint test elab
 
@@ -59,28 +59,56 @@ formal:
 mutants:
 	MUTANT_JOBS=$(JOBS) python3 dv/mutants/run_mutants.py
 
+# every unit mapped and timed on its own at full size, smallest first, one at a
+# time on two threads, summary in build/synth/logs/asap7/<unit>/full/1_4_unit.log,
+# then the largest structures of each and the connections between them
+SYNTH_UNITS := tn_arb tn_wd tn_fl tn_sch tn_csr tn_ing_port tn_egr_port tn_adm \
+               tn_mcr tn_qm tn_egr tn_buf tn_ing
+FULL_FLOW    = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=2 TN_SIZE=full TN_UNIT=$(unit)
+UNIT_REPORT  = RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run
+
+# the flow cannot load a netlist with black boxes, so tn_ing and tn_egr stop
+# after Yosys and are timed by OpenSTA alone
+BOXED_UNITS := tn_ing tn_egr
+FULL_STEPS   = $(if $(filter $(unit),$(BOXED_UNITS)), \
+  $(FULL_FLOW) $(CURDIR)/$(BUILD)/synth/results/asap7/$(unit)/full/1_2_yosys.v && \
+  $(FULL_FLOW) OPENROAD_CMD="sta -exit" $(UNIT_REPORT), \
+  $(FULL_FLOW) synth && $(FULL_FLOW) $(UNIT_REPORT))
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
-	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
-	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl RUN_LOG_NAME_STEM=1_3_timing run
+	$(foreach unit,$(SYNTH_UNITS),$(FULL_STEPS) &&) true
+	python3 syn/area_table.py $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/reports/asap7/$(unit)/full/synth_stat.txt)
+	python3 syn/port_budget.py $(BUILD)/synth
 
 # each unit synthesized and timed on its own at the small size, one at a time
 # on two threads, summary in build/units/logs/asap7/<unit>/small/1_4_unit.log
 UNITS     := tn_arb tn_wd tn_fl tn_sch tn_mcr tn_csr tn_ing tn_adm tn_buf tn_egr tn_qm
-UNIT_FLOW  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_UNIT=$(unit)
+UNIT_FLOW  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_SIZE=small TN_UNIT=$(unit)
 
 synth-units:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
 	$(foreach unit,$(UNITS),$(UNIT_FLOW) synth && \
 	  $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run &&) true
 
-# every partition laid out on its own to global route at the small size,
-# PARTITIONS=<module> runs one, the top assembly is not set up (syn/README)
-PARTITIONS ?= tn_ing_port tn_egr_port tn_fl tn_sch tn_egr_rel
+# every partition laid out on its own through detailed route at the small size,
+# PARTITIONS=<module> runs one, the table is printed from the reports of all
+PARTITIONS ?= tn_fl tn_sch tn_egr_port tn_ing_port tn_wd tn_arb tn_egr_rel
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
-	$(foreach unit,$(PARTITIONS),$(UNIT_FLOW) grt &&) true
+	$(foreach unit,$(PARTITIONS),$(UNIT_FLOW) route && \
+	  $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report_route.tcl RUN_LOG_NAME_STEM=5_4_layout run &&) true
+	python3 syn/pnr_table.py $(BUILD)/units $(PARTITIONS)
+
+# unit tests on the small netlists of tn_sch and tn_egr_port in Icarus Verilog,
+# tn_egr_port inside a generic netlist of the rest of tn_egr
+GATE_UNITS := tn_sch tn_egr_port
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	$(foreach unit,$(GATE_UNITS),$(UNIT_FLOW) synth &&) true
+	python3 -m pytest -q -n 2 dv/gate/run_gate.py
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,24 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+# a unit with black boxes stops the flow's loader, so plain OpenSTA links it and
+# leaves the black boxes out of the counts
+set flow [expr {[info commands ord::get_db_block] ne ""}]
+if {$flow} {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 1_synth.odb 1_synth.sdc
+} else {
+  foreach lib $::env(LIB_FILES) {
+    read_liberty $lib
+  }
+  # OpenSTA reads no parameter overrides, which Yosys writes on black boxes
+  set stream [open $::env(RESULTS_DIR)/1_2_yosys.v]
+  set netlist [regsub -all {#\(\n.*?\n  \)} [read $stream] ""]
+  close $stream
+  set stream [open $::env(RESULTS_DIR)/1_2_yosys_sta.v w]
+  puts -nonewline $stream $netlist
+  close $stream
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys_sta.v
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+}
 
 # depth counts the cells a path passes through between its start and end points
 proc path_summary {label path_end} {
@@ -26,19 +45,55 @@ proc path_summary {label path_end} {
   puts "$label start [get_full_name $start_pin]"
   puts "$label end [get_full_name [get_property $path_end endpoint]]"
   puts "$label depth $depth"
+
+  # an unbuffered net of high fanout shows as one slow stage
+  set points [get_property $path_end points]
+  set previous [get_property [lindex $points 0] arrival]
+  set stage 0
+  set stage_pin [get_property [lindex $points 0] pin]
+  foreach point [lrange $points 1 end] {
+    set arrival [get_property $point arrival]
+    if {$arrival - $previous > $stage} {
+      set stage [expr {$arrival - $previous}]
+      set stage_pin [get_property $point pin]
+    }
+    set previous $arrival
+  }
+  set loads [get_pins -quiet -of_objects [get_nets -of_objects $stage_pin] -filter "direction==input"]
+  puts "$label slowest stage (ps) [format %.0f $stage] fanout [llength $loads]"
 }
 
 set cells 0
 set flops 0
 set macros 0
-foreach inst [[ord::get_db_block] getInsts] {
-  set master [[$inst getMaster] getName]
+set area 0
+set macro_types [dict create]
+if {$flow} {
+  set masters {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    lappend masters [[$inst getMaster] getName]
+  }
+} else {
+  set masters {}
+  set black_boxes 0
+  foreach inst [get_cells -hierarchical * -filter "is_hierarchical==0"] {
+    set cell [get_property $inst liberty_cell]
+    if {$cell eq "" || $cell eq "NULL"} {
+      incr black_boxes
+      continue
+    }
+    lappend masters [get_name $cell]
+    set area [expr {$area + [get_property $cell area]}]
+  }
+}
+foreach master $masters {
   incr cells
   if {[string match "DFF*" $master]} {
     incr flops
   }
   if {[string match "fake*" $master]} {
     incr macros
+    dict incr macro_types $master
   }
 }
 
@@ -46,7 +101,15 @@ puts "unit $::env(DESIGN_NAME)"
 puts "cells $cells"
 puts "flops $flops"
 puts "macros $macros"
-report_design_area
+dict for {master count} $macro_types {
+  puts "macro $master $count"
+}
+if {$flow} {
+  report_design_area
+} else {
+  puts "black boxes $black_boxes"
+  puts "Design area [format %.0f $area] um^2"
+}
 
 set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
 path_summary "worst path" $worst
@@ -57,3 +120,22 @@ set internal [lindex [find_timing_paths -path_delay max -group_path_count 1 \
 path_summary "internal path" $internal
 
 report_checks -path_delay max -fields {fanout} -digits 0
+
+# worst slack of every port bus, for the budgets between units
+set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
+set port_slack [dict create]
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+  set slack [get_property $port slack_max]
+  if {$slack eq "INF" || $slack eq ""} {
+    continue
+  }
+  set key "$name [get_property $port direction]"
+  if {![dict exists $port_slack $key] || $slack < [dict get $port_slack $key]} {
+    dict set port_slack $key $slack
+  }
+}
+dict for {key slack} $port_slack {
+  puts $port_file "$key [format %.0f $slack]"
+}
+close $port_file
