@@ -95,7 +95,8 @@ module tn_fl_formal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) handed_out_r <= '0;
-    else handed_out_r <= handed_out_r + COUNT_W'(i_alloc_take[0]) + COUNT_W'(i_alloc_take[1])
+    else
+      handed_out_r <= handed_out_r + COUNT_W'(i_alloc_take[0]) + COUNT_W'(i_alloc_take[1])
         - COUNT_W'(i_free[0].valid) - COUNT_W'(i_free[1].valid);
   end
 
@@ -141,8 +142,19 @@ module tn_fl_formal
     end
   end
 
+  // cells handed out, summed over the banks
+  logic [COUNT_W-1:0] out_total;
+
   always_comb begin
-    if (started_r && i_rst_n) assert (o_free_count + handed_out_r == COUNT_W'(NUM_CELLS));
+    out_total = '0;
+    for (int b = 0; b < NUM_BANKS; b++) out_total = out_total + COUNT_W'(out_r[b]);
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (handed_out_r == out_total);
+      assert (o_free_count + handed_out_r == COUNT_W'(NUM_CELLS));
+    end
   end
 
   // copies of the watched cell held in its bank
