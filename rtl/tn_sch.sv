@@ -180,7 +180,8 @@ module tn_sch
         q = Q_W'(p * NUM_CLASSES + c);
         drain[q] = flush_r[p] || wd_drop_r[q];
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
-        waiting[q] = !drain[q] && ((max_on_r[q] && q_busy_r[q]) || (port_on_r[p] && p_busy_r[p]));
+        waiting[q] = !drain[q] && ((max_on_r[q] && (q_busy_r[q] || selected_last[q]))
+            || (port_on_r[p] && p_busy_r[p]));
         eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
@@ -289,8 +290,9 @@ module tn_sch
 
   // credits, class pointers and charges in flight
   // A selection is counted in flight from the cycle after it shows on o_deq, which keeps the
-  // arbiter out of the flight counters. The busy bits, which the wait for a charge reads, take
-  // it at once, and are registered so that no decode of sel_r lies ahead of the arbiter.
+  // arbiter out of the flight counters. The port busy bit takes the grant at once. The queue
+  // busy bit takes it from sel_r one cycle later, and the wait for a charge covers that cycle
+  // with selected_last, so no decode of the grant reaches the 128 queue bits.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p] - CREDIT_W'(granted[p]) + CREDIT_W'(i_desc_taken[p]);
@@ -315,13 +317,7 @@ module tn_sch
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) q_busy_nxt[q] = q_flight_nxt[q] != '0;
-    for (int p = 0; p < NUM_PORTS; p++) p_busy_nxt[p] = p_flight_nxt[p] != '0;
-    for (int k = 0; k < 2; k++) begin
-      if (sel_nxt[k].valid) begin
-        q_busy_nxt[sel_nxt[k].qid[Q_W-1:0]] = 1'b1;
-        p_busy_nxt[sel_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
-      end
-    end
+    for (int p = 0; p < NUM_PORTS; p++) p_busy_nxt[p] = (p_flight_nxt[p] != '0) || granted[p];
   end
 
   // deficits

@@ -24,6 +24,7 @@ module tn_sch_bucket
   logic                     carry_r;
   logic                     carry_nxt;
   logic                     enabled;
+  logic                     enabled_r;
   sum_t                     refill;
   sum_t                     charge;
   token_t                   sum;
@@ -51,18 +52,22 @@ module tn_sch_bucket
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tokens_r <= '0;
-      frac_r   <= '0;
-      carry_r  <= 1'b0;
+      tokens_r  <= '0;
+      frac_r    <= '0;
+      carry_r   <= 1'b0;
+      enabled_r <= 1'b0;
     end else begin
-      tokens_r <= tokens_nxt;
-      frac_r   <= enabled ? frac_nxt : '0;
-      carry_r  <= enabled && carry_nxt;
+      tokens_r  <= tokens_nxt;
+      frac_r    <= enabled ? frac_nxt : '0;
+      carry_r   <= enabled && carry_nxt;
+      enabled_r <= enabled;
     end
   end
 
-  assign o_credit = enabled && (tokens_r > 0);
-  assign o_debt   = enabled && tokens_r[TOKEN_W-1];
+  // The outputs read the enable from a register, which keeps the rate compare out of the
+  // path through the arbiter. A rate written to zero ends a debt one cycle late.
+  assign o_credit = enabled_r && (tokens_r > 0);
+  assign o_debt   = enabled_r && tokens_r[TOKEN_W-1];
 
   a_debt_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
