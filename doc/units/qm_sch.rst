@@ -197,7 +197,11 @@ upper four bits of the rate and the charge. No token is lost to rounding. The
 new count and the test against the burst are formed as two separate sums of
 the same terms (count, refill and charge, and the same less the burst), so
 the burst compare does not wait for the count. A bucket whose rate is zero
-is held at its burst. There are two buckets per queue and one per port.
+is held at its burst. The credit and debt outputs read whether the bucket is
+on from a register, so the rate compare is kept out of the path into the
+arbiter. A rate written to zero therefore ends a debt, and a minimum
+shaper's credit, one cycle after the commit. There are two buckets per queue
+and one per port.
 
 A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
 ``ret_r``, carrying whether it was made in the minimum tier and whether the
@@ -214,12 +218,16 @@ bucket.
 The charge is seen four cycles after the grant, so a 2-bit count of
 selections in flight is kept per queue and per port. A selection is added to
 the count from ``sel_r``, one cycle after the grant, which keeps the arbiter
-out of the count's update. A registered busy bit per queue and per port is
-set by the grant itself and held while the count is not zero. While the busy
-bit is set, a queue with a maximum shaper, or any queue of a port with a
-port shaper, is not eligible. Whether a shaper is on is read from a register
-as well, so no configuration input and no decode of ``sel_r`` lies ahead of
-the arbiter. A shaper that a commit turns on is therefore seen by this wait
+out of the count's update. A registered busy bit per port is set by the
+grant itself and held while the count is not zero. The busy bit per queue is
+registered from the count alone, so it is set one cycle after the grant, and
+in that cycle the queue is covered by the ``sel_r`` decode that also keeps it
+from being selected twice. A queue is busy while either term is set, which
+gives the same bit as a grant-set register without a decode of the grant
+ahead of the 128 queue flops. While a busy bit is set, a queue with a
+maximum shaper, or any queue of a port with a port shaper, is not eligible.
+Whether a shaper is on is read from a register as well, so no configuration
+input lies ahead of the arbiter. A shaper that a commit turns on is therefore seen by this wait
 one cycle late, while its bucket already starts from a full burst. With the
 burst the specification asks for, one more selection in that cycle cannot
 take the bucket below the bound that its assertion checks. The request formed in the cycle of a grant is
