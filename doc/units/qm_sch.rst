@@ -352,16 +352,15 @@ minimum rate error, 15% under a full queue  0.0021 (limit 0.01)
 shapers together (port, capped, guaranteed) 0.6000, 0.1993 to 0.2009,
                                             0.1497 to 0.1503 of line rate
 most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
-``tn_sch`` setup slack, slow corner, 16     -171 ps from ``i_port_shaper``,
-ports and 8 classes, before placement       +296 ps register to register
-                                            (target +300 ps, not met)
+``tn_sch`` setup slack, slow corner, 16     +324 ps, register to register
+ports and 8 classes, before placement       (target +300 ps)
 =========================================== ===============================
 
 The slack was measured with the flow's synthesis and ``syn/report_unit.tcl``
 on ``tn_sch`` alone, as ``make synth-units UNITS=tn_sch TN_SIZE=full`` runs
-them. The worst path runs from the rate of a port shaper through the
-bucket's enable, the debt output, the request offer and ``tn_arb`` into a
-busy bit. The register-to-register worst starts at ``flush_r``.
+them. The worst path, 56 cells deep, starts at ``sel_r`` and runs through
+the selected-last decode, the request offer and ``tn_arb`` into ``sel_r``.
+No path from an input is worse.
 
 The mutants of ``tn_sch`` in ``dv/mutants/mutants.tsv`` (rows 21 to 23) were
 moved to the new lines and each is killed by the test named in its row.
