@@ -281,9 +281,25 @@ or in the specification.
        through the arbiter into the flight counts, and tn_adm's profile
        select drives about 270 loads into the doom registers.
      - high
-     - Flight counts are taken from the registered selection, the busy and
-       shaper-on bits are registered, and the ingress profile and its
-       thresholds are registered per (port, group).
-     - ``make synth`` (see the known issues for the remaining tn_sch
-       figure); ``dv/unit/test_sch.py``; ``dv/unit/test_adm.py``
-       (``test_commit_collision``)
+     - Flight counts and busy bits are taken from the registered selection,
+       the shaper-on bits and the bucket enable are registered, and the
+       ingress profile and its thresholds are registered per (port, group).
+     - ``make synth-units UNITS=tn_sch TN_SIZE=full`` (+324 ps);
+       ``dv/unit/test_sch.py``; ``dv/top/test_shaping.py``;
+       ``dv/unit/test_adm.py`` (``test_commit_collision``)
+   * - 9
+     - The free-count conservation property added to the ``tn_fl`` proof
+       does not close by induction in 40 minutes, so ``make formal`` cannot
+       decide it.
+     - medium
+     - A strengthening assertion equates the handed-out count with the sum
+       of the per-bank handed-out counts.
+     - ``make formal`` (``tn_fl``, k-induction)
+   * - 10
+     - ``make check`` needs about 83 minutes of two-core time, and CI allows
+       120 minutes on what may be a two-core machine.
+     - high
+     - Models are compiled at -O1 with ccache for the Verilator runtime, the
+       fixed-size 16-port sweeps moved to ``make measure``, coverage and
+       tests are one run, and mutants are checked for a build with slang.
+     - ``make check`` (see the known issues for the time)
