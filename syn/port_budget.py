@@ -78,14 +78,17 @@ def main():
     top = top_netlist(work)
     slacks = {unit: port_slacks(work, unit) for unit in UNITS}
     missing = sorted(unit for unit, table in slacks.items() if table is None)
-    rows, unchecked = [], set()
+    rows, unchecked, untimed = [], set(), []
     for (d_inst, d_unit, d_port), (s_inst, s_unit, s_port) in connections(top):
         if slacks[d_unit] is None or slacks[s_unit] is None:
             unchecked.add((d_inst, d_port, s_inst, s_port))
             continue
         out_slack = slacks[d_unit].get(d_port)
         in_slack = slacks[s_unit].get(s_port)
+        # a port with no timed path, such as one that enters a black box or is
+        # driven by a constant, leaves its connection unchecked
         if out_slack is None or in_slack is None:
+            untimed.append(f"{d_inst}.{d_port} -> {s_inst}.{s_port}")
             continue
         # the driver's output arrives at PERIOD - IO_DELAY - out_slack, the receiver
         # meets timing for an arrival up to IO_DELAY + in_slack
@@ -97,11 +100,13 @@ def main():
     for slack, driver, sink, arrival, required in rows:
         print(f"{slack:>6} {arrival:>7} {required:>8}  {driver} -> {sink}")
     print(f"checked {len(rows)} connections, {len([r for r in rows if r[0] < 0])} failing")
+    for connection in sorted(untimed):
+        print(f"not timed: {connection}, a port without a timed path in its unit")
     if missing:
         print(f"not checked: {len(unchecked)} connections of {', '.join(missing)}, "
               "whose unit timing did not finish")
         sys.exit(1)
-    if rows and rows[0][0] < 0:
+    if untimed or (rows and rows[0][0] < 0):
         sys.exit(1)
 
 
