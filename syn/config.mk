@@ -34,7 +34,7 @@ endif
 TN_PORT_MODULES = tn_ing_port tn_egr_port
 ifeq ($(TN_SIZE),full)
 ifneq ($(TN_UNIT),)
-ifeq ($(filter $(TN_UNIT),$(TN_PORT_MODULES)),)
+ifneq ($(filter $(TN_UNIT),tn_ing tn_egr),)
 export SYNTH_BLACKBOXES = $(TN_PORT_MODULES)
 # keep_hierarchy wants a cost for every module and has none for a black box
 export SYNTH_HIERARCHICAL = 0
