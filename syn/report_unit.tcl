@@ -122,20 +122,24 @@ path_summary "internal path" $internal
 report_checks -path_delay max -fields {fanout} -digits 0
 
 # worst slack of every port bus, for the budgets between units
+# The slack property of a port bit with no timed path (an unused input bit) reads
+# as minus the input delay rather than infinite, so each bus takes the slack of
+# its worst path and a bus with no path is left out.
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
-set port_slack [dict create]
+set buses [dict create]
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
-  set slack [get_property $port slack_max]
-  if {$slack eq "INF" || $slack eq ""} {
+  dict lappend buses "$name [get_property $port direction]" $port
+}
+dict for {key ports} $buses {
+  if {[lindex $key 1] eq "input"} {
+    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -from $ports] 0]
+  } else {
+    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -to $ports] 0]
+  }
+  if {$path_end eq ""} {
     continue
   }
-  set key "$name [get_property $port direction]"
-  if {![dict exists $port_slack $key] || $slack < [dict get $port_slack $key]} {
-    dict set port_slack $key $slack
-  }
-}
-dict for {key slack} $port_slack {
-  puts $port_file "$key [format %.0f $slack]"
+  puts $port_file "$key [format %.0f [get_property $path_end slack]]"
 }
 close $port_file
