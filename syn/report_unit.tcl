@@ -122,9 +122,9 @@ path_summary "internal path" $internal
 report_checks -path_delay max -fields {fanout} -digits 0
 
 # worst slack of every port bus, for the budgets between units
-# The slack property of a port bit with no timed path (an unused input bit) reads
-# as minus the input delay rather than infinite, so each bus takes the slack of
-# its worst path and a bus with no path is left out.
+# An input bit with no timed path (an unused bit) reads as minus its input delay
+# rather than infinite. The negative bits of an input bus are therefore timed
+# again with one path search, and left out when no path starts at them.
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
 set buses [dict create]
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
@@ -132,14 +132,27 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   dict lappend buses "$name [get_property $port direction]" $port
 }
 dict for {key ports} $buses {
-  if {[lindex $key 1] eq "input"} {
-    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -from $ports] 0]
-  } else {
-    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -to $ports] 0]
+  set worst ""
+  set negative {}
+  foreach port $ports {
+    set slack [get_property $port slack_max]
+    if {$slack eq "INF" || $slack eq ""} {
+      continue
+    }
+    if {$slack < 0 && [lindex $key 1] eq "input"} {
+      lappend negative $port
+    } elseif {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
   }
-  if {$path_end eq ""} {
-    continue
+  if {$negative ne ""} {
+    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -from $negative] 0]
+    if {$path_end ne ""} {
+      set worst [get_property $path_end slack]
+    }
   }
-  puts $port_file "$key [format %.0f [get_property $path_end slack]]"
+  if {$worst ne ""} {
+    puts $port_file "$key [format %.0f $worst]"
+  }
 }
 close $port_file
