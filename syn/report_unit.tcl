@@ -123,8 +123,10 @@ report_checks -path_delay max -fields {fanout} -digits 0
 
 # worst slack of every port bus, for the budgets between units
 # An input bit with no timed path (an unused bit) reads as minus its input delay
-# rather than infinite. The negative bits of an input bus are therefore timed
-# again with one path search, and left out when no path starts at them.
+# rather than infinite. Bits at that value are timed again with one path search
+# per bus, and left out when no path starts at them. The input delay is 20% of
+# the period, as in constraint.sdc.
+set io_delay [expr {0.2 * [get_property [lindex [all_clocks] 0] period]}]
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
 set buses [dict create]
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
@@ -139,7 +141,7 @@ dict for {key ports} $buses {
     if {$slack eq "INF" || $slack eq ""} {
       continue
     }
-    if {$slack < 0 && [lindex $key 1] eq "input"} {
+    if {abs($slack + $io_delay) < 1 && [lindex $key 1] eq "input"} {
       lappend negative $port
     } elseif {$worst eq "" || $slack < $worst} {
       set worst $slack
@@ -148,7 +150,10 @@ dict for {key ports} $buses {
   if {$negative ne ""} {
     set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -from $negative] 0]
     if {$path_end ne ""} {
-      set worst [get_property $path_end slack]
+      set slack [get_property $path_end slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
     }
   }
   if {$worst ne ""} {
