@@ -122,20 +122,42 @@ path_summary "internal path" $internal
 report_checks -path_delay max -fields {fanout} -digits 0
 
 # worst slack of every port bus, for the budgets between units
+# An input bit with no timed path (an unused bit) reads as minus its input delay
+# rather than infinite. Bits at that value are timed again with one path search
+# per bus, and left out when no path starts at them. The input delay is 20% of
+# the period, as in constraint.sdc.
+set io_delay [expr {0.2 * [get_property [lindex [all_clocks] 0] period]}]
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
-set port_slack [dict create]
+set buses [dict create]
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
-  set slack [get_property $port slack_max]
-  if {$slack eq "INF" || $slack eq ""} {
-    continue
-  }
-  set key "$name [get_property $port direction]"
-  if {![dict exists $port_slack $key] || $slack < [dict get $port_slack $key]} {
-    dict set port_slack $key $slack
-  }
+  dict lappend buses "$name [get_property $port direction]" $port
 }
-dict for {key slack} $port_slack {
-  puts $port_file "$key [format %.0f $slack]"
+dict for {key ports} $buses {
+  set worst ""
+  set negative {}
+  foreach port $ports {
+    set slack [get_property $port slack_max]
+    if {$slack eq "INF" || $slack eq ""} {
+      continue
+    }
+    if {abs($slack + $io_delay) < 1 && [lindex $key 1] eq "input"} {
+      lappend negative $port
+    } elseif {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$negative ne ""} {
+    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -from $negative] 0]
+    if {$path_end ne ""} {
+      set slack [get_property $path_end slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+  }
+  if {$worst ne ""} {
+    puts $port_file "$key [format %.0f $worst]"
+  }
 }
 close $port_file
