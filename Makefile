@@ -47,6 +47,7 @@ coverage:
 	rm -rf $(BUILD)/coverage/data
 	TN_COVERAGE=1 TN_COVERAGE_TOGGLE=$(COVERAGE_TOGGLE) $(PYTEST) -m "not measure" dv
 	python3 dv/coverage/report.py
+	python3 dv/top/cover_points.py $(BUILD)/coverage
 
 elab:
 	mkdir -p $(BUILD)/elab
