@@ -62,7 +62,13 @@ read back and sent on 64-bit AXI4-Stream egress ports with an ECN mark bit.
   action, recovery time, counter and interrupts.
 - Egress with two reads in flight per packet and no gap inside a packet,
   inline frees, shared copies that only update their reference count, a
-  multi-chain release engine and port flush.
+  multi-chain release engine with a reserved free slot in every four cycles,
+  finished copies served two per cycle in rotating priority, and port flush.
+- Detected errors in six units (accounting counts, free lists, link queues,
+  descriptor lists, pending queue and reference counts, returns with no
+  owner) reported in a sticky `ERROR_STATUS` with an interrupt.
+- RAM wrappers that never depend on the word read in the cycle it is
+  written, with simulation models that return a poison word if it happens.
 - APB4 registers with shadow configuration applied by a commit, the group
   table behind a staging register and commands, saturating drop, mark and
   watermark counters, eight interrupt sources, and the C header
@@ -82,32 +88,51 @@ make check
 ```
 
 It runs `lint` (Verilator `-Wall` and slang at both parameter ends, and a
-compile check of the C header), `test` (cocotb unit and top-level tests on
-Verilator through pytest), `elab` (Yosys reads the whole design at both ends
-and fails on latches, loops, undriven or multiply driven nets), `formal`
-(SymbiYosys proofs) and `mutants` (the drawn one-line faults of
-`dv/mutants/mutants.tsv`, each run against the testcase that kills it).
-Python packages are listed in `dv/requirements.txt`. `make synth`,
-`make synth-units` and `make pnr` run the OpenROAD flow on ASAP7 and need
-`FLOW_HOME`; they are outside `make check` (see `syn/README`).
+compile check of the C header), then `elab` (Yosys reads the whole design at
+both ends and fails on latches, loops, undriven or multiply driven nets),
+`coverage` and `formal` side by side, then `mutants`. `coverage` runs the
+tests of `make test` (cocotb unit and top-level tests on Verilator through
+pytest) with line and branch coverage on and prints the per-unit report of
+`dv/coverage/report.py` and the top-level cover points of
+`dv/top/cover_points.py`. `formal` runs the SymbiYosys proofs and `mutants`
+runs each drawn one-line fault of `dv/mutants/mutants.tsv` against the
+testcase that kills it. Python packages are listed in `dv/requirements.txt`,
+and `.ci/run` installs them and ccache.
+
+Outside `make check`:
+
+| target | what it runs |
+|---|---|
+| `make test` | the tests alone, without coverage |
+| `make measure` | the full-length measurement runs left out of `make test`: `test_uniform_full` at 64, 65, 128, 129, 256, 1,518 and 9,216 bytes (`make test` keeps the random mix at 16 ports and the whole 4-port sweep) |
+| `make coverage COVERAGE_TOGGLE=1` | the coverage run with toggle coverage of signals up to 8 bits, which adds about a fifth to simulation time and is reported, not gated |
+| `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) |
+| `make synth-units` | the same at the small size |
+| `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` |
+| `make gate` | unit tests of the `tn_sch` and `tn_egr_port` netlists in Icarus Verilog, started from X |
+
+The flow targets need `FLOW_HOME` to name the flow folder of
+OpenROAD-flow-scripts.
 
 ## Measured results
 
-Each figure below names the test that measured it: tests under `dv/` run in
-`make test`, proofs in `make formal`, mutants in `make mutants`. The figures
-are from one run of the whole suite on the final design, before the last
-change to `tn_qm` (its held counts, a timing fix), after which the `tn_qm`
-unit test, the smoke tests, mutant rows 19 and 20 and the lint and
-elaboration checks were run again.
+Each figure below names the make target and the test that measured it. The
+figures of `make test` come from the coverage run of `make check` on the
+final RTL (`make coverage` runs the tests of `make test`), in which 184 of
+188 tests passed. The four that failed were the `tn_fl` unit test at its four
+sizes, where a harness assertion fired on the fault that a new testcase
+injects on purpose. The harness was fixed, and that test and the `tn_fl`
+proof were run again and pass.
 
 Uniform unicast at 25GbE line rate on every port (20 bytes of preamble and
 gap per packet), uniform destinations, 20,000-cycle window after a
 2,000-cycle warm-up. The ratio is the window's delivered bytes over those of
-an ideal output-queued switch fed the same arrivals; the target is at least
-0.995. Every offered byte left after the drain in every run
-(`dv/top/test_top.py`, `test_uniform_small` and `test_uniform_full`).
+an ideal output-queued switch fed the same arrivals, and the target is at
+least 0.995. Every offered byte left after the drain in every run
+(`dv/top/test_top.py`, `test_uniform_small` in `make test`, `test_uniform_full`
+in `make measure` for the fixed sizes and in `make test` for the mix).
 
-| packet size (bytes) | 4 ports, 4,096 cells | 16 ports, 32,768 cells |
+| packet size (bytes) | 4 ports, 4,096 cells (`make test`) | 16 ports, 32,768 cells (`make measure`) |
 |---|---|---|
 | 64 | 0.9997 | 1.0000 |
 | 65 | 1.0000 | 0.9999 |
@@ -116,151 +141,230 @@ an ideal output-queued switch fed the same arrivals; the target is at least
 | 256 | 0.9998 | 1.0001 |
 | 1,518 | 0.9997 | 0.9999 |
 | 9,216 | 1.0001 | 0.9996 |
-| random mix | 1.0000 | 0.9991 |
+| random mix | 1.0000 | 0.9991 (`make test`) |
 
-| measurement | target | result | test |
+| measurement | target | result | make target, test |
 |---|---|---|---|
-| four ports incast onto one, lossy and lossless classes, 16 ports | other ports at least 99% of offered, lossless loses nothing | passes; the test requires at least 0.99 of the ideal switch on every other port and no lossless drop | `dv/top/test_admission.py`, `test_hot_spot_incast` |
-| 16-port lossy overload, 1,518-byte frames, 80% to port 0 | other ports at least 99% of offered | passes at both parameter ends; the test requires 0.99 of offered on every other port | `dv/top/test_overload.py`, `test_lossy_overload` |
-| multicast mixed with unicast, Bernoulli arrivals, copy sets per output, constant fanout, broadcast | every admitted copy leaves once, in order per flow, counters as the model | passes at both parameter ends | `dv/top/test_mcast.py`, `mcast_random` |
-| lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells; at most 342 used, so 350 does not drop either (see known issues) | `dv/top/test_headroom.py` |
-| DWRR byte shares, backlogged queues, weights up to 1:16 across eight queues, 64 to 1,518 bytes, every 256 KB window | error at most 0.02 | worst error 0.0152; 0.0139 inside a 50% port shaper | `dv/unit/test_sch.py` |
-| maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | below 0.01% | `dv/unit/test_sch.py`; `dv/top/test_shaping.py` |
-| minimum rate of a low-priority queue under a saturating high-priority queue | error at most 1% | 5.0000 Gb/s for 5 Gb/s configured | `dv/top/test_shaping.py`, `min_guarantee` |
-| watchdog storm entry and restore | inside the window the specification gives | entry at 1,998 cycles (window 1,903 to 2,004), restore at 478 (403 to 504) | `dv/top/test_watchdog.py` |
-| XOFF after the counter update | at most 8 cycles | 1 cycle (static or descriptor threshold), 3 cycles (alpha threshold) | `dv/unit/test_adm.py`, `test_xoff_latency_alpha` and `test_xoff_hysteresis` |
-| packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
-| egress gap, every port reading one bank | no gap inside a packet | no gap; longest read-grant wait 15 cycles | `dv/unit/test_egr.py`, `same_bank_reads`; `dv/top/test_egress_gap.py` |
-| flush of one port with a full backlog while the others run at line rate | other ports at least 99% of offered | at least 0.998 (4 ports) and 0.996 (16 ports) of the ideal switch; 1.95 and 1.13 cells discarded per cycle | `dv/top/test_flush.py` |
-| release of dropped chains | near two frees per cycle | 1.88 frees per cycle | `dv/unit/test_egr.py`, `release_rate` |
-| replication | two copies per cycle | 6,400 broadcast copies in 3,205 cycles | `dv/unit/test_mcr.py` |
-| initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `dv/top/test_reset.py` |
-| write grant bound (16 requesters, 2 grants) | stated bound | 8 cycles, proven unbounded by induction | `make formal`, `tn_arb_n16` |
-| read grant bound, data and link-only reads | stated bound | `NUM_PORTS` cycles for data, one cycle for link-only reads, proven at 4 and 16 ports | `make formal`, `tn_buf_grant_n4`, `tn_buf_grant_n16` |
-| link and skip write queues of `tn_buf` | no overflow | at most 16 and 32 entries, proven by induction | `make formal`, `tn_buf_link_n4`, `tn_buf_link_n16` |
-| no cell allocated twice | proof | proven by induction at 64 cells | `make formal`, `tn_fl` |
-| reference counts never underflow, count plus finished copies equals admitted copies | proof | bounded proof, 16 cycles from reset | `make formal`, `tn_mcr_ref` |
+| four ports incast onto one, lossy and lossless classes, 16 ports | other ports at least 99% of offered, lossless loses nothing | passes; the test requires at least 0.99 of the ideal switch on every other port and no lossless drop | `make test`, `dv/top/test_admission.py` (`test_hot_spot_incast`) |
+| 16-port lossy overload, 1,518-byte frames, 80% to port 0 | other ports at least 99% of offered | passes at both parameter ends; the test requires 0.99 of offered on every other port | `make test`, `dv/top/test_overload.py` (`test_lossy_overload`) |
+| default-alpha incast, 4 and 16 ports | other ports at least 99% of offered | worst other port 1.0000 of offered at 16 ports, hot queue watermark 14,832 cells against a bound of 14,931 | `make test`, `dv/top/test_profiles.py` (`test_default_alpha_incast`) |
+| multicast mixed with unicast, Bernoulli arrivals, copy sets per output, constant fanout, broadcast | every admitted copy leaves once, in order per flow, counters as the model | passes at both parameter ends | `make test`, `dv/top/test_mcast.py` (`mcast_random`) |
+| requirements' corner cases (paused and unpaused copies, group rewrite with copies pending, error flag after cells written, two admissions into the last free cell, flush beside shared copies) | as the model | passes | `make test`, `dv/top/test_corners.py` |
+| lossless incast of 129-byte frames, back to back at line rate, headroom at the formula (351 cells) | no drop | no drop, 231, 231 and 230 frames from three senders | `make test`, `dv/top/test_admission.py` (`test_lossless_incast_129`) |
+| lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells; at most 342 used, so 350 does not drop either (see known issues) | `make test`, `dv/top/test_headroom.py` |
+| DWRR byte shares, backlogged queues, weights up to 1:16 across eight queues, 64 to 1,518 bytes, every 256 KB window | error at most 0.02 | passes (the test requires 0.02) | `make test`, `dv/unit/test_sch.py` |
+| maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | below 0.01% | `make test`, `dv/unit/test_sch.py`, `dv/top/test_shaping.py` |
+| watchdog storm entry and restore | inside the window the specification gives | entry at 1,998 cycles (window 1,903 to 2,004), restore at 478 (403 to 504) | `make test`, `dv/top/test_watchdog.py` |
+| XOFF after the counter update | at most 8 cycles | 1 cycle (static or descriptor threshold), 3 cycles (alpha threshold) | `make test`, `dv/unit/test_adm.py` (`test_xoff_latency_alpha`, `test_xoff_hysteresis`) |
+| XOFF seen from the ports, every port completing cells at once | at most 28 cycles after the beat (specification, XOFF) | worst 19 cycles as sampled at 16 ports (129-byte frames), 7 at 4 ports | `make test`, `dv/top/test_contention.py` |
+| packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `make test`, `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
+| egress gap, every port reading one bank | no gap inside a packet | no gap | `make test`, `dv/unit/test_egr.py` (`same_bank_reads`), `dv/top/test_egress_gap.py` |
+| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9985, longest record wait 1 cycle (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
+| flush of one port with a full backlog while the others run at line rate | other ports at least 99% of offered | at least 0.9983 (4 ports) and 0.9959 (16 ports) of the ideal switch | `make test`, `dv/top/test_flush.py` |
+| release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
+| time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | at most 470 cycles against 600 | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
+| every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 and 16 ports | `make test`, `dv/top/test_errors.py` |
+| initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
 
-The whole suite (`make test`, 182 tests) passed in 34 minutes on eight
-shared cores, using 6,770 CPU-seconds. `make formal` (8 proofs) used 465
-CPU-seconds.
+Proofs (`make formal`, every proof passes):
 
-Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): of the 35 drawn
-one-line faults, 30 are killed by the named testcases of their unit tests, 3
-are proved equivalent with eqy (rows 1, 20 and 26), and 2 are waived as
-equivalent with the reason written in the table (rows 5 and 11). Each row
-names the cocotb testcase that kills it, so a mutant runs that testcase
-only. Row 20 (a reset value that is never seen) is proved with one eqy
-partition per net and the pdr engine in 7 to 12 minutes.
-
-Synthesis (`make synth-units`, each unit alone at the small end of the
-parameters, ASAP7 slow corner, 2,353 ps clock, ideal clock, no wires, ports
-at 20% of the period; the full table is in `syn/README`):
-
-| unit | cells | flops | worst setup slack (ps) |
+| proof | property | engine, depth | CPU s |
 |---|---|---|---|
-| tn_ing | 75,994 | 15,560 | +884 |
-| tn_arb | 125 | 4 | +1,075 |
-| tn_fl | 9,541 | 1,122 | +928 |
-| tn_buf | 246,128 | 25,475 | +906 |
-| tn_adm | 100,615 | 5,579 | +132 |
-| tn_mcr | 131,262 | 23,348 | +1,214 |
-| tn_qm | 147,436 | 17,465 | +1,091 |
-| tn_sch | 26,984 | 1,902 | +378 |
-| tn_wd | 4,371 | 592 | +1,387 |
-| tn_egr | 164,216 | 26,277 | +1,046 |
-| tn_csr | 53,512 | 9,332 | +1,311 |
+| `tn_arb_n4`, `tn_arb_n16` | write grant within 8 cycles (16 requesters, 2 grants) | smtbmc yices, k-induction | 1, 7 |
+| `tn_buf_grant_n4`, `tn_buf_grant_n16` | data read granted within `NUM_PORTS` cycles, link-only reads within one | abc pdr | 41, 73 |
+| `tn_buf_link_n4`, `tn_buf_link_n16` | link and skip write queues hold at most 16 and 32 entries | smtbmc yices, k-induction depth 3 | 0, 4 |
+| `tn_fl` | no cell allocated twice, free count plus cells handed out equals `NUM_CELLS` (64 cells) | smtbmc bitwuzla, k-induction depth 2 | 273 |
+| `tn_mcr_ref` | reference counts never underflow, count plus finished copies equals admitted copies (64 cells) | smtbmc bitwuzla, k-induction depth 1 | 11 |
+
+Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
+faults applied to a copy of the RTL): of the 89 drawn one-line
+faults, 75 are killed by the named testcases of their unit tests, 4 are
+proved equivalent with eqy (rows 1, 20, 26 and 36), 2 are waived as
+equivalent with the reason written in the table (rows 5 and 11), and 8 are
+open (see the known issues). Every unit has at least 5 rows, and `tn_adm`,
+`tn_mcr`, `tn_egr`, `tn_qm` and `tn_buf` have at least 10. Each row names the
+cocotb testcase that kills it, so a mutant runs that testcase only.
+
+Synthesis at full size (`make synth`, 16 ports, 32,768 cells, 8 classes,
+4,096 groups, each unit mapped on its own, ASAP7 WC corner, 2,353 ps clock,
+ideal clock, no wires, ports at 20% of the period; the full tables, the
+largest structures of each unit and the connection check are in
+`syn/README`):
+
+| unit | cells | flops | macros | worst setup slack (ps) | note |
+|---|---|---|---|---|---|
+| tn_arb | 715 | 16 | 0 | +304 | |
+| tn_wd | 46,930 | 4,624 | 0 | +1,430 | |
+| tn_fl | 20,975 | 1,477 | 64 regfile | -1,553 | +810 after buffering the write-mask net, before the RAM-collision change |
+| tn_sch | 239,045 | 14,888 | 0 | +324 | `make synth-units UNITS=tn_sch TN_SIZE=full` |
+| tn_csr | 264,785 | 43,890 | 0 | +965 | |
+| tn_ing_port | 16,803 | 3,322 | 0 | +972 | one of 16 |
+| tn_ing without its ports | 46,772 | 2,300 | 0 | +1,071 | |
+| tn_egr_port | 27,838 | 5,724 | 0 | +1,375 | one of 16, before the fairness change |
+| tn_egr without its ports | 88,156 | 3,798 | 0 | +826 | |
+| tn_mcr | 22,839 | 2,344 | 64 regfile | +99 | |
+| tn_qm | 517,601 | 34,518 | 576 regfile | -5,507 | -2,135 after buffering |
+| tn_buf | 527,220 | 27,678 | 512 ram, 192 regfile | -2,132 | write-mask fanout |
+| tn_adm | | | | | stopped after 60 minutes in abc |
+
+Layout (`make pnr`, small size, through detailed route): two of the
+planned partitions are routed.
+
+| partition | cells | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | wire (um) |
+|---|---|---|---|---|---|---|---|
+| tn_wd | 4,503 | 629 | 42% | +1,383 | +51 | 0 | 13,176 |
+| tn_arb | 138 | 15 | 49% | +1,036 | +80 | 0 | 315 |
+
+Gate level (`make gate`, Icarus Verilog with the ASAP7 cell models, from X):
+the `tn_sch` netlist passes `dwrr_shares`, `strict_priority`, `pause_bound`,
+`flush_ignores_pause` and `lone_queue`, and `tn_egr_port` inside a generic
+netlist of the rest of `tn_egr` passes `mixed_traffic`, `back_to_back`,
+`long_read_waits`, `release_rate`, `release_backpressure`, `flush_port` and
+`shared_copies`. Both leave reset with every control output known. The
+netlists are those of the release before the last `tn_sch` change.
+
+`make check` on the final RTL, on eight cores of the shared build machine:
+lint, elaboration, the coverage run and the proofs took 43 minutes and 183
+CPU-minutes. The coverage report gives every unit at least 93.5% of lines and
+95.7% of branches (`dv/coverage/report.py`), and 73 of the 76 top-level cover
+points are hit (`dv/top/cover_points.py`, the unhit points are in the known
+issues). `make measure` took 29 minutes on three cores.
 
 ## Known issues
 
 One list holds unbuilt features, missed targets, failing tests and
-weaknesses found by review, by the tests' authors or by reasoning.
+weaknesses found by review, by the tests' authors or by reasoning. Because
+of items 1 to 4 and 8 to 10 this build is not named release 1.0.
 
 Unbuilt or not run:
 
-1. `make coverage` does not exist yet, so line, branch and cover-point
-   coverage are unmeasured.
-2. Full-size synthesis (`make synth`) has not finished. A hierarchical run of
-   the previous release was still mapping units with abc after 2 hours 45
-   minutes (abc took about 100 minutes on `tn_adm` alone) and was stopped.
-   The timing figures of this release come from `make synth-units`, one unit
-   at a time at the small size, before wires. `tn_adm` (+132 ps, a profile
-   select with about 270 loads) and `tn_sch` (+378 ps) are close enough that
-   wire delay is likely to make them fail.
-3. `make pnr` has not been run past the floorplan of `tn_fl`. The
-   unit-by-unit partition is planned in `syn/README`, but six units are above
-   50,000 cells at the small size and must be split first, `tn_buf` has no
-   per-bank module and the four `tn_ing_port` instances differ by a
-   parameter, so neither can be laid out once and placed several times, and
-   the top assembly is not set up. Wire delay, hold and routing are
-   unchecked, and the gate-level test from X in Icarus has not been run.
-4. No unit drives the error inputs of `tn_csr` (`i_error` is tied to zero),
-   so `ERROR_STATUS` and the `ERROR` interrupt are never set.
-5. The `PENDING_FULL` interrupt and counter saturation are tested in the
-   register block's unit test only. A saturating 32-bit counter is out of
-   reach of a top-level run.
+1. Full-size synthesis (`make synth`) has figures for every unit but
+   `tn_adm`, which was still in abc after 60 minutes. The rows of `tn_fl`
+   and `tn_egr_port` describe the RTL before this release's last changes to
+   them.
+   The whole netlist of `tn_top` was not timed, and the connection check
+   between units (`syn/port_budget.py`) fails because connections remain
+   without a timed path on one side.
+2. `make pnr` has routed `tn_wd` and `tn_arb` only (no DRC error, setup and
+   hold met). `tn_fl` stopped at the one-hour limit in the first detailed
+   route pass with 1,401 violations open. `tn_sch`, `tn_egr_port`,
+   `tn_ing_port` and `tn_egr_rel` were not laid out, the units above 50,000
+   cells at the small size are not split into partitions, and the top
+   assembly is not set up.
+3. The gate-level runs (`make gate`) cover part of the unit tests: six
+   `tn_sch` and three `tn_egr_port` testcases were not run for time,
+   `update_collisions` reads a register that the netlist no longer has, and
+   the egress runs need `COCOTB_RESOLVE_X=random` because the testbench reads
+   the payload while `tvalid` is low. No top-level test has run on a netlist.
+4. `make check` is not shown to fit in 60 minutes on two cores. It was not
+   timed under `taskset -c 0,1`, because the machine was shared during the
+   work. On eight cores lint, elaboration, the coverage run and the proofs
+   used 183 CPU-minutes, so on two cores `make check` needs at least 92
+   minutes before the mutants. The 16-port top-level tests, the
+   default-alpha incast at 16 ports above all, take most of it.
+5. `tn_qm` descriptor conservation has no proof. A bounded check at 32 cells
+   reached 11 to 12 cycles in 5 CPU-minutes, short of the first reuse of a
+   freed slot, so conservation rests on simulation and the unit's own fault
+   checks (`ERR_QM`).
+6. Toggle coverage (signals of up to 8 bits) is reported by
+   `make coverage COVERAGE_TOGGLE=1` but is not gated and is left out of
+   `make check`.
+7. Three top-level cover points are unhit: the pending queue full for a
+   diverted lossy unicast packet, and for lossless unicast and multicast,
+   because no test fills the 1,024 entries with lossless traffic. Cover
+   points credit a congestion drop to a class of packet only when every copy
+   lost since the last drain has that class, and scheduler outcomes are
+   inferred from the waiting classes and the active settings, not read from
+   the scheduler.
 
 Missed targets and failing checks:
 
-6. The headroom formula is not tight. With a line-rate partner sending
-   129-byte frames, a lossless group used at most 342 cells of the formula's
-   351, so a headroom of 350 cells (one below the formula) drops nothing, and
-   the first drops appear at 339 (`dv/top/test_headroom.py`). The formula is
-   safe but about 9 cells generous, and the design review's claim that one
-   cell less may drop does not hold.
-7. `make check` is not shown to fit in 60 minutes on two cores. It was not
-   run on a two-core machine; its parts used about 6,800 CPU-seconds for
-   `make test`, 2,700 for `make mutants` and 470 for `make formal` on a
-   shared eight-core machine, about 83 minutes of two-core time. The
-   mutants now run only their killing testcases, the proofs run in parallel
-   and beside the tests, but the top-level tests at 16 ports dominate.
+8. `tn_qm` (-5,507 ps) and `tn_buf` (-2,132 ps) fail setup at full size
+   before placement (`make synth`). In both the worst path ends at the write
+   mask of a `tn_ram_1r1w`, where one gate drives the `wmask_in` pins of
+   every macro (240 pins in `tn_qm`, 120 in `tn_buf`). Buffering that net
+   took `tn_fl` from -1,553 to +810 ps but `tn_qm` only to -2,135 ps, where
+   the read address of a bank RAM drives every macro of the bank. The
+   wrapper does not yet replicate its mask and address registers per macro
+   column. `tn_mcr` keeps +99 ps only, on the same kind of path.
+9. The write grant path from `tn_ing` through `tn_arb` and back through
+   `tn_ing` into `tn_fl` is combinational across three units and has +28 ps
+   before wires at full size (`make synth`, `syn/port_budget.py`).
+10. The units are far larger than anything that routes here (about 224,000
+    cells for `tn_sch` and 265,000 for `tn_csr` at full size). Per-queue
+    state sits in flops where a RAM read at the needed rate could hold it:
+    the watchdog timers (4,096 flops), the scheduler's token buckets and
+    deficits (8,064 flops), the shadow configuration (15,915 flops) and the
+    drop counters (4,096 flops). None of them was restructured.
+11. The headroom formula is not tight. With a line-rate partner sending
+    129-byte frames, a lossless group used at most 342 cells of the formula's
+    351, so a headroom of 350 cells drops nothing, and the first drops appear
+    at 339 (`dv/top/test_headroom.py`). The formula is safe but about 9 cells
+    generous.
+12. Eight mutant rows are open, each with its reason in the table. Rows 59,
+    60, 65, 66, 73, 74 and 91 survive their unit tests and are believed
+    equivalent, without a finished eqy proof. eqy cannot prove a fault that
+    only changes a reset value (row 59), because its pdr engine starts both
+    copies from any register values. Row 88 changes which release lane goes
+    first after reset, which the specification leaves free, so no test can
+    expect either order.
 
 Weaknesses:
 
-8. The release engine has no reserved free slot. It takes the free slots
-   that inline frees of sent cells leave, which are none while the ports
-   together read two cells in every cycle. At line rate there is room, and a
-   flush of a full port leaves the other ports at 0.996 of the ideal switch
-   or better (`dv/top/test_flush.py`), but a sustained bus-rate read load
-   would stall release and, through `o_pkt_ready`, admission on every port.
-9. Finished-copy records in egress (discard events, chains and reference
-   updates) are taken from the lowest and highest waiting port first, so a
-   port in the middle can wait, and a port whose record waits holds back the
-   start of its next packet.
-10. The reference-count check of `tn_mcr` (`make formal`, `tn_mcr_ref`) is
-    bounded at 16 cycles from reset; an unbounded proof did not finish in 20
-    minutes. The same properties run as assertions in every simulation.
-11. The link and skip write-queue bounds of `tn_buf` are proven over an
-    abstract ingress model that counts ports, not over the real cellizers.
-12. The RAM wrappers' macros are assumed to return the old word when a word
-    is read and written in one cycle (free-list prefetch, reference counts,
-    group table), as the project's macro models do, and the fakeregfile
-    write mask is assumed active high. The Liberty files do not say.
-13. A double free or double allocation is caught only in simulation, by the
-    ownership checker bound into every test that contains `tn_fl`; the
-    hardware does not detect it.
-14. A queue or port with a shaper on can be selected at most once every
+13. Under bus-rate reads on every port, a flush of long packets can occupy
+    the release walkers, and chains dropped at admission on another port are
+    then released at the long chains' rate. Admission stalls if such drops
+    arrive faster. This case is not tested.
+14. The wait bound of a finished-copy record counts only cycles in which the
+    release engine has room, so admission's own chains can hold records, and
+    the next packet of their port, without a bound.
+15. A flush discards single-cell packets at about one per 6 cycles at 16
+    ports, so a 2,775-cell backlog takes about 16,000 cycles. The
+    specification gives no discard rate.
+16. The start hold of egress slows one-beat packets at the bus rate to about
+    1.5 reads per cycle while release has work, more than the reserved slot
+    needs, because the hold has no hysteresis.
+17. The release-time bound is checked through `FREE_COUNT` in
+    `mcast_sixteen_copies`, not chain by chain.
+18. The error testcases hold a register for one cycle and give it back its
+    value, with assertions off for two edges, so what a unit does after a
+    real fault is not exercised. The reference-count half of `ERR_MCR` is
+    raised by no test, because the assertion of `tn_mcr_ref` on the same
+    condition stops the simulation first.
+19. After a pending-queue overflow the dropped packet is never sent or
+    released, and a write into a full link or skip queue of `tn_buf`
+    overwrites a waiting entry, so `PEND_USED`, `FREE_COUNT` and the chains
+    stay wrong until reset, as the register description says.
+20. The RAM wrappers pack narrow entries several to a fakeregfile word and
+    rely on the bits outside the write mask keeping their value. The mask is
+    taken as active high from the pin name `wmask_in`, because neither the
+    LEF nor the Liberty file gives its function. The poison word for a
+    same-address read and write exists in simulation only, and the proofs
+    read the wrappers with `SYNTHESIS` defined.
+21. A double free is detected in hardware only when its bank would overflow
+    (`ERR_FL`). Any other double free is caught only in simulation, by the
+    ownership checker bound into every test that contains `tn_fl`.
+22. The ingress accounting, XOFF and doom see a commit one cycle after the
+    decisions do, and a shaper turned on or off by a commit is seen by the
+    scheduler one cycle late, because the profile select and the shaper-on
+    bits are registered for timing.
+23. A queue or port with a shaper on can be selected at most once every
     four cycles, which is above line rate for 64-byte packets but leaves no
     margin at the bus rate. Shaper accuracy assumes a burst of at least one
-    maximum packet plus eight cycles of tokens, as the specification says.
-15. The descriptor free list of `tn_qm` is one list striped over four RAMs
+    maximum packet plus eight cycles of tokens.
+24. The descriptor free list of `tn_qm` is one list striped over four RAMs
     rather than banked with the pool, and a head refetch has no read bypass,
     so one queue can be dequeued at most once every five cycles.
-16. The XOFF bound seen from the ports (12 cycles after the beat that
-    completes the crossing cell) assumes the cell's write is granted at once;
-    with many ports contending for the write arbiter it was tested only with
-    one packet in flight.
-17. The specification gives no bound on the time from a shared packet's last
-    copy to the release of its cells, so the multicast tests allow 4,000
-    cycles. The group-rewrite test times each packet from the acceptance of
-    its last beat and assumes its decision follows within 200 cycles, which
-    holds without a flush, a `tn_qm` stall or release back-pressure in that
-    window. Under congestion the multicast tests check marks and drops by
-    per-queue accounting rather than packet by packet.
-18. `test_lossless_incast_129` uses a partner that waits for each frame to
-    finish, so it sends below line rate and its no-drop result is weaker than
-    the headroom test's. The default-alpha incast runs at the small size only.
-19. The top-level scoreboard identifies frames shorter than 7 bytes by
+25. The link and skip write-queue bounds of `tn_buf` are proven over an
+    abstract ingress model that counts ports, not over the real cellizers.
+26. The top-level scoreboard identifies frames shorter than 7 bytes by
     content and order.
-20. `tn_adm.sv` holds about 850 lines, above the 600-line guide for one
-    file.
+27. The `PENDING_FULL` interrupt and counter saturation are tested in the
+    register block's unit test only, because a saturating 32-bit counter is
+    out of reach of a top-level run.
+28. The fixed-size 16-port uniform sweeps run in `make measure` only, and
+    the default-alpha incast at 16 ports takes about 260,000 cycles, the
+    longest run of `make test`.
+29. The `tn_mcr_ref` proof harness has a formal-only environment and is not
+    run in Verilator. The unit's own no-underflow assertion runs in every
+    simulation.
