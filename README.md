@@ -130,7 +130,8 @@ gap per packet), uniform destinations, 20,000-cycle window after a
 an ideal output-queued switch fed the same arrivals, and the target is at
 least 0.995. Every offered byte left after the drain in every run
 (`dv/top/test_top.py`, `test_uniform_small` in `make test`, `test_uniform_full`
-in `make measure` for the fixed sizes and in `make test` for the mix).
+in `make measure` for the fixed sizes and in `make test` for the mix). The
+`make measure` run was made before the last change to `tn_sch`.
 
 | packet size (bytes) | 4 ports, 4,096 cells (`make test`) | 16 ports, 32,768 cells (`make measure`) |
 |---|---|---|
