@@ -179,7 +179,8 @@ Proofs (`make formal`, every proof passes):
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
 faults applied to a copy of the RTL): of the 89 drawn one-line
-faults, 75 are killed by the named testcases of their unit tests, 4 are
+faults, 75 are killed by the named testcases of their unit tests (rows 47,
+50, 54, 55 and 58 by the whole unit test at one size), 4 are
 proved equivalent with eqy (rows 1, 20, 26 and 36), 2 are waived as
 equivalent with the reason written in the table (rows 5 and 11), and 8 are
 open (see the known issues). Every unit has at least 5 rows, and `tn_adm`,
@@ -308,7 +309,9 @@ Missed targets and failing checks:
     only changes a reset value (row 59), because its pdr engine starts both
     copies from any register values. Row 88 changes which release lane goes
     first after reset, which the specification leaves free, so no test can
-    expect either order.
+    expect either order. Rows 47, 50, 54, 55 and 58 survived their named
+    testcases after this release's changes and are killed by their whole
+    unit test, whose cheapest killing testcase was not looked for.
 
 Weaknesses:
 
