@@ -18,6 +18,8 @@ COVERED_DROPS = ("DROP_ERROR", "DROP_OVERSIZE", "DROP_INGRESS", "DROP_HEADROOM",
                  "DROP_PENDING_FULL", "DROP_BAD_DEST", "DROP_WATCHDOG")
 CONGESTION_DROPS = ("DROP_INGRESS", "DROP_HEADROOM", "DROP_QUEUE_CELLS", "DROP_QUEUE_DESC",
                     "DROP_DESC_POOL", "DROP_PENDING_FULL", "DROP_FLUSH", "DROP_WATCHDOG")
+# reasons of the packet checks, which count a packet once; the others count each copy
+PACKET_DROPS = ("DROP_INGRESS", "DROP_HEADROOM", "DROP_DESC_POOL", "DROP_PENDING_FULL")
 COLORS = ("green", "yellow", "red", "color3")
 SCHED_OUTCOMES = ("min_rate", "strict_priority", "dwrr", "shaped_out", "paused")
 
@@ -251,6 +253,7 @@ class Cover:
         scoreboard = self.env.scoreboard
         unexplained = {}
         lost_unicast = []
+        expected = Counter()
         for pkt, port in scoreboard.missing():
             if (pkt.key, port) in self.attributed:
                 continue
@@ -263,6 +266,7 @@ class Cover:
                 if reason in COVERED_DROPS and (pkt.key, None) not in self.attributed:
                     self.attributed.add((pkt.key, None))
                     self.hit(drop_point(reason, lossless, pkt.mcast))
+                    expected[reason] += 1
                 if reason == "DROP_ERROR" and pkt.size > CELL_BYTES:
                     self.hit("corner.error_after_cells")
             else:
@@ -276,20 +280,34 @@ class Cover:
                 if reason in COVERED_DROPS:
                     lossless = self.config.lossless_group(pkt.port, pkt.pg, pkt.accept_cycle)
                     self.hit(drop_point(reason, lossless, pkt.mcast))
+                    expected[reason] += 1
 
-        # a congestion count is given to a class of copy only when the lost copies leave
-        # no doubt about it
+        # a congestion count is given to a class of packet when the lost packets of the
+        # other classes are too few to make up the count
         for reason in CONGESTION_DROPS:
-            if not delta[DROP_REASONS[reason]]:
+            count = delta[DROP_REASONS[reason]] - expected[reason]
+            if count <= 0:
                 continue
-            kinds = [kind for kind in unexplained
-                     if drop_point(reason, *kind) not in EXCLUDED]
-            if len(kinds) == 1:
-                self.hit(drop_point(reason, *kinds[0]))
+            room = {kind: self._room(reason, copies) for kind, copies in unexplained.items()
+                    if drop_point(reason, *kind) not in EXCLUDED}
+            for kind in room:
+                if count > sum(room.values()) - room[kind]:
+                    self.hit(drop_point(reason, *kind))
 
         queue_drops = delta[DROP_REASONS["DROP_QUEUE_CELLS"]] + delta[DROP_REASONS["DROP_QUEUE_DESC"]]
         if queue_drops and self._pair_in_one_cycle(lost_unicast):
             self.hit("corner.two_admissions_last_cell")
+
+    @staticmethod
+    def _room(reason, copies):
+        """Largest count of reason that the lost copies of one class can explain: one per
+        copy, or for a packet check one per packet that lost every copy."""
+        if reason not in PACKET_DROPS:
+            return len(copies)
+        lost = Counter(pkt.key for pkt, _ in copies)
+        whole = {pkt.key for pkt, _ in copies if lost[pkt.key] == len(pkt.destinations)
+                 and not pkt.delivered}
+        return len(whole)
 
     def _pair_in_one_cycle(self, lost):
         """A lost unicast packet ended in the same cycle as a delivered one to its queue."""
