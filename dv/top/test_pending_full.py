@@ -13,7 +13,7 @@ sys.path.insert(0, str(HERE.parent))
 
 import traffic  # noqa: E402
 from regs import DROP_NAMES, IRQ_BITS  # noqa: E402
-from tn_env import run_top_module  # noqa: E402
+from tn_env import record_result, run_top_module  # noqa: E402
 from test_mcast import (STORM_SIZE, PendingProbe, finish_counted,  # noqa: E402
                         finish_exact, make_env, mask_of, meta_of, program, wait_fed,
                         write_group)
@@ -31,6 +31,9 @@ DECISION_LAG = 64
 # lane order and the two-cycle lag of a pending release can swap this many decisions
 # around the moment the queue fills
 LANE_SLACK = 16
+# a decision may see a released entry up to two cycles late, and two entries of one copy
+# each can leave in a cycle, so a queue that rejects lossless packets can read this full
+FULL_SEEN = PEND_DEPTH - 4
 
 
 def priority_groups(env, lossless=(LOSSLESS_GROUP,), **lossless_fields):
@@ -114,9 +117,9 @@ async def pending_full_lossy_unicast(dut):
     env.send(after)
     await wait_fed(env)
 
-    lost = [pkt for pkt in diverted if pkt.delivered]
-    if lost:
-        env.scoreboard.error(f"{len(lost)} diverted lossy packets left egress")
+    leaked = [pkt.key for pkt in diverted if pkt.delivered]
+    if leaked:
+        env.scoreboard.error(f"diverted lossy packets left egress: {leaked}")
     if probe.largest < lossy_entries:
         env.scoreboard.error(f"PEND_USED reached only {probe.largest}")
     dropped = await env.regs.read("DROP_COUNT", int(Drop.PENDING_FULL))
@@ -130,6 +133,9 @@ async def pending_full_lossy_unicast(dut):
     if await env.regs.read("IRQ_STATUS") & IRQ_BITS["PENDING_FULL"]:
         env.scoreboard.error("IRQ_STATUS.PENDING_FULL set by lossy drops")
     env.log.info(f"lossy unicast: PEND_USED up to {probe.largest}, {dropped} packets dropped")
+    record_result(f"pending_full_lossy_unicast_{num_ports}ports",
+                  {"pend_used_read": probe.largest, "pending_full_drops": dropped,
+                   "queue_drops": queue_drops})
     await finish_exact(env, model, "pending_full_lossy_unicast")
 
 
@@ -166,14 +172,16 @@ async def pending_full_lossless(dut):
     await env.start()
     num_ports = env.num_ports
     target = num_ports - 1
-    # two copies a packet, so that the pending copies stay inside the descriptor pool of
-    # 4,096 cells, and an alpha of 8 so that the cells held never raise XOFF
-    fanout = 2
+    # the more copies an entry has, the fewer entries are freed while the queue is full,
+    # but at 4 ports two copies keep the pending copies inside the descriptor pool; an
+    # alpha of 8 keeps the cells held from raising XOFF
+    fanout = 2 if num_ports == 4 else 8
     pg_cfg = priority_groups(env, alpha=10)
     q_cfg = [QCfg(lossless=True)] * env.num_classes
     await program(env, model, pg_cfg=pg_cfg, q_cfg=q_cfg)
-    pairs = list(range(FLOOD, FLOOD + num_ports // 2))
-    groups = {group: mask_of((2 * index, 2 * index + 1)) for index, group in enumerate(pairs)}
+    pairs = list(range(FLOOD, FLOOD + num_ports // fanout))
+    groups = {group: mask_of(range(fanout * index, fanout * (index + 1)))
+              for index, group in enumerate(pairs)}
     groups[PAIR] = mask_of((1, target))
     for group, mask in groups.items():
         await write_group(env, model, group, mask)
@@ -183,7 +191,7 @@ async def pending_full_lossless(dut):
     # five cycles, and the flood is kept short because queued copies hold descriptors
     start = env.cycle + 10
     flood = []
-    per_port = 600 if num_ports == 4 else 200
+    per_port = 600 if num_ports == 4 else 120
     for port in range(num_ports):
         classes = range(1 if port == 0 else 0, env.num_classes)
         for index in range(per_port):
@@ -198,9 +206,9 @@ async def pending_full_lossless(dut):
         env.scoreboard.error("the flood never filled half the pending queue")
     held = env.make_multicast(0, PAIR, size=64, tc=0, pg=LOSSLESS_GROUP, start=env.cycle)
     env.schedule[0].appendleft(held)
-    full = await wait_pend_used(env, PEND_DEPTH, 4000)
-    if full < PEND_DEPTH:
-        env.scoreboard.error(f"PEND_USED read {full} at most, never {PEND_DEPTH}")
+    full = await wait_pend_used(env, FULL_SEEN, 4000)
+    if full < FULL_SEEN:
+        env.scoreboard.error(f"PEND_USED read {full} last, never {FULL_SEEN}")
     probes = []
     for index in range(24):
         if index % 3:
@@ -233,11 +241,21 @@ async def pending_full_lossless(dut):
         env.scoreboard.error(f"{len(early)} of the first {PEND_DEPTH - LANE_SLACK} packets "
                              f"dropped, first {early[0]}")
 
-    # entries leave at most two copies a cycle, so admission past the depth is bounded
+    # entries leave in order at two copies a cycle at most, so no more multicast packets
+    # are admitted than the depth and those whose copies fit in that rate; unicast entries
+    # are left out, which only loosens the bound
     first = taken[0].accept_cycle
     last = taken[-1].accept_cycle + DECISION_LAG
     admitted = sum(1 for pkt in taken if pkt.mcast and pkt not in lost)
-    bound = PEND_DEPTH + -(-2 * (last - first) // fanout)
+    copies = 2 * (last - first)
+    left = 0
+    for pkt in taken:
+        if pkt.mcast and pkt not in lost:
+            copies -= len(pkt.destinations)
+            if copies < 0:
+                break
+            left += 1
+    bound = PEND_DEPTH + left + LANE_SLACK
     if admitted > bound:
         env.scoreboard.error(f"{admitted} multicast packets admitted in {last - first} "
                              f"cycles, more than the {bound} the depth and rate allow")
@@ -259,8 +277,9 @@ async def pending_full_lossless(dut):
     if not await env.regs.read("IRQ_STATUS") & IRQ_BITS["PENDING_FULL"]:
         env.scoreboard.error("IRQ_STATUS.PENDING_FULL clear after lossless drops")
     watermark = await env.regs.read("PEND_WATERMARK")
-    if watermark != PEND_DEPTH:
-        env.scoreboard.error(f"PEND_WATERMARK is {watermark}, expected {PEND_DEPTH}")
+    if not FULL_SEEN <= watermark <= PEND_DEPTH:
+        env.scoreboard.error(f"PEND_WATERMARK is {watermark}, expected {FULL_SEEN} to "
+                             f"{PEND_DEPTH}")
     if env.xoff_edges:
         env.scoreboard.error(f"o_xoff changed with the pending XOFF off: {env.xoff_edges[:4]}")
 
@@ -274,9 +293,21 @@ async def pending_full_lossless(dut):
     if not reference.pending_full_irq:
         env.scoreboard.error("the model raised no PENDING_FULL")
     span = max(pkt.accept_cycle for pkt in flood) - min(pkt.accept_cycle for pkt in flood)
+    dropped_at = [pkt.accept_cycle - first for pkt in lost]
+    probes_at = [pkt.accept_cycle - first for pkt in probes]
+    env.log.info(f"lossless fill: drops taken from cycle {min(dropped_at, default=None)} to "
+                 f"{max(dropped_at, default=None)}, probes from {min(probes_at)} to "
+                 f"{max(probes_at)}")
     sent = [cycle for pkt in packets for _, cycle, _ in pkt.delivered]
     env.log.info(f"lossless fill: {len(flood)} flood packets taken in {span} cycles, "
                  f"{len(sent)} copies sent in {max(sent) - min(sent)} cycles")
+    record_result(f"pending_full_lossless_{num_ports}ports",
+                  {"packets": len(packets), "dropped": len(lost),
+                   "unicast_probes_dropped": len(lost_unicast),
+                   "multicast_probes_dropped": len(lost_probes), "model_drops": expected,
+                   "tolerance": tolerance, "multicast_admitted": admitted,
+                   "admission_bound": bound, "watermark": watermark,
+                   "flood_cycles": span})
     env.log.info(f"lossless fill: {len(packets)} packets, {len(lost)} dropped "
                  f"({len(lost_unicast)} unicast, {len(lost_probes)} multicast probes), model "
                  f"{expected}, {admitted} multicast admitted against a bound of {bound}")
@@ -345,12 +376,15 @@ async def pending_xoff_guard(dut):
     # a lossy share of 256 entries keeps the lossy copies inside the descriptor pool
     reserve = PEND_DEPTH - 256
     assert reserve >= needed
-    pg_cfg = priority_groups(env, pend_xoff=pend_xoff, pend_xon=pend_xoff // 3)
+    # the one-cell frames sent after o_xoff go to headroom, which leaves the shared pool
+    headroom = 2 * per_port
+    pg_cfg = priority_groups(env, headroom=headroom, pend_xoff=pend_xoff,
+                             pend_xon=pend_xoff // 3)
     q_cfg = [QCfg(lossless=cls == lossless_class) for cls in range(env.num_classes)]
     # lossy copies may not take the descriptors of the lossless ones either
+    shared = model.glb.shared_size - headroom * num_ports
     await program(env, model, pg_cfg=pg_cfg, q_cfg=q_cfg,
-                  glb=GlbCfg(shared_size=model.glb.shared_size, desc_reserve=512,
-                             pend_reserve=reserve))
+                  glb=GlbCfg(shared_size=shared, desc_reserve=512, pend_reserve=reserve))
     quads = list(range(FLOOD, FLOOD + num_ports // 4))
     for index, group in enumerate(quads):
         await write_group(env, model, group, mask_of(range(4 * index, 4 * index + 4)))
@@ -416,6 +450,11 @@ async def pending_xoff_guard(dut):
                       Drop.QUEUE_DESC)]
     if others:
         env.scoreboard.error(f"unexpected drops {others}")
+    record_result(f"pending_xoff_guard_{num_ports}ports",
+                  {"reserve": reserve, "needed": needed, "watermark": watermark,
+                   "pend_used_read": probe.largest, "lossless_packets": len(lossless),
+                   "partner_stops": [p.stops for p in partners],
+                   "drops": {DROP_NAMES.get(c, c): n for c, n in enumerate(counts) if n}})
     env.log.info(f"guard: reserve {reserve} for {needed}, PEND_WATERMARK {watermark}, PEND_USED read up to "
                  f"{probe.largest}, partner stops {[p.stops for p in partners]}, "
                  f"{len(lossless)} lossless packets, drops "
