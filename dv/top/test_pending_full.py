@@ -117,6 +117,7 @@ async def pending_full_lossy_unicast(dut):
     env.send(after)
     await wait_fed(env)
 
+    check_port_order(env, list(env.scoreboard.sent.values()), 0, 0, target)
     leaked = [pkt.key for pkt in diverted if pkt.delivered]
     if leaked:
         env.scoreboard.error(f"diverted lossy packets left egress: {leaked}")
@@ -137,6 +138,19 @@ async def pending_full_lossy_unicast(dut):
                   {"pend_used_read": probe.largest, "pending_full_drops": dropped,
                    "queue_drops": queue_drops})
     await finish_exact(env, model, "pending_full_lossy_unicast")
+
+
+def check_port_order(env, packets, port, cls, egress):
+    """Unicast packets and multicast copies of one ingress port and class leave one egress
+    port in the order they were taken, which the scoreboard checks only per flow."""
+    seen = sorted((cycle, pkt.accept_cycle, pkt.key) for pkt in packets
+                  if pkt.port == port and pkt.tc == cls
+                  for out, cycle, _ in pkt.delivered if out == egress)
+    taken = [accept for _, accept, _ in seen]
+    if taken != sorted(taken):
+        late = next(index for index in range(1, len(seen)) if taken[index] < taken[index - 1])
+        env.scoreboard.error(f"egress {egress}: packet {seen[late][2]} of port {port} class "
+                             f"{cls} left after {seen[late - 1][2]}, which was taken later")
 
 
 def fluid_model(env, packets, pg_cfg, fanout_groups):
@@ -209,12 +223,19 @@ async def pending_full_lossless(dut):
     full = await wait_pend_used(env, FULL_SEEN, 4000)
     if full < FULL_SEEN:
         env.scoreboard.error(f"PEND_USED read {full} last, never {FULL_SEEN}")
+    # the round-robin grants and the entry releases repeat every few cycles, and frames
+    # that fit in the grant rotation lock onto the cycles in which an entry is free, so at
+    # 16 ports the sizes run past one rotation; at 4 ports the queue stays full only
+    # briefly and the frames are kept short
+    longest = 72 if num_ports == 4 else 256
     probes = []
     for index in range(24):
+        size = env.rng.randrange(9, longest + 1)
         if index % 3:
-            pkt = env.make_packet(0, target, 64, tc=0, pg=LOSSLESS_GROUP, start=env.cycle)
+            pkt = env.make_packet(0, target, size, tc=0, pg=LOSSLESS_GROUP, start=env.cycle)
         else:
-            pkt = env.make_multicast(0, PAIR, size=64, tc=0, pg=LOSSLESS_GROUP, start=env.cycle)
+            pkt = env.make_multicast(0, PAIR, size=size, tc=0, pg=LOSSLESS_GROUP,
+                                     start=env.cycle)
         probes.append(pkt)
     env.schedule[0].extendleft(reversed(probes))
     await wait_fed(env)
@@ -233,6 +254,8 @@ async def pending_full_lossless(dut):
                              f"{len(lost_probes)} multicast, expected some of each")
     if held in lost:
         env.scoreboard.error("the multicast packet sent at half fill was dropped")
+
+    check_port_order(env, packets, 0, 0, target)
 
     # nothing is dropped before the queue can have filled
     taken = sorted(packets, key=lambda p: (p.accept_cycle, p.port))
