@@ -161,7 +161,6 @@ def fluid_model(env, packets, pg_cfg, fanout_groups):
     model.commit(pg_cfg=pg_cfg, q_cfg=[QCfg(lossless=True)] * env.num_classes)
     for group, mask in fanout_groups.items():
         model.write_group(group, mask)
-    verdicts = {}
     last = None
     for pkt in sorted(packets, key=lambda p: (p.accept_cycle, p.port)):
         if last is not None:
@@ -171,15 +170,14 @@ def fluid_model(env, packets, pg_cfg, fanout_groups):
         verdict = model.admit(pkt.port, meta_of(pkt), pkt.size, tag=pkt.key)
         if verdict.admitted and not verdict.pending:
             model.send(verdict.queue, tag=pkt.key)
-        verdicts[pkt.key] = verdict
     for desc in model.replicate():
         model.send(desc.queue, tag=desc.tag)
-    return model, verdicts
+    return model
 
 
 @cocotb.test()
 async def pending_full_lossless(dut):
-    """Lossless broadcast with no pending XOFF and no reserve fills every entry; lossless
+    """Lossless multicast with no pending XOFF and no reserve fills every entry; lossless
     multicast and diverted lossless unicast packets are dropped whole."""
     env, model = make_env(dut, seed=103, line_rate=False, hook=False)
     env.watchdog(200000)
@@ -193,9 +191,9 @@ async def pending_full_lossless(dut):
     pg_cfg = priority_groups(env, alpha=10)
     q_cfg = [QCfg(lossless=True)] * env.num_classes
     await program(env, model, pg_cfg=pg_cfg, q_cfg=q_cfg)
-    pairs = list(range(FLOOD, FLOOD + num_ports // fanout))
+    flood_groups = list(range(FLOOD, FLOOD + num_ports // fanout))
     groups = {group: mask_of(range(fanout * index, fanout * (index + 1)))
-              for index, group in enumerate(pairs)}
+              for index, group in enumerate(flood_groups)}
     groups[PAIR] = mask_of((1, target))
     for group, mask in groups.items():
         await write_group(env, model, group, mask)
@@ -209,7 +207,8 @@ async def pending_full_lossless(dut):
     for port in range(num_ports):
         classes = range(1 if port == 0 else 0, env.num_classes)
         for index in range(per_port):
-            pkt = env.make_multicast(port, pairs[(index + port) % len(pairs)], size=STORM_SIZE,
+            group = flood_groups[(index + port) % len(flood_groups)]
+            pkt = env.make_multicast(port, group, size=STORM_SIZE,
                                      tc=classes[index % len(classes)], pg=LOSSLESS_GROUP,
                                      start=start)
             flood.append(pkt)
@@ -243,23 +242,24 @@ async def pending_full_lossless(dut):
 
     packets = flood + [held] + probes
     lost = [pkt for pkt in packets if not pkt.delivered]
+    lost_keys = {pkt.key for pkt in lost}
     partial = [pkt.key for pkt in packets if pkt.delivered and
                len(pkt.delivered) != len(pkt.destinations)]
     if partial:
         env.scoreboard.error(f"packets lost part of their copies: {partial[:4]}")
     lost_unicast = [pkt for pkt in lost if not pkt.mcast]
-    lost_probes = [pkt for pkt in lost if pkt in probes and pkt.mcast]
+    lost_probes = [pkt for pkt in probes if pkt.key in lost_keys and pkt.mcast]
     if not lost_unicast or not lost_probes:
         env.scoreboard.error(f"probes lost in the full queue: {len(lost_unicast)} unicast, "
                              f"{len(lost_probes)} multicast, expected some of each")
-    if held in lost:
+    if held.key in lost_keys:
         env.scoreboard.error("the multicast packet sent at half fill was dropped")
 
     check_port_order(env, packets, 0, 0, target)
 
     # nothing is dropped before the queue can have filled
     taken = sorted(packets, key=lambda p: (p.accept_cycle, p.port))
-    early = [pkt.key for pkt in taken[:PEND_DEPTH - LANE_SLACK] if pkt in lost]
+    early = [pkt.key for pkt in taken[:PEND_DEPTH - LANE_SLACK] if pkt.key in lost_keys]
     if early:
         env.scoreboard.error(f"{len(early)} of the first {PEND_DEPTH - LANE_SLACK} packets "
                              f"dropped, first {early[0]}")
@@ -269,11 +269,11 @@ async def pending_full_lossless(dut):
     # are left out, which only loosens the bound
     first = taken[0].accept_cycle
     last = taken[-1].accept_cycle + DECISION_LAG
-    admitted = sum(1 for pkt in taken if pkt.mcast and pkt not in lost)
+    admitted = sum(1 for pkt in taken if pkt.mcast and pkt.key not in lost_keys)
     copies = 2 * (last - first)
     left = 0
     for pkt in taken:
-        if pkt.mcast and pkt not in lost:
+        if pkt.mcast and pkt.key not in lost_keys:
             copies -= len(pkt.destinations)
             if copies < 0:
                 break
@@ -307,7 +307,7 @@ async def pending_full_lossless(dut):
         env.scoreboard.error(f"o_xoff changed with the pending XOFF off: {env.xoff_edges[:4]}")
 
     # the model with the replication rate of the specification gives the drop count
-    reference, verdicts = fluid_model(env, packets, pg_cfg, groups)
+    reference = fluid_model(env, packets, pg_cfg, groups)
     expected = reference.drop_count(Drop.PENDING_FULL)
     tolerance = -(-2 * DECISION_LAG // fanout) + LANE_SLACK
     if abs(expected - counts[Drop.PENDING_FULL]) > tolerance:
