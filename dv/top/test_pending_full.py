@@ -322,6 +322,13 @@ async def pending_full_lossless(dut):
                  f"{max(dropped_at, default=None)}, probes from {min(probes_at)} to "
                  f"{max(probes_at)}")
     sent = [cycle for pkt in packets for _, cycle, _ in pkt.delivered]
+    # which ports found an entry while the queue was full, for the record
+    window = (min(pkt.accept_cycle for pkt in lost), max(pkt.accept_cycle for pkt in lost))
+    while_full = [0] * num_ports
+    for pkt in flood:
+        if window[0] <= pkt.accept_cycle <= window[1] and pkt.key not in lost_keys:
+            while_full[pkt.port] += 1
+    env.log.info(f"lossless fill: flood packets admitted per port while full {while_full}")
     env.log.info(f"lossless fill: {len(flood)} flood packets taken in {span} cycles, "
                  f"{len(sent)} copies sent in {max(sent) - min(sent)} cycles")
     record_result(f"pending_full_lossless_{num_ports}ports",
@@ -330,7 +337,7 @@ async def pending_full_lossless(dut):
                    "multicast_probes_dropped": len(lost_probes), "model_drops": expected,
                    "tolerance": tolerance, "multicast_admitted": admitted,
                    "admission_bound": bound, "watermark": watermark,
-                   "flood_cycles": span})
+                   "flood_cycles": span, "admitted_while_full": while_full})
     env.log.info(f"lossless fill: {len(packets)} packets, {len(lost)} dropped "
                  f"({len(lost_unicast)} unicast, {len(lost_probes)} multicast probes), model "
                  f"{expected}, {admitted} multicast admitted against a bound of {bound}")
