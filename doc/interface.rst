@@ -1074,16 +1074,22 @@ With ``wd_prescale = 424`` a tick is one microsecond, so the time limit
 ranges from 1 us to 65 ms. The largest prescaler, 65,535, gives about
 154 us per tick and 10 s for the largest time limit.
 
-When the timer has counted ``time_limit`` ticks and the condition still
-holds in the next cycle, the queue enters the storm state. Let the condition
-hold from cycle ``s`` on, and let ``t`` be the cycle of the
-``time_limit``-th tick counted from ``s`` (the tick in cycle ``s`` counts).
-The storm state, with its action, is visible from cycle ``t + 2``. Because
-the prescaler phase is free, ``t + 2`` lies between
-``s + (time_limit - 1) * (wd_prescale + 1) + 2`` and
-``s + time_limit * (wd_prescale + 1) + 1``. No storm is entered unless the
-condition holds in every cycle from ``s`` to ``t + 1``. A ``time_limit`` of
-zero makes the storm state visible from cycle ``s + 1``.
+The timers are examined one queue per cycle, so every queue is examined
+once every ``NUM_QUEUES`` cycles (``NUM_PORTS * NUM_CLASSES``). A timer
+counts from the first examination of its queue at or after the cycle in
+which the condition started, and the storm state is entered at the first
+examination after the timer has counted ``time_limit`` ticks, if the
+condition has held in every cycle up to and including that examination. Let
+the condition hold from cycle ``s`` on, and let ``P = wd_prescale + 1``. The
+storm state, with its action, is visible from a cycle between
+``s + (time_limit - 1) * P + 2`` and
+``s + time_limit * P + 2 * NUM_QUEUES - 1``. A ``time_limit`` of zero makes
+it visible from a cycle between ``s + 1`` and ``s + NUM_QUEUES``. No storm is
+entered unless the condition has held in every cycle from ``s`` to the cycle
+before the storm state is visible. With a ``time_limit`` of one or more, a
+condition that lasts at most ``(time_limit - 1) * P + 1`` cycles never enters
+one. At 128 queues the examination adds at most 254 cycles, 0.6 us at
+425 MHz, to the exact timer.
 
 The action is taken from ``drop`` when the storm state is entered and is
 kept until it is left:
@@ -1095,12 +1101,13 @@ kept until it is left:
   shapers still apply.
 
 The storm state is left when the queue's pause has been low for
-``recovery`` ticks and is still low in the next cycle, counted in the same
-way as the time limit, so the state ends in cycle ``t + 2`` after the
-``recovery``-th tick ``t``. With a recovery of zero it ends in the cycle after
-the first cycle in which pause is low. A pause that rises again during
-recovery restarts the count. Clearing ``enable`` ends the storm state in the
-next cycle. A port flush does not end a storm. A packet that has begun is
+``recovery`` ticks, counted and examined in the same way as the time limit.
+If pause is low from cycle ``s`` on, the state is gone from a cycle between
+``s + (recovery - 1) * P + 2`` and ``s + recovery * P + 2 * NUM_QUEUES - 1``,
+and with a recovery of zero from a cycle between ``s + 1`` and
+``s + NUM_QUEUES``. A pause that rises again during recovery restarts the
+count. Clearing ``enable`` ends the storm state in the next cycle, without
+waiting for an examination. A port flush does not end a storm. A packet that has begun is
 always completed, because egress decides at the first beat of a packet
 whether it is sent or discarded. Every entry into the storm state is
 counted in ``WD_STORM_COUNT``, the storm state of each queue reads in

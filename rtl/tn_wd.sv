@@ -17,10 +17,22 @@ module tn_wd
     output logic             [   NUM_QUEUES-1:0]                  o_wd_storm_evt,
     output logic             [   NUM_QUEUES-1:0]                  o_wd_restore_evt
 );
+  localparam int unsigned INDEX_W = $clog2(NUM_QUEUES);
+  localparam int unsigned SEL_W = $clog2(NUM_CLASSES);
+  // a sweep lasts NUM_QUEUES cycles, so at most NUM_QUEUES ticks pass between visits
+  localparam int unsigned STAMP_W = $clog2(NUM_QUEUES + 1);
+  localparam int unsigned ENTRY_W = 2 * WD_TIME_W + STAMP_W;
+
   typedef logic [WD_TIME_W-1:0] time_t;
 
   logic  [WD_PRESCALE_W-1:0] prescale_r;
   logic                      tick;
+  logic  [      STAMP_W-1:0] ticks_r;
+
+  logic  [      INDEX_W-1:0] sweep_r;
+  logic  [      INDEX_W-1:0] visit_r;
+  logic                      visit_valid_r;
+  logic  [   NUM_QUEUES-1:0] visit_hit;
 
   logic  [   NUM_QUEUES-1:0] drop_r;
   logic  [   NUM_QUEUES-1:0] drop_nxt;
@@ -28,69 +40,149 @@ module tn_wd
   logic  [   NUM_QUEUES-1:0] fwd_nxt;
   logic  [   NUM_QUEUES-1:0] storm_evt_r;
   logic  [   NUM_QUEUES-1:0] restore_evt_r;
-  time_t [   NUM_QUEUES-1:0] timer_r;
-  time_t [   NUM_QUEUES-1:0] timer_nxt;
-  time_t [   NUM_QUEUES-1:0] calm_r;
-  time_t [   NUM_QUEUES-1:0] calm_nxt;
+  logic  [   NUM_QUEUES-1:0] broken_r;
+  logic  [   NUM_QUEUES-1:0] broken_nxt;
+  logic  [   NUM_QUEUES-1:0] storm;
+  logic  [   NUM_QUEUES-1:0] stuck;
+  logic  [   NUM_QUEUES-1:0] released;
+  logic  [   NUM_QUEUES-1:0] counting;
   logic  [   NUM_QUEUES-1:0] enter;
   logic  [   NUM_QUEUES-1:0] leave;
 
-  // prescaler
+  logic  [      ENTRY_W-1:0] entry_rdata;
+  logic  [      ENTRY_W-1:0] entry_wdata;
+  time_t                     timer_old;
+  time_t                     calm_old;
+  logic  [      STAMP_W-1:0] stamp_old;
+  logic  [      STAMP_W-1:0] elapsed;
+  logic  [    WD_TIME_W-1:0] base;
+  logic  [      WD_TIME_W:0] sum;
+  time_t                     count;
+  time_t                     timer_new;
+  time_t                     calm_new;
+  logic                      visit_drop;
+  time_t                     visit_limit;
+  time_t                     visit_recovery;
+  logic                      visit_storm;
+  logic                      visit_stuck;
+  logic                      visit_released;
+  logic                      held;
+  logic                      visit_enter;
+  logic                      visit_leave;
+
+  // prescaler and tick count
   assign tick = (prescale_r >= i_wd_prescale);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) prescale_r <= '0;
-    else prescale_r <= tick ? '0 : prescale_r + 1'b1;
-  end
-
-  // timers and storm state
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        int   q;
-        logic storm;
-        logic stuck;
-        logic released;
-        q = p * NUM_CLASSES + c;
-        storm = drop_r[q] || fwd_r[q];
-        stuck = i_wd_cfg[c].enable && i_pause[p][c] && i_q_backlog[q] && !i_flush[p];
-        released = storm && !i_pause[p][c];
-
-        enter[q] = !storm && stuck && (timer_r[q] >= i_wd_cfg[c].time_limit);
-        leave[q] = storm
-            && (!i_wd_cfg[c].enable || (released && (calm_r[q] >= i_wd_cfg[c].recovery)));
-
-        if (!stuck || storm) timer_nxt[q] = '0;
-        else if (tick && (timer_r[q] != '1)) timer_nxt[q] = timer_r[q] + 1'b1;
-        else timer_nxt[q] = timer_r[q];
-
-        if (!released) calm_nxt[q] = '0;
-        else if (tick && (calm_r[q] != '1)) calm_nxt[q] = calm_r[q] + 1'b1;
-        else calm_nxt[q] = calm_r[q];
-
-        // the action is latched so that a configuration change cannot turn a drained queue
-        // into a forwarded one in mid-storm
-        drop_nxt[q] = enter[q] ? i_wd_cfg[c].drop : (drop_r[q] && !leave[q]);
-        fwd_nxt[q]  = enter[q] ? !i_wd_cfg[c].drop : (fwd_r[q] && !leave[q]);
-      end
+    if (!i_rst_n) begin
+      prescale_r <= '0;
+      ticks_r    <= '0;
+    end else begin
+      prescale_r <= tick ? '0 : prescale_r + 1'b1;
+      if (tick) ticks_r <= ticks_r + 1'b1;
     end
   end
 
+  // sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r       <= '0;
+      visit_r       <= '0;
+      visit_valid_r <= 1'b0;
+    end else begin
+      sweep_r       <= (sweep_r == INDEX_W'(NUM_QUEUES - 1)) ? '0 : sweep_r + 1'b1;
+      visit_r       <= sweep_r;
+      visit_valid_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) visit_hit[q] = visit_valid_r && (visit_r == INDEX_W'(q));
+  end
+
+  // timer, recovery count and tick stamp of every queue
+  tn_ram_1r1w #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (NUM_QUEUES),
+      .MASK_W(1)
+  ) u_entry (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(sweep_r),
+      .o_rdata(entry_rdata),
+      .i_we   (visit_valid_r),
+      .i_waddr(visit_r),
+      .i_wmask(1'b1),
+      .i_wdata(entry_wdata)
+  );
+
+  assign {stamp_old, calm_old, timer_old} = entry_rdata;
+
+  // queue conditions
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      localparam int unsigned Q = p * NUM_CLASSES + c;
+
+      assign storm[Q] = drop_r[Q] || fwd_r[Q];
+      assign stuck[Q] = i_wd_cfg[c].enable && i_pause[p][c] && i_q_backlog[Q] && !i_flush[p];
+      assign released[Q] = storm[Q] && !i_pause[p][c];
+      assign counting[Q] = storm[Q] ? released[Q] : stuck[Q];
+
+      assign enter[Q] = visit_hit[Q] && visit_enter;
+      assign leave[Q] = storm[Q] && (!i_wd_cfg[c].enable || (visit_hit[Q] && visit_leave));
+
+      // the action is latched so that a configuration change cannot turn a drained queue
+      // into a forwarded one in mid-storm
+      assign drop_nxt[Q] = enter[Q] ? visit_drop : (drop_r[Q] && !leave[Q]);
+      assign fwd_nxt[Q] = enter[Q] ? !visit_drop : (fwd_r[Q] && !leave[Q]);
+
+      // a change of state restarts the count at the next visit
+      assign broken_nxt[Q] = (broken_r[Q] && !visit_hit[Q]) || !counting[Q] || enter[Q] || leave[Q];
+    end
+  end
+
+  // visited queue
+  // The count of a queue is only extended when its condition held in every cycle
+  // since the last visit, otherwise it restarts from zero at this visit.
+  assign visit_drop = i_wd_cfg[visit_r[SEL_W-1:0]].drop;
+  assign visit_limit = i_wd_cfg[visit_r[SEL_W-1:0]].time_limit;
+  assign visit_recovery = i_wd_cfg[visit_r[SEL_W-1:0]].recovery;
+  assign visit_storm = storm[visit_r];
+  assign visit_stuck = stuck[visit_r];
+  assign visit_released = released[visit_r];
+  assign held = !broken_r[visit_r] && counting[visit_r];
+
+  assign elapsed = ticks_r - stamp_old;
+  assign base = visit_storm ? calm_old : timer_old;
+  assign sum = {1'b0, base} + {{(WD_TIME_W + 1 - STAMP_W) {1'b0}}, elapsed};
+
+  always_comb begin
+    if (!held) count = '0;
+    else if (sum[WD_TIME_W]) count = '1;
+    else count = sum[WD_TIME_W-1:0];
+  end
+
+  assign visit_enter = visit_valid_r && !visit_storm && visit_stuck && (count >= visit_limit);
+  assign visit_leave = visit_valid_r && visit_released && (count >= visit_recovery);
+
+  assign timer_new = visit_storm ? '0 : count;
+  assign calm_new = visit_storm ? count : '0;
+  assign entry_wdata = {ticks_r, calm_new, timer_new};
+
+  // storm state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_r        <= '0;
       fwd_r         <= '0;
       storm_evt_r   <= '0;
       restore_evt_r <= '0;
-      timer_r       <= '0;
-      calm_r        <= '0;
+      broken_r      <= '1;
     end else begin
       drop_r        <= drop_nxt;
       fwd_r         <= fwd_nxt;
       storm_evt_r   <= enter;
       restore_evt_r <= leave;
-      timer_r       <= timer_nxt;
-      calm_r        <= calm_nxt;
+      broken_r      <= broken_nxt;
     end
   end
 
@@ -98,6 +190,18 @@ module tn_wd
   assign o_wd_fwd         = fwd_r;
   assign o_wd_storm_evt   = storm_evt_r;
   assign o_wd_restore_evt = restore_evt_r;
+
+  // the class of a queue is taken from the low bits of its index
+  if (NUM_QUEUES < 2 || (1 << SEL_W) != NUM_CLASSES) begin : g_bad_size
+    $error("tn_wd needs two queues or more and a power-of-two number of classes");
+  end
+
+  a_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !visit_valid_r || (sweep_r != visit_r));
+
+  a_sweep_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !visit_valid_r || (sweep_r == ((visit_r == INDEX_W'(NUM_QUEUES - 1)) ? '0 : visit_r + 1'b1)));
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
     a_one_action :

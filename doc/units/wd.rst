@@ -35,24 +35,46 @@ Operation
 The prescaler counts from zero after reset and ticks in the cycle in which
 its count has reached ``i_wd_prescale``, then starts again. It compares with
 ``>=``, so a smaller prescaler written while the count is above it gives a
-tick at once instead of a wrap through 65,536 cycles.
+tick at once instead of a wrap through 65,536 cycles. A tick count of
+``$clog2(NUM_QUEUES + 1)`` bits adds one at every tick and wraps.
 
 A queue is stuck while its class is enabled, its pause is high, it holds a
-packet and its port is not flushed. The timer of a stuck queue adds one at
-every tick and saturates. It is cleared in every cycle in which the queue
-is not stuck, and while the queue is in the storm state. A stuck queue whose
-timer has reached ``time_limit`` enters the storm state at the next edge,
-with the action given by ``drop`` at that moment. The action is held in the
-two state flops (``drop_r``, ``fwd_r``), so a change of ``drop`` during a
-storm does not turn a drained queue into a forwarded one.
+packet and its port is not flushed. Outside the storm state a queue counts
+while it is stuck, and in the storm state it counts while its pause is low.
 
-In the storm state the recovery count adds one at every tick while the
-queue's pause is low and is cleared while it is high. The state is left at
-the next edge when pause is low and the count has reached ``recovery``, or
-when the class is disabled. A flush changes nothing in the storm state.
+The timer, the recovery count and the tick stamp of every queue are held in
+one ``tn_ram_1r1w`` entry. A sweep reads entry ``sweep_r`` in every cycle and
+writes it back one cycle later, as entry ``visit_r``, so every queue is
+visited once every ``NUM_QUEUES`` cycles and the read and write addresses of
+one cycle always differ (``a_no_collision``). At 128 queues the entry is
+40 bits wide, which the wrapper places in one 128 x 64 register-file macro.
+Beside the RAM every queue has one flop, ``broken_r``, that is set in any
+cycle in which the queue does not count or changes state, and cleared at its
+visit.
 
-Each stage holds one 16-bit increment and one 16-bit compare per queue. The
-unit has ``2 * WD_TIME_W + 4`` flops per queue, 4,608 at 128 queues.
+At a visit the ticks since the last visit are the tick count less the stored
+stamp. If ``broken_r`` is clear and the queue counts in the visit cycle, the
+timer (or the recovery count in the storm state) adds them and saturates,
+and otherwise it restarts from zero. A stuck queue whose timer has reached
+``time_limit`` enters the storm state at the next edge, with the action given
+by ``drop`` at that moment. A queue in the storm state whose pause is low and
+whose recovery count has reached ``recovery`` leaves it at the next edge.
+Because a count restarts at the first visit after its condition starts, the
+ticks between that start and the visit are lost, and a decision waits for
+the next visit, so detection and recovery take up to
+``2 * NUM_QUEUES - 2`` cycles longer than an exact timer. They never take
+less. The specification gives the resulting window.
+
+Clearing ``enable`` ends a storm at the next edge in every queue of the
+class, without waiting for a visit. A flush changes nothing in the storm
+state. The action is held in the two state flops (``drop_r``, ``fwd_r``), so
+a change of ``drop`` during a storm does not turn a drained queue into a
+forwarded one.
+
+The unit has one 17-bit adder, two 16-bit comparators and
+``NUM_QUEUES`` read and write decoders. Its flops are ``drop_r``, ``fwd_r``,
+``broken_r`` and the two event pulses for every queue, 640 at 128 queues,
+and the sweep, prescaler and tick count.
 
 Verification
 ------------
@@ -61,21 +83,23 @@ The testbench runs at 4 ports and 4 classes and at 16 ports and 8 classes::
 
    python3 -m pytest -q -n 2 dv/unit/test_wd.py
 
-It drives ``tn_wd`` from a cycle model written from the interface rules and
+It drives ``tn_wd`` from a cycle model of the sweep described above and
 compares all four outputs with the model in every cycle. The scenario tests
-also check the storm and restore cycles against the window formula of the
+also check the storm and restore cycles against the window of the
 specification, which does not depend on the model.
 
 ========================= ===================================================
 test                      check
 ========================= ===================================================
-``storm_window``          24 storms with prescalers of 0 to 12 and limits of
-                          0 to 9, both actions, each inside its window
+``storm_window``          24 storms with prescalers of 0 to 12, limits of 0
+                          to 9 and random sweep phases, both actions, each
+                          inside its window
 ``restore_on_xon``        a short gap in pause keeps the storm, a longer one
                           ends it inside the recovery window
-``pause_clears_in_time``  pause held to the last tick, to the cycle after it,
-                          and one cycle longer, only the last trips, in the
-                          exact cycle
+``pause_clears_in_time``  at 16 phases of the sweep, pause held for the time
+                          limit never trips, pause held to the end of the
+                          window always trips inside it, and lengths between
+                          follow the model
 ``neighbours_and_flush``  only the stuck queue trips, an empty paused queue
                           and a flushed port do not, a flush keeps a storm
 ``prescaler_range``       one tick per microsecond (``i_wd_prescale`` = 424),

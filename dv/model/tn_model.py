@@ -888,13 +888,14 @@ class WatchdogCfg:
     recovery: int = 0
 
 
-def watchdog_window(start, ticks, prescale):
+def watchdog_window(start, ticks, prescale, num_queues):
     """First and last cycle in which a storm entered (or left) after a condition that holds
-    from cycle start can first be visible, for a time limit (or recovery) of ticks."""
+    from cycle start can first be visible, for a time limit (or recovery) of ticks, with
+    every queue examined once per num_queues cycles."""
     if ticks == 0:
-        return start + 1, start + 1
+        return start + 1, start + num_queues
     period = prescale + 1
-    return start + (ticks - 1) * period + 2, start + ticks * period + 1
+    return start + (ticks - 1) * period + 2, start + ticks * period + 2 * num_queues - 1
 
 
 def watchdog_safe_length(ticks, prescale):

@@ -42,6 +42,11 @@ async def configure_watchdog(env, cls, prescale, time_limit, recovery, drop, ena
     await regs.write("WD_CTRL", ctrl, cls)
 
 
+def sweep_cycles(env):
+    """Cycles that the watchdog's examination of one queue per cycle can add to a window."""
+    return 2 * env.num_ports * env.num_classes
+
+
 async def edges_until_irq(env, budget):
     for edge in range(1, budget + 1):
         await RisingEdge(env.dut.clk)
@@ -51,7 +56,7 @@ async def edges_until_irq(env, budget):
 
 
 def check_window(env, what, edges, ticks, prescale, figures):
-    first, last = watchdog_window(0, ticks, prescale)
+    first, last = watchdog_window(0, ticks, prescale, env.num_ports * env.num_classes)
     low, high = first + IRQ_AFTER_STATE[0], last + IRQ_AFTER_STATE[1]
     figures[what] = {"edges": edges, "low": low, "high": high}
     env.log.info(f"{what}: o_irq after {edges} edges, window {low} to {high}")
@@ -118,7 +123,7 @@ async def watchdog_drop(dut):
     # the commit that enables the class starts the condition
     await env.regs.write("WD_CTRL", WD_CTRL_ENABLE | WD_CTRL_DROP, WATCHED)
     await timed_write(env, "CTRL", 1)
-    edges = await edges_until_irq(env, (time_limit + 2) * (prescale + 1))
+    edges = await edges_until_irq(env, (time_limit + 2) * (prescale + 1) + sweep_cycles(env))
     check_window(env, "storm entry", edges, time_limit, prescale, figures)
     if not await wd_state(env, EGRESS, WATCHED):
         env.scoreboard.error("WD_STATE does not show the storm")
@@ -141,7 +146,7 @@ async def watchdog_drop(dut):
     await env.regs.write("IRQ_MASK", IRQ_BITS["WD_RESTORE"])
     await ClockCycles(dut.clk, 4)
     env.set_pause(EGRESS, WATCHED, 0)
-    edges = await edges_until_irq(env, (recovery + 2) * (prescale + 1))
+    edges = await edges_until_irq(env, (recovery + 2) * (prescale + 1) + sweep_cycles(env))
     check_window(env, "restore", edges, recovery, prescale, figures)
     if await wd_state(env, EGRESS, WATCHED):
         env.scoreboard.error("WD_STATE still shows the storm after the restore")
@@ -179,7 +184,7 @@ async def watchdog_forward(dut):
         env.scoreboard.error("a packet of the paused class left before the storm")
     await env.regs.write("WD_CTRL", WD_CTRL_ENABLE, WATCHED)
     await timed_write(env, "CTRL", 1)
-    edges = await edges_until_irq(env, (time_limit + 2) * (prescale + 1))
+    edges = await edges_until_irq(env, (time_limit + 2) * (prescale + 1) + sweep_cycles(env))
     check_window(env, "storm entry", edges, time_limit, prescale, figures)
     await ClockCycles(dut.clk, 2000)
     sent = sum(1 for pkt in queued if pkt.delivered)
@@ -187,10 +192,10 @@ async def watchdog_forward(dut):
     if sent != len(queued):
         env.scoreboard.error(f"{sent} of {len(queued)} packets left while forwarded")
 
-    # recovery zero: the state ends in the cycle after the first cycle with pause low
+    # recovery zero: the state ends at the queue's first examination with pause low
     await env.regs.write("IRQ_STATUS", IRQ_BITS["WD_STORM"])
     env.set_pause(EGRESS, WATCHED, 0)
-    await ClockCycles(dut.clk, 8)
+    await ClockCycles(dut.clk, 8 + env.num_ports * env.num_classes)
     if await wd_state(env, EGRESS, WATCHED):
         env.scoreboard.error("the storm did not end with pause low and no recovery time")
     await env.drain()
@@ -280,7 +285,7 @@ async def watchdog_flush(dut):
     await expect_count(env, FLUSH, 4, "after the flush")
 
     env.set_pause(EGRESS, WATCHED, 0)
-    await ClockCycles(dut.clk, 20)
+    await ClockCycles(dut.clk, 20 + env.num_ports * env.num_classes)
     after = await queue_packets(env, EGRESS, WATCHED, 2)
     await env.drain()
     for pkt in after:

@@ -23,50 +23,70 @@ def value(handle):
 
 
 class Model:
-    """Per-queue storm state, advanced once per clock edge from the inputs of that cycle."""
+    """Storm state of every queue, with the timer and recovery count kept per queue and
+    brought up to date once per sweep, advanced once per clock edge from that cycle's inputs."""
 
     def __init__(self, num_ports, num_classes):
         self.num_ports = num_ports
         self.num_classes = num_classes
         num_queues = num_ports * num_classes
+        self.num_queues = num_queues
+        self.stamp_mod = 1 << num_queues.bit_length()
         self.count = 0
+        self.ticks = 0
+        self.sweep = 0
+        self.visit = None
         self.timer = [0] * num_queues
         self.calm = [0] * num_queues
+        self.stamp = [0] * num_queues
+        self.broken = [True] * num_queues
         self.action = [None] * num_queues
         self.storm_evt = [0] * num_queues
         self.restore_evt = [0] * num_queues
 
     def step(self, prescale, cfg, pause, backlog, flush):
         tick = self.count >= prescale
-        self.count = 0 if tick else self.count + 1
-        for q in range(len(self.timer)):
+        counting = []
+        stuck = []
+        for q in range(self.num_queues):
             port, cls = divmod(q, self.num_classes)
-            conf = cfg[cls]
             paused = pause[port][cls]
-            stuck = conf["enable"] and paused and backlog[q] and not flush[port]
-            storm = self.action is not None and self.action[q] is not None
-            self.storm_evt[q] = 0
-            self.restore_evt[q] = 0
-            if not storm:
-                if stuck and self.timer[q] >= conf["time_limit"]:
-                    self.action[q] = "drop" if conf["drop"] else "fwd"
-                    self.storm_evt[q] = 1
-                    self.timer[q] = 0
-                elif stuck:
-                    self.timer[q] = min(self.timer[q] + tick, TIME_MAX)
-                else:
-                    self.timer[q] = 0
-                self.calm[q] = 0
-                continue
-            self.timer[q] = 0
-            if not conf["enable"] or (not paused and self.calm[q] >= conf["recovery"]):
-                self.action[q] = None
-                self.restore_evt[q] = 1
-                self.calm[q] = 0
-            elif not paused:
-                self.calm[q] = min(self.calm[q] + tick, TIME_MAX)
-            else:
-                self.calm[q] = 0
+            stuck.append(bool(cfg[cls]["enable"] and paused and backlog[q] and not flush[port]))
+            counting.append(not paused if self.action[q] is not None else stuck[q])
+        self.storm_evt = [0] * self.num_queues
+        self.restore_evt = [0] * self.num_queues
+        enter = leave = None
+        q = self.visit
+        if q is not None:
+            # the visited queue's count is extended only over an unbroken condition
+            conf = cfg[q % self.num_classes]
+            storm = self.action[q] is not None
+            held = not self.broken[q] and counting[q]
+            elapsed = (self.ticks - self.stamp[q]) % self.stamp_mod
+            base = self.calm[q] if storm else self.timer[q]
+            count = min(base + elapsed, TIME_MAX) if held else 0
+            if not storm and stuck[q] and count >= conf["time_limit"]:
+                enter = q
+            if storm and counting[q] and count >= conf["recovery"]:
+                leave = q
+            self.timer[q] = 0 if storm else count
+            self.calm[q] = count if storm else 0
+            self.stamp[q] = self.ticks
+        for r in range(self.num_queues):
+            conf = cfg[r % self.num_classes]
+            left = self.action[r] is not None and (not conf["enable"] or leave == r)
+            if enter == r:
+                self.action[r] = "drop" if conf["drop"] else "fwd"
+                self.storm_evt[r] = 1
+            elif left:
+                self.action[r] = None
+                self.restore_evt[r] = 1
+            self.broken[r] = ((self.broken[r] and r != q) or not counting[r] or enter == r
+                              or left)
+        self.count = 0 if tick else self.count + 1
+        self.ticks = (self.ticks + tick) % self.stamp_mod
+        self.visit = self.sweep
+        self.sweep = (self.sweep + 1) % self.num_queues
 
     def outputs(self):
         drop = sum(1 << q for q, a in enumerate(self.action) if a == "drop")
@@ -145,11 +165,13 @@ class Bench:
         return self.model.action[q]
 
 
-def window(start, limit, prescale):
-    """Cycles in which a storm may first be seen when the condition holds from start on."""
+def window(start, limit, prescale, num_queues):
+    """Cycles in which a storm may first be seen when the condition holds from start on,
+    as the specification gives them."""
     if limit == 0:
-        return start + 1, start + 1
-    return start + (limit - 1) * (prescale + 1) + 2, start + limit * (prescale + 1) + 1
+        return start + 1, start + num_queues
+    return (start + (limit - 1) * (prescale + 1) + 2,
+            start + limit * (prescale + 1) + 2 * num_queues - 1)
 
 
 @cocotb.test()
@@ -167,12 +189,12 @@ async def storm_window(dut):
         bench.prescale = prescale
         bench.cfg[cls] = dict(enable=1, drop=trial % 2, time_limit=limit, recovery=0)
         bench.backlog[q] = 1
-        await bench.run(random.randrange(1, 20))
+        await bench.run(random.randrange(1, 2 * bench.num_queues))
         bench.rises.clear()
         bench.pause[port][cls] = 1
         start = bench.cycle + 1
-        await bench.run(limit * (prescale + 1) + 6)
-        first, last = window(start, limit, prescale)
+        first, last = window(start, limit, prescale, bench.num_queues)
+        await bench.run(last - start + 4)
         assert len(bench.rises) == 1, f"trial {trial}: storms {bench.rises}"
         cycle, qid, action = bench.rises[0]
         assert qid == q and first <= cycle <= last, (
@@ -180,7 +202,7 @@ async def storm_window(dut):
         assert action == ("drop" if trial % 2 else "fwd")
         bench.pause[port][cls] = 0
         bench.backlog[q] = 0
-        await bench.run(3)
+        await bench.run(bench.num_queues + 2)
         assert bench.storm(q) is None, f"trial {trial}: no restore after pause cleared"
         bench.cfg[cls] = dict(enable=0, drop=0, time_limit=0, recovery=0)
 
@@ -197,7 +219,7 @@ async def restore_on_xon(dut):
     bench.cfg[cls] = dict(enable=1, drop=1, time_limit=3, recovery=6)
     bench.backlog[q] = 1
     bench.pause[port][cls] = 1
-    await bench.run(40)
+    await bench.run(40 + 2 * bench.num_queues)
     assert bench.storm(q) == "drop"
 
     # a short gap in pause is not enough
@@ -209,34 +231,42 @@ async def restore_on_xon(dut):
 
     bench.pause[port][cls] = 0
     xon = bench.cycle + 1
-    await bench.run(60)
+    first, last = window(xon, 6, bench.prescale, bench.num_queues)
+    await bench.run(last - xon + 4)
     assert len(bench.falls) == 1, f"restores {bench.falls}"
     cycle, qid = bench.falls[0]
-    first, last = window(xon, 6, bench.prescale)
     assert qid == q and first <= cycle <= last, f"restore in cycle {cycle}, window {first}..{last}"
 
 
 @cocotb.test()
 async def pause_clears_in_time(dut):
-    """A pause that clears just before the limit does nothing, one cycle longer trips."""
+    """A pause held for the time limit never trips, one held to the window's end always
+    does, at every phase of the sweep; the cycle model decides the lengths between."""
     bench = Bench(dut)
-    await bench.reset(20000)
+    await bench.reset(60000)
     bench.prescale = 0
     port, cls = 0, 0
     q = 0
     limit = 20
+    longest = limit + 2 * bench.num_queues - 1
     bench.cfg[cls] = dict(enable=1, drop=1, time_limit=limit, recovery=0)
     bench.backlog[q] = 1
-    for hold, trips in ((limit - 1, False), (limit, False), (limit + 1, True)):
-        bench.rises.clear()
-        bench.pause[port][cls] = 1
-        start = bench.cycle + 1
-        await bench.run(hold)
-        bench.pause[port][cls] = 0
-        await bench.run(10)
-        assert bool(bench.rises) == trips, f"pause held {hold} cycles: storms {bench.rises}"
-        if trips:
-            assert bench.rises[0][0] == start + limit + 1
+    for offset in range(0, bench.num_queues, max(1, bench.num_queues // 16)):
+        for hold, trips in ((limit, False), (limit + 1 + offset, None), (longest, True)):
+            bench.rises.clear()
+            await bench.run(offset % 7)
+            bench.pause[port][cls] = 1
+            start = bench.cycle + 1
+            await bench.run(hold)
+            bench.pause[port][cls] = 0
+            await bench.run(bench.num_queues + 2)
+            assert trips is None or bool(bench.rises) == trips, (
+                f"pause held {hold} cycles: storms {bench.rises}")
+            if bench.rises:
+                first, last = window(start, limit, 0, bench.num_queues)
+                assert first <= bench.rises[0][0] <= min(last, start + hold), (
+                    f"storm in cycle {bench.rises[0][0]}, window {first}..{last}")
+            assert bench.storm(q) is None
     bench.cfg[cls]["enable"] = 0
     await bench.run(3)
 
@@ -257,7 +287,7 @@ async def neighbours_and_flush(dut):
     bench.pause[1][3] = 1
     bench.pause[2][2] = 1
     bench.flush[2] = 1
-    await bench.run(200)
+    await bench.run(200 + 2 * bench.num_queues)
     assert [q for _, q, _ in bench.rises] == [stuck], f"storms {bench.rises}"
     assert bench.storm(empty) is None
 
@@ -266,7 +296,7 @@ async def neighbours_and_flush(dut):
     await bench.run(50)
     assert bench.storm(stuck) is not None
     bench.flush[2] = 0
-    await bench.run(50)
+    await bench.run(50 + 2 * bench.num_queues)
     assert bench.storm(2 * bench.num_classes + 2) is not None
 
 
@@ -282,12 +312,12 @@ async def prescaler_range(dut):
     bench.prescale = 424
     bench.pause[port][cls] = 1
     start = bench.cycle + 1
-    await bench.run(3 * 425 + 4)
-    first, last = window(start, 3, 424)
+    first, last = window(start, 3, 424, bench.num_queues)
+    await bench.run(last - start + 4)
     assert len(bench.rises) == 1 and first <= bench.rises[0][0] <= last, (
         f"storms {bench.rises}, window {first}..{last}")
     bench.pause[port][cls] = 0
-    await bench.run(2 * 425 + 4)
+    await bench.run(2 * 425 + 2 * bench.num_queues + 4)
     assert bench.falls, "no restore"
     bench.pause[port][cls] = 1
     await bench.run(300)
@@ -331,6 +361,6 @@ LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
 @pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
 def test_wd(name, params):
-    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_wd.sv")]
+    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_ram_1r1w.sv", "tn_wd.sv")]
     tn_runner.run("tn_wd", sources, "test_wd", f"wd/wd_{name}", parameters=params,
                   test_dirs=[tn_runner.ROOT / "dv" / "unit"])
