@@ -365,8 +365,11 @@ setting.
 
 ``COUNTER_SAT`` is set at the second clock edge after a counter reaches
 ``0xFFFFFFFF``, and at every edge after that while any counter still holds
-that value. Software clears the saturated counters before it clears the
-status bit.
+that value. For ``Q_DROP_COUNT`` and ``Q_MARK_COUNT`` it can be set up to
+``2 * NUM_QUEUES`` cycles later, because these counters are checked one queue
+per cycle, and a read of the counter can show ``0xFFFFFFFF`` before the bit
+is set. Software clears the saturated counters before it clears the status
+bit.
 
 Errors
 ~~~~~~

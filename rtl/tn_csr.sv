@@ -541,6 +541,7 @@ module tn_csr
       .i_addr        (addr_r),
       .o_hit         (cnt_hit),
       .o_read_only   (cnt_read_only),
+      .i_rd_start    (state_r == ST_IDLE && access && !i_pwrite),
       .i_wr_valid    (wr_valid),
       .i_wr_mask     (mask_r),
       .o_rd_data     (cnt_rd),

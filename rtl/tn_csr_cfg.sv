@@ -187,90 +187,64 @@ module tn_csr_cfg
   end
 
   // shadow writes
+  // The write mask is merged once, into the addressed field as the read mux
+  // returns it, so every register only loads the merged word.
   cfg_t shadow_r;
   cfg_t shadow_nxt;
+  logic [APB_DATA_W-1:0] rd_data_nxt;
+  logic [BURST_W-1:0] wr_word;
+
+  // no field is wider than a burst
+  assign wr_word = BURST_W'(merge(rd_data_nxt, i_wr_data, i_wr_mask));
 
   always_comb begin
     shadow_nxt = shadow_r;
 
     if (i_wr_valid && glb_hit) begin
       unique case (glb_field)
-        GLB_SHARED_SIZE:
-        shadow_nxt.glb.shared_size =
-            COUNT_W'(merge(32'(shadow_r.glb.shared_size), i_wr_data, i_wr_mask));
-        GLB_DESC_RESERVE:
-        shadow_nxt.glb.desc_reserve =
-            COUNT_W'(merge(32'(shadow_r.glb.desc_reserve), i_wr_data, i_wr_mask));
-        GLB_PEND_RESERVE:
-        shadow_nxt.glb.pend_reserve =
-            PEND_CNT_W'(merge(32'(shadow_r.glb.pend_reserve), i_wr_data, i_wr_mask));
+        GLB_SHARED_SIZE: shadow_nxt.glb.shared_size = COUNT_W'(wr_word);
+        GLB_DESC_RESERVE: shadow_nxt.glb.desc_reserve = COUNT_W'(wr_word);
+        GLB_PEND_RESERVE: shadow_nxt.glb.pend_reserve = PEND_CNT_W'(wr_word);
         default: ;
       endcase
     end
     if (i_wr_valid && prescale_hit) begin
-      shadow_nxt.wd_prescale =
-          WD_PRESCALE_W'(merge(32'(shadow_r.wd_prescale), i_wr_data, i_wr_mask));
+      shadow_nxt.wd_prescale = WD_PRESCALE_W'(wr_word);
     end
 
     for (int k = 0; k < NUM_PROFILES; k++) begin
       if (i_wr_valid && pg_hit && profile == PROFILE_W'(k)) begin
         unique case (pg_field_e'(field))
-          PG_LOSSLESS:
-          shadow_nxt.pg[k].lossless = 1'(merge(32'(shadow_r.pg[k].lossless), i_wr_data, i_wr_mask));
-          PG_MIN:
-          shadow_nxt.pg[k].min = COUNT_W'(merge(32'(shadow_r.pg[k].min), i_wr_data, i_wr_mask));
-          PG_HEADROOM:
-          shadow_nxt.pg[k].headroom =
-              COUNT_W'(merge(32'(shadow_r.pg[k].headroom), i_wr_data, i_wr_mask));
-          PG_XOFF:
-          shadow_nxt.pg[k].xoff = COUNT_W'(merge(32'(shadow_r.pg[k].xoff), i_wr_data, i_wr_mask));
-          PG_XON:
-          shadow_nxt.pg[k].xon = COUNT_W'(merge(32'(shadow_r.pg[k].xon), i_wr_data, i_wr_mask));
-          PG_ALPHA:
-          shadow_nxt.pg[k].alpha = ALPHA_W'(merge(32'(shadow_r.pg[k].alpha), i_wr_data, i_wr_mask));
-          PG_DESC_XOFF:
-          shadow_nxt.pg[k].desc_xoff =
-              COUNT_W'(merge(32'(shadow_r.pg[k].desc_xoff), i_wr_data, i_wr_mask));
-          PG_DESC_XON:
-          shadow_nxt.pg[k].desc_xon =
-              COUNT_W'(merge(32'(shadow_r.pg[k].desc_xon), i_wr_data, i_wr_mask));
+          PG_LOSSLESS: shadow_nxt.pg[k].lossless = 1'(wr_word);
+          PG_MIN: shadow_nxt.pg[k].min = COUNT_W'(wr_word);
+          PG_HEADROOM: shadow_nxt.pg[k].headroom = COUNT_W'(wr_word);
+          PG_XOFF: shadow_nxt.pg[k].xoff = COUNT_W'(wr_word);
+          PG_XON: shadow_nxt.pg[k].xon = COUNT_W'(wr_word);
+          PG_ALPHA: shadow_nxt.pg[k].alpha = ALPHA_W'(wr_word);
+          PG_DESC_XOFF: shadow_nxt.pg[k].desc_xoff = COUNT_W'(wr_word);
+          PG_DESC_XON: shadow_nxt.pg[k].desc_xon = COUNT_W'(wr_word);
           default: ;
         endcase
       end
 
       if (i_wr_valid && pend_hit && profile == PROFILE_W'(k)) begin
         if (pend_field) begin
-          shadow_nxt.pg[k].pend_xon =
-              PEND_CNT_W'(merge(32'(shadow_r.pg[k].pend_xon), i_wr_data, i_wr_mask));
+          shadow_nxt.pg[k].pend_xon = PEND_CNT_W'(wr_word);
         end else begin
-          shadow_nxt.pg[k].pend_xoff =
-              PEND_CNT_W'(merge(32'(shadow_r.pg[k].pend_xoff), i_wr_data, i_wr_mask));
+          shadow_nxt.pg[k].pend_xoff = PEND_CNT_W'(wr_word);
         end
       end
 
       if (i_wr_valid && q_hit && profile == PROFILE_W'(k)) begin
         unique case (q_field_e'(field))
-          Q_LOSSLESS:
-          shadow_nxt.q[k].lossless = 1'(merge(32'(shadow_r.q[k].lossless), i_wr_data, i_wr_mask));
-          Q_MIN:
-          shadow_nxt.q[k].min = COUNT_W'(merge(32'(shadow_r.q[k].min), i_wr_data, i_wr_mask));
-          Q_ALPHA_GREEN:
-          shadow_nxt.q[k].alpha[COLOR_GREEN] =
-              ALPHA_W'(merge(32'(shadow_r.q[k].alpha[COLOR_GREEN]), i_wr_data, i_wr_mask));
-          Q_ALPHA_YELLOW:
-          shadow_nxt.q[k].alpha[COLOR_YELLOW] =
-              ALPHA_W'(merge(32'(shadow_r.q[k].alpha[COLOR_YELLOW]), i_wr_data, i_wr_mask));
-          Q_ALPHA_RED:
-          shadow_nxt.q[k].alpha[COLOR_RED] =
-              ALPHA_W'(merge(32'(shadow_r.q[k].alpha[COLOR_RED]), i_wr_data, i_wr_mask));
-          Q_DESC_MIN:
-          shadow_nxt.q[k].desc_min =
-              COUNT_W'(merge(32'(shadow_r.q[k].desc_min), i_wr_data, i_wr_mask));
-          Q_DESC_ALPHA:
-          shadow_nxt.q[k].desc_alpha =
-              ALPHA_W'(merge(32'(shadow_r.q[k].desc_alpha), i_wr_data, i_wr_mask));
-          Q_MARK:
-          shadow_nxt.q[k].mark = COUNT_W'(merge(32'(shadow_r.q[k].mark), i_wr_data, i_wr_mask));
+          Q_LOSSLESS: shadow_nxt.q[k].lossless = 1'(wr_word);
+          Q_MIN: shadow_nxt.q[k].min = COUNT_W'(wr_word);
+          Q_ALPHA_GREEN: shadow_nxt.q[k].alpha[COLOR_GREEN] = ALPHA_W'(wr_word);
+          Q_ALPHA_YELLOW: shadow_nxt.q[k].alpha[COLOR_YELLOW] = ALPHA_W'(wr_word);
+          Q_ALPHA_RED: shadow_nxt.q[k].alpha[COLOR_RED] = ALPHA_W'(wr_word);
+          Q_DESC_MIN: shadow_nxt.q[k].desc_min = COUNT_W'(wr_word);
+          Q_DESC_ALPHA: shadow_nxt.q[k].desc_alpha = ALPHA_W'(wr_word);
+          Q_MARK: shadow_nxt.q[k].mark = COUNT_W'(wr_word);
           default: ;
         endcase
       end
@@ -279,12 +253,10 @@ module tn_csr_cfg
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (i_wr_valid && pg_sel_hit && sel_entry[p*NUM_CLASSES+c]) begin
-          shadow_nxt.pg_profile[p][c] =
-              PROFILE_W'(merge(32'(shadow_r.pg_profile[p][c]), i_wr_data, i_wr_mask));
+          shadow_nxt.pg_profile[p][c] = PROFILE_W'(wr_word);
         end
         if (i_wr_valid && q_sel_hit && sel_entry[p*NUM_CLASSES+c]) begin
-          shadow_nxt.q_profile[p*NUM_CLASSES+c] =
-              PROFILE_W'(merge(32'(shadow_r.q_profile[p*NUM_CLASSES+c]), i_wr_data, i_wr_mask));
+          shadow_nxt.q_profile[p*NUM_CLASSES+c] = PROFILE_W'(wr_word);
         end
       end
     end
@@ -293,15 +265,10 @@ module tn_csr_cfg
       if (i_wr_valid && wd_hit && wd_class == CLASS_W'(c)) begin
         unique case (wd_field)
           WD_CTRL: begin
-            {shadow_nxt.wd[c].drop, shadow_nxt.wd[c].enable} =
-                2'(merge(32'({shadow_r.wd[c].drop, shadow_r.wd[c].enable}), i_wr_data, i_wr_mask));
+            {shadow_nxt.wd[c].drop, shadow_nxt.wd[c].enable} = 2'(wr_word);
           end
-          WD_TIME:
-          shadow_nxt.wd[c].time_limit =
-              WD_TIME_W'(merge(32'(shadow_r.wd[c].time_limit), i_wr_data, i_wr_mask));
-          WD_RECOVERY:
-          shadow_nxt.wd[c].recovery =
-              WD_TIME_W'(merge(32'(shadow_r.wd[c].recovery), i_wr_data, i_wr_mask));
+          WD_TIME: shadow_nxt.wd[c].time_limit = WD_TIME_W'(wr_word);
+          WD_RECOVERY: shadow_nxt.wd[c].recovery = WD_TIME_W'(wr_word);
           default: ;
         endcase
       end
@@ -310,11 +277,9 @@ module tn_csr_cfg
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_wr_valid && port_shp_hit && shp_port == PORT_W'(p)) begin
         if (shp_field) begin
-          shadow_nxt.port_shaper[p].burst =
-              BURST_W'(merge(32'(shadow_r.port_shaper[p].burst), i_wr_data, i_wr_mask));
+          shadow_nxt.port_shaper[p].burst = BURST_W'(wr_word);
         end else begin
-          shadow_nxt.port_shaper[p].rate =
-              RATE_W'(merge(32'(shadow_r.port_shaper[p].rate), i_wr_data, i_wr_mask));
+          shadow_nxt.port_shaper[p].rate = RATE_W'(wr_word);
         end
       end
     end
@@ -344,7 +309,6 @@ module tn_csr_cfg
 
   // shadow read, first mux stage, an and-or over one-hot selects
   logic [APB_DATA_W-1:0] rd_data_r;
-  logic [APB_DATA_W-1:0] rd_data_nxt;
 
   always_comb begin
     rd_data_nxt = '0;

@@ -13,6 +13,7 @@ module tn_csr_cnt
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                         o_hit,
     output logic                                                         o_read_only,
+    input  logic                                                         i_rd_start,
     input  logic                                                         i_wr_valid,
     input  logic          [APB_DATA_W-1:0]                               i_wr_mask,
     output logic          [APB_DATA_W-1:0]                               o_rd_data,
@@ -42,6 +43,12 @@ module tn_csr_cnt
   localparam int unsigned CLASS_COUNT_W = $clog2(NUM_CLASSES + 1);
   localparam int unsigned STORM_INC_W = $clog2(NUM_QUEUES + 1);
   localparam int unsigned REASON_W = $bits(tn_drop_e);
+  localparam int unsigned INDEX_W = $clog2(NUM_QUEUES);
+  localparam int unsigned SEL_W = $clog2(NUM_CLASSES);
+  // a sweep takes at most 2 * NUM_QUEUES cycles, bus reads included
+  localparam int unsigned DROP_MAX = 2 * NUM_COPY_REASONS + NUM_LANES;
+  localparam int unsigned DROP_ACC_W = $clog2(DROP_MAX * 2 * NUM_QUEUES + 1);
+  localparam int unsigned MARK_ACC_W = $clog2(2 * 2 * NUM_QUEUES + 1);
   localparam int unsigned PAGE_W = APB_ADDR_W - 9;
   localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((1 << NUM_PORTS) - 1);
   localparam tn_drop_e [NUM_COPY_REASONS-1:0] COPY_REASON = {
@@ -256,10 +263,6 @@ module tn_csr_cnt
   // The clear selects after the adder to keep the address decode off the carry chain.
   logic [NUM_DROP_REASONS-1:0][APB_DATA_W-1:0] reason_count_r;
   logic [NUM_DROP_REASONS-1:0][APB_DATA_W-1:0] reason_count_nxt;
-  logic [NUM_QUEUES-1:0][APB_DATA_W-1:0] drop_count_r;
-  logic [NUM_QUEUES-1:0][APB_DATA_W-1:0] drop_count_nxt;
-  logic [NUM_QUEUES-1:0][APB_DATA_W-1:0] mark_count_r;
-  logic [NUM_QUEUES-1:0][APB_DATA_W-1:0] mark_count_nxt;
   logic [APB_DATA_W-1:0] storm_count_r;
   logic [APB_DATA_W-1:0] storm_count_nxt;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] wmark_r;
@@ -273,10 +276,6 @@ module tn_csr_cnt
           saturating_add(reason_count_r[r], APB_DATA_W'(reason_inc_r[r]));
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      drop_count_nxt[q] = drop_clear[q] ? APB_DATA_W'(drop_inc_r[q]) :
-          saturating_add(drop_count_r[q], APB_DATA_W'(drop_inc_r[q]));
-      mark_count_nxt[q] = mark_clear[q] ? APB_DATA_W'(mark_inc_r[q]) :
-          saturating_add(mark_count_r[q], APB_DATA_W'(mark_inc_r[q]));
       if (wmark_clear[q] || i_q_cells[q] > wmark_r[q]) wmark_nxt[q] = i_q_cells[q];
       else wmark_nxt[q] = wmark_r[q];
     end
@@ -289,31 +288,183 @@ module tn_csr_cnt
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reason_count_r <= '0;
-      drop_count_r   <= '0;
-      mark_count_r   <= '0;
       storm_count_r  <= '0;
       wmark_r        <= '0;
       pend_wmark_r   <= '0;
     end else begin
       reason_count_r <= reason_count_nxt;
-      drop_count_r   <= drop_count_nxt;
-      mark_count_r   <= mark_count_nxt;
       storm_count_r  <= storm_count_nxt;
       wmark_r        <= wmark_nxt;
       pend_wmark_r   <= pend_wmark_nxt;
     end
   end
 
+  // queue counters
+  // The 32-bit drop and mark counts of every queue are held in one RAM entry,
+  // and events collect in a narrow count per queue until a sweep, one queue per
+  // cycle, adds them to the entry. A bus read of a queue counter takes the
+  // sweep's read port for one cycle and adds the waiting count to the entry.
+  // A clear zeroes the waiting count and marks the entry as zero until the
+  // next visit writes it.
+  logic [NUM_QUEUES-1:0][DROP_ACC_W-1:0] drop_wait_r;
+  logic [NUM_QUEUES-1:0][DROP_ACC_W-1:0] drop_wait_nxt;
+  logic [NUM_QUEUES-1:0][MARK_ACC_W-1:0] mark_wait_r;
+  logic [NUM_QUEUES-1:0][MARK_ACC_W-1:0] mark_wait_nxt;
+  logic [NUM_QUEUES-1:0] drop_zero_r;
+  logic [NUM_QUEUES-1:0] drop_zero_nxt;
+  logic [NUM_QUEUES-1:0] mark_zero_r;
+  logic [NUM_QUEUES-1:0] mark_zero_nxt;
+  logic [NUM_QUEUES-1:0] drop_top_r;
+  logic [NUM_QUEUES-1:0] drop_top_nxt;
+  logic [NUM_QUEUES-1:0] mark_top_r;
+  logic [NUM_QUEUES-1:0] mark_top_nxt;
+
+  logic [INDEX_W-1:0] sweep_r;
+  logic [INDEX_W-1:0] visit_r;
+  logic visit_valid_r;
+  logic [NUM_QUEUES-1:0] visit_hit;
+  logic bus_queue_valid;
+  logic [INDEX_W-1:0] bus_queue;
+  logic bus_read;
+  logic bus_forward;
+  logic ram_re;
+  logic [INDEX_W-1:0] ram_raddr;
+  logic [2*APB_DATA_W-1:0] ram_rdata;
+  logic [2*APB_DATA_W-1:0] ram_wdata;
+  logic [APB_DATA_W-1:0] visit_drop;
+  logic [APB_DATA_W-1:0] visit_mark;
+
+  assign bus_queue_valid = 32'(port) < NUM_PORTS && 32'(class_idx) < NUM_CLASSES;
+  assign bus_queue = INDEX_W'({port, class_idx[SEL_W-1:0]});
+  assign bus_read = i_rd_start && bus_queue_valid && (page == PAGE_Q_DROP || page == PAGE_Q_MARK);
+  // the entry being written is taken from the write data instead of the RAM
+  assign bus_forward = bus_read && visit_valid_r && visit_r == bus_queue;
+  assign ram_re = !bus_forward;
+  assign ram_raddr = bus_read ? bus_queue : sweep_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r       <= '0;
+      visit_r       <= '0;
+      visit_valid_r <= 1'b0;
+    end else begin
+      visit_valid_r <= !bus_read;
+      if (!bus_read) begin
+        sweep_r <= (sweep_r == INDEX_W'(NUM_QUEUES - 1)) ? '0 : sweep_r + 1'b1;
+        visit_r <= sweep_r;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) visit_hit[q] = visit_valid_r && visit_r == INDEX_W'(q);
+  end
+
+  tn_ram_1r1w #(
+      .WIDTH (2 * APB_DATA_W),
+      .DEPTH (NUM_QUEUES),
+      .MASK_W(1)
+  ) u_count (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata),
+      .i_we   (visit_valid_r),
+      .i_waddr(visit_r),
+      .i_wmask(1'b1),
+      .i_wdata(ram_wdata)
+  );
+
+  assign visit_drop = drop_zero_r[visit_r] ? APB_DATA_W'(drop_wait_r[visit_r]) : saturating_add(
+      ram_rdata[APB_DATA_W-1:0], APB_DATA_W'(drop_wait_r[visit_r])
+  );
+  assign visit_mark = mark_zero_r[visit_r] ? APB_DATA_W'(mark_wait_r[visit_r]) : saturating_add(
+      ram_rdata[2*APB_DATA_W-1:APB_DATA_W], APB_DATA_W'(mark_wait_r[visit_r])
+  );
+  assign ram_wdata = {visit_mark, visit_drop};
+
+  // an event and a clear in one cycle leave the event counted
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      drop_wait_nxt[q] = (drop_clear[q] || visit_hit[q]) ? DROP_ACC_W'(drop_inc_r[q]) :
+          drop_wait_r[q] + DROP_ACC_W'(drop_inc_r[q]);
+      mark_wait_nxt[q] = (mark_clear[q] || visit_hit[q]) ? MARK_ACC_W'(mark_inc_r[q]) :
+          mark_wait_r[q] + MARK_ACC_W'(mark_inc_r[q]);
+      drop_zero_nxt[q] = drop_clear[q] || (drop_zero_r[q] && !visit_hit[q]);
+      mark_zero_nxt[q] = mark_clear[q] || (mark_zero_r[q] && !visit_hit[q]);
+      drop_top_nxt[q] = !drop_clear[q] && (drop_top_r[q] || (visit_hit[q] && &visit_drop));
+      mark_top_nxt[q] = !mark_clear[q] && (mark_top_r[q] || (visit_hit[q] && &visit_mark));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_wait_r <= '0;
+      mark_wait_r <= '0;
+      drop_zero_r <= '1;
+      mark_zero_r <= '1;
+      drop_top_r  <= '0;
+      mark_top_r  <= '0;
+    end else begin
+      drop_wait_r <= drop_wait_nxt;
+      mark_wait_r <= mark_wait_nxt;
+      drop_zero_r <= drop_zero_nxt;
+      mark_zero_r <= mark_zero_nxt;
+      drop_top_r  <= drop_top_nxt;
+      mark_top_r  <= mark_top_nxt;
+    end
+  end
+
+  // bus read of a queue counter, completed in the cycle after the RAM read
+  logic bus_read_r;
+  logic bus_forward_r;
+  logic bus_mark_r;
+  logic bus_zero_r;
+  logic [DROP_ACC_W-1:0] bus_wait_r;
+  logic [APB_DATA_W-1:0] bus_forward_data_r;
+  logic [APB_DATA_W-1:0] bus_stored;
+  logic [APB_DATA_W-1:0] bus_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bus_read_r <= 1'b0;
+    else bus_read_r <= bus_read;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bus_read) begin
+      bus_forward_r <= bus_forward;
+      bus_mark_r    <= page == PAGE_Q_MARK;
+      if (page == PAGE_Q_MARK) begin
+        bus_zero_r <= mark_zero_r[bus_queue];
+        bus_wait_r <= DROP_ACC_W'(mark_wait_r[bus_queue]);
+        bus_forward_data_r <= visit_mark;
+      end else begin
+        bus_zero_r <= drop_zero_r[bus_queue];
+        bus_wait_r <= drop_wait_r[bus_queue];
+        bus_forward_data_r <= visit_drop;
+      end
+    end
+  end
+
+  always_comb begin
+    if (bus_forward_r) bus_stored = bus_forward_data_r;
+    else if (bus_zero_r) bus_stored = '0;
+    else if (bus_mark_r) bus_stored = ram_rdata[2*APB_DATA_W-1:APB_DATA_W];
+    else bus_stored = ram_rdata[APB_DATA_W-1:0];
+  end
+
+  // a forwarded entry already holds its waiting count
+  assign bus_count = bus_forward_r ? bus_stored : saturating_add(
+      bus_stored, APB_DATA_W'(bus_wait_r)
+  );
+
   // saturation flag, one cycle after a counter reaches its top
   logic saturated_r;
   logic saturated_nxt;
 
   always_comb begin
-    saturated_nxt = &storm_count_r;
+    saturated_nxt = (&storm_count_r) || (|drop_top_r) || (|mark_top_r);
     for (int r = 0; r < NUM_DROP_REASONS; r++) saturated_nxt |= &reason_count_r[r];
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      saturated_nxt |= (&drop_count_r[q]) | (&mark_count_r[q]);
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -345,10 +496,6 @@ module tn_csr_cnt
             & 32'(i_q_cells[p*NUM_CLASSES+c]);
         rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_DESC}}
             & 32'(i_q_desc[p*NUM_CLASSES+c]);
-        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_DROP}}
-            & drop_count_r[p*NUM_CLASSES+c];
-        rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_MARK}}
-            & mark_count_r[p*NUM_CLASSES+c];
         rd_data_nxt |= {APB_DATA_W{queue_sel[p*NUM_CLASSES+c] && page == PAGE_Q_WMARK}}
             & 32'(wmark_r[p*NUM_CLASSES+c]);
       end
@@ -359,7 +506,7 @@ module tn_csr_cnt
     rd_data_r <= rd_data_nxt;
   end
 
-  assign o_rd_data = rd_data_r;
+  assign o_rd_data = rd_data_r | ({APB_DATA_W{bus_read_r}} & bus_count);
 
   // event lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_checks
@@ -372,6 +519,21 @@ module tn_csr_cnt
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ((i_copy_drop[l].cells | i_copy_drop[l].desc | i_copy_drop[l].flush
           | i_copy_drop[l].watchdog) & ~PORT_MASK) == '0);
+  end
+
+  // queue counters
+  a_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(ram_re && visit_valid_r && ram_raddr == visit_r));
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : gen_wait_checks
+    a_drop_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_clear[q] || visit_hit[q]
+      || (DROP_ACC_W + 1)'(drop_wait_r[q]) + (DROP_ACC_W + 1)'(drop_inc_r[q]) < (1 << DROP_ACC_W));
+    a_mark_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_clear[q] || visit_hit[q]
+      || (MARK_ACC_W + 1)'(mark_wait_r[q]) + (MARK_ACC_W + 1)'(mark_inc_r[q]) < (1 << MARK_ACC_W));
   end
 
   // watermarks bound their counts

@@ -77,33 +77,29 @@ module tn_csr_sch
   end
 
   // shadow writes
+  // The write mask is merged once, into the addressed field as the read mux
+  // returns it, so every entry only loads the merged word.
   tn_sch_cfg_t [NUM_QUEUES-1:0] shadow_r;
   tn_sch_cfg_t [NUM_QUEUES-1:0] shadow_nxt;
+  logic [APB_DATA_W-1:0] rd_data_nxt;
+  logic [BURST_W-1:0] wr_word;
+
+  // no field is wider than a burst
+  assign wr_word = BURST_W'(merge(rd_data_nxt, i_wr_data, i_wr_mask));
 
   always_comb begin
     shadow_nxt = shadow_r;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (i_wr_valid && sch_sel[q]) begin
-        if (sch_field) begin
-          shadow_nxt[q].group = CLASS_W'(merge(32'(shadow_r[q].group), i_wr_data, i_wr_mask));
-        end else begin
-          shadow_nxt[q].quantum = QUANTUM_W'(merge(32'(shadow_r[q].quantum), i_wr_data, i_wr_mask));
-        end
+        if (sch_field) shadow_nxt[q].group = CLASS_W'(wr_word);
+        else shadow_nxt[q].quantum = QUANTUM_W'(wr_word);
       end
       if (i_wr_valid && shp_sel[q]) begin
         unique case (shp_field)
-          SHP_MIN_RATE:
-          shadow_nxt[q].min_shaper.rate =
-              RATE_W'(merge(32'(shadow_r[q].min_shaper.rate), i_wr_data, i_wr_mask));
-          SHP_MIN_BURST:
-          shadow_nxt[q].min_shaper.burst =
-              BURST_W'(merge(32'(shadow_r[q].min_shaper.burst), i_wr_data, i_wr_mask));
-          SHP_MAX_RATE:
-          shadow_nxt[q].max_shaper.rate =
-              RATE_W'(merge(32'(shadow_r[q].max_shaper.rate), i_wr_data, i_wr_mask));
-          SHP_MAX_BURST:
-          shadow_nxt[q].max_shaper.burst =
-              BURST_W'(merge(32'(shadow_r[q].max_shaper.burst), i_wr_data, i_wr_mask));
+          SHP_MIN_RATE: shadow_nxt[q].min_shaper.rate = RATE_W'(wr_word);
+          SHP_MIN_BURST: shadow_nxt[q].min_shaper.burst = BURST_W'(wr_word);
+          SHP_MAX_RATE: shadow_nxt[q].max_shaper.rate = RATE_W'(wr_word);
+          SHP_MAX_BURST: shadow_nxt[q].max_shaper.burst = BURST_W'(wr_word);
           default: ;
         endcase
       end
@@ -127,7 +123,6 @@ module tn_csr_sch
 
   // shadow read, first mux stage, an and-or over one-hot selects
   logic [APB_DATA_W-1:0] rd_data_r;
-  logic [APB_DATA_W-1:0] rd_data_nxt;
 
   always_comb begin
     rd_data_nxt = '0;

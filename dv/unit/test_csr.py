@@ -1059,10 +1059,15 @@ async def counter_saturation(dut):
     cycles = {}
 
     async def preload():
+        # the queue counters are one RAM entry, loaded in the cycle after the sweep
+        # has written it back, with nothing waiting to be added
+        while True:
+            await RisingEdge(dut.i_clk)
+            if int(dut.u_cnt.visit_valid_r.value) and int(dut.u_cnt.visit_r.value) == qid:
+                break
         await RisingEdge(dut.i_clk)
         dut.u_cnt.reason_count_r.value = top << (32 * DROP_QUEUE_CELLS)
-        dut.u_cnt.drop_count_r.value = top << (32 * qid)
-        dut.u_cnt.mark_count_r.value = top << (32 * qid)
+        dut.u_cnt.u_count.mem[qid].value = top << 32 | top
         dut.u_cnt.storm_count_r.value = top
         model.reason[DROP_QUEUE_CELLS] = top
         model.drop[qid] = top
@@ -1365,7 +1370,8 @@ def test_csr(ports, cells, classes, groups, monkeypatch):
     monkeypatch.setenv("TN_CSR_CLASSES", str(classes))
     monkeypatch.setenv("TN_CSR_GROUPS", str(groups))
     sources = [tn_runner.RTL / name for name in
-               ("tn_pkg.sv", "tn_csr_cfg.sv", "tn_csr_sch.sv", "tn_csr_cnt.sv", "tn_csr.sv")]
+               ("tn_pkg.sv", "tn_ram_1r1w.sv", "tn_csr_cfg.sv", "tn_csr_sch.sv", "tn_csr_cnt.sv",
+                "tn_csr.sv")]
     tn_runner.run("tn_csr", sources, "test_csr", f"csr/csr_{ports}x{cells}",
                   parameters={"NUM_PORTS": ports, "NUM_CELLS": cells, "NUM_CLASSES": classes,
                               "NUM_GROUPS": groups},
