@@ -71,8 +71,8 @@ state. The action is held in the two state flops (``drop_r``, ``fwd_r``), so
 a change of ``drop`` during a storm does not turn a drained queue into a
 forwarded one.
 
-The unit has one 17-bit adder, two 16-bit comparators and
-``NUM_QUEUES`` read and write decoders. Its flops are ``drop_r``, ``fwd_r``,
+The unit has one subtractor for the elapsed ticks, one 17-bit adder and two
+16-bit comparators for all queues. Its flops are ``drop_r``, ``fwd_r``,
 ``broken_r`` and the two event pulses for every queue, 640 at 128 queues,
 and the sweep, prescaler and tick count.
 
@@ -108,6 +108,7 @@ test                      check
                           settings for about 25,000 cycles
 ========================= ===================================================
 
-Both parameter sets passed. Faulting the trip compare (``>`` for ``>=``)
-made four of the six tests fail at the small size. No formal proof of
-``tn_wd`` has been run.
+Both parameter sets passed. The five faults of the unit in the mutant table
+(rows 34, 35 and 39 to 41, on the sweep's tick count, prescaler, storm state,
+recovery compare and elapsed ticks) are each killed by their named testcase.
+No formal proof of ``tn_wd`` has been run.
