@@ -1049,6 +1049,36 @@ async def error_meets_clear(dut):
 
 
 @cocotb.test()
+async def queue_counter_phases(dut):
+    """Queue counters read at every phase of the counter sweep, including the cycle in
+    which the sweep writes back the entry being read."""
+    bench = await started(dut)
+    model = CountModel(bench)
+    port, cls = bench.ports - 1, 0
+    qid = bench.qid(port, cls)
+    forwarded = 0
+
+    async def watch():
+        nonlocal forwarded
+        while True:
+            await RisingEdge(dut.i_clk)
+            forwarded += int(dut.u_cnt.bus_forward.value)
+
+    watcher = cocotb.start_soon(watch())
+    drop = {"valid": 1, "reason": DROP_QUEUE_CELLS, "queue_valid": 1, "qid": qid}
+    mark = {"tc": cls, "ports": 1 << port}
+    for delay in range(bench.queues + 1):
+        await drive_events(bench, [drop, {}, {}, {}], [mark, {}])
+        model.add([drop], [mark])
+        await idle_events(bench)
+        await bench.edge(2 + delay)
+        assert await bench.read(Q_DROP_BASE + 4 * (8 * port + cls)) == model.drop[qid], delay
+        assert await bench.read(Q_MARK_BASE + 4 * (8 * port + cls)) == model.mark[qid], delay
+    watcher.cancel()
+    assert forwarded, "no read met the sweep writing its entry"
+
+
+@cocotb.test()
 async def counter_saturation(dut):
     """32-bit counters stop at 0xFFFFFFFF, raise the saturation interrupt, and count after a clear."""
     bench = await started(dut)
