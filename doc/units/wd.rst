@@ -76,6 +76,14 @@ The unit has one subtractor for the elapsed ticks, one 17-bit adder and two
 ``broken_r`` and the two event pulses for every queue, 640 at 128 queues,
 and the sweep, prescaler and tick count.
 
+At full size (``make synth``, 128 queues) the unit maps to 5,265 cells, 679
+flops and one ``fakeregfile_128x64`` macro, 1,006 um^2 with the macro, with
++1,030 ps of setup slack. With a timer and a recovery count in flops for
+every queue it was 46,930 cells, 4,624 flops and 5,928 um^2. At the small
+size (``make synth-units``, 16 queues) the entries are 592 bits, which the
+wrapper builds from flops, and the unit is 4,616 cells against 4,371
+before.
+
 Verification
 ------------
 
