@@ -52,6 +52,28 @@ entry as zero until the sweep next writes it. A queue counter that reaches
 ``COUNTER_SAT`` can follow up to ``2 * NUM_QUEUES`` cycles late. The other
 counters and the watermarks are flops with their own adders and compares.
 
+Size
+----
+
+At full size (``make synth``, 128 queues) the block maps to 216,029 cells,
+39,089 flops and one ``fakeregfile_128x64`` macro (31,985 um^2), with
++981 ps of setup slack.
+
+============== ================================ ================================
+part           cells, counters in flops         cells, counters in a RAM
+============== ================================ ================================
+``tn_csr_sch`` 132,423 (50.0%)                  117,563 (54.4%)
+``tn_csr_cnt`` 97,689 (36.9%)                   66,575 (30.8%)
+``tn_csr_cfg`` 30,589 (11.6%)                   27,876 (12.9%)
+whole block    264,785, 43,890 flops            216,029, 39,089 flops
+============== ================================ ================================
+
+The shadow and active copies of the scheduler configuration (12,672 flops
+each) and their load multiplexers are most of what remains in
+``tn_csr_sch``. At the small size (``make synth-units``, 16 queues) the
+counter entries are 1,024 bits, which the wrapper builds from flops, and
+the block is 54,785 cells against 52,598 before.
+
 Verification
 ------------
 
