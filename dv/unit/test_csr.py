@@ -1049,6 +1049,36 @@ async def error_meets_clear(dut):
 
 
 @cocotb.test()
+async def queue_counter_phases(dut):
+    """Queue counters read at every phase of the counter sweep, including the cycle in
+    which the sweep writes back the entry being read."""
+    bench = await started(dut)
+    model = CountModel(bench)
+    port, cls = bench.ports - 1, 0
+    qid = bench.qid(port, cls)
+    forwarded = 0
+
+    async def watch():
+        nonlocal forwarded
+        while True:
+            await RisingEdge(dut.i_clk)
+            forwarded += int(dut.u_cnt.bus_forward.value)
+
+    watcher = cocotb.start_soon(watch())
+    drop = {"valid": 1, "reason": DROP_QUEUE_CELLS, "queue_valid": 1, "qid": qid}
+    mark = {"tc": cls, "ports": 1 << port}
+    for delay in range(bench.queues + 1):
+        await drive_events(bench, [drop, {}, {}, {}], [mark, {}])
+        model.add([drop], [mark])
+        await idle_events(bench)
+        await bench.edge(2 + delay)
+        assert await bench.read(Q_DROP_BASE + 4 * (8 * port + cls)) == model.drop[qid], delay
+        assert await bench.read(Q_MARK_BASE + 4 * (8 * port + cls)) == model.mark[qid], delay
+    watcher.cancel()
+    assert forwarded, "no read met the sweep writing its entry"
+
+
+@cocotb.test()
 async def counter_saturation(dut):
     """32-bit counters stop at 0xFFFFFFFF, raise the saturation interrupt, and count after a clear."""
     bench = await started(dut)
@@ -1059,10 +1089,15 @@ async def counter_saturation(dut):
     cycles = {}
 
     async def preload():
+        # the queue counters are one RAM entry, loaded in the cycle after the sweep
+        # has written it back, with nothing waiting to be added
+        while True:
+            await RisingEdge(dut.i_clk)
+            if int(dut.u_cnt.visit_valid_r.value) and int(dut.u_cnt.visit_r.value) == qid:
+                break
         await RisingEdge(dut.i_clk)
         dut.u_cnt.reason_count_r.value = top << (32 * DROP_QUEUE_CELLS)
-        dut.u_cnt.drop_count_r.value = top << (32 * qid)
-        dut.u_cnt.mark_count_r.value = top << (32 * qid)
+        dut.u_cnt.u_count.mem[qid].value = top << 32 | top
         dut.u_cnt.storm_count_r.value = top
         model.reason[DROP_QUEUE_CELLS] = top
         model.drop[qid] = top
@@ -1365,7 +1400,8 @@ def test_csr(ports, cells, classes, groups, monkeypatch):
     monkeypatch.setenv("TN_CSR_CLASSES", str(classes))
     monkeypatch.setenv("TN_CSR_GROUPS", str(groups))
     sources = [tn_runner.RTL / name for name in
-               ("tn_pkg.sv", "tn_csr_cfg.sv", "tn_csr_sch.sv", "tn_csr_cnt.sv", "tn_csr.sv")]
+               ("tn_pkg.sv", "tn_ram_1r1w.sv", "tn_csr_cfg.sv", "tn_csr_sch.sv", "tn_csr_cnt.sv",
+                "tn_csr.sv")]
     tn_runner.run("tn_csr", sources, "test_csr", f"csr/csr_{ports}x{cells}",
                   parameters={"NUM_PORTS": ports, "NUM_CELLS": cells, "NUM_CLASSES": classes,
                               "NUM_GROUPS": groups},
