@@ -888,3 +888,42 @@ def test_egr(size):
         "tn_pkg.sv", "tn_egr_port.sv", "tn_egr_rel_lane.sv", "tn_egr_rel.sv", "tn_egr.sv")]
     tn_runner.run("tn_egr", sources, "test_egr", f"egr/{size}", parameters=PARAMS[size],
                   extra_args=["--public-params"], test_dirs=[tn_runner.ROOT / "dv" / "unit"])
+
+
+@cocotb.test()
+async def release_lane_order(dut):
+    """With release alone and both of its lanes holding a cell, o_free carries release lane 0
+    first for the decisions of the odd cycles after reset and lane 1 first for the even ones."""
+    env = await start(dut, 25, 12000)
+    chain_of = {}
+    for chain in range(300):
+        env.add_chain(env.rng.choice([2, 3, 5, 8]))
+        addr = env.rel_pending[-1]["head"]
+        for _ in range(env.rel_pending[-1]["cells"]):
+            chain_of[addr] = chain
+            addr = env.mem.link[addr]
+    lane_of = {}
+    checked = 0
+    for _ in range(10000):
+        await FallingEdge(dut.i_clk)
+        env.step()
+
+        # a chain is walked by one lane, named by its link reads
+        for lane, addr in enumerate(env.lnk_pipe[-1]):
+            if addr is not None:
+                chain = chain_of[addr]
+                assert lane_of.setdefault(chain, lane) == lane, f"chain {chain} on both lanes"
+
+        # o_free shows the decision of the cycle before, and lane 0 leads in the first cycle
+        lanes = [lane_of.get(chain_of[addr]) for addr in env.last_freed]
+        if len(lanes) == 2 and None not in lanes and lanes[0] != lanes[1]:
+            first = (env.cycle - 2) % 2
+            assert lanes[0] == first, (
+                f"cycle {env.cycle}: release lane {lanes[0]} on o_free lane 0, expected {first}")
+            checked += 1
+        if not env.outstanding_work():
+            break
+    await env.run(100)
+    env.check()
+    dut._log.info("%d cycles with a cell of each release lane on o_free", checked)
+    assert checked >= 100, f"only {checked} cycles freed a cell of each release lane"

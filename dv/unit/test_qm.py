@@ -289,7 +289,7 @@ async def sparse_lanes(dut):
 
 
 QM_TESTS = ["all_lanes_one_queue", "enqueue_and_dequeue_together", "empty_queue_then_dequeue",
-            "pool_full", "random_traffic", "bank_conflicts", "sparse_lanes"]
+            "pool_full", "random_traffic", "bank_conflicts", "sparse_lanes", "refetch_rotation"]
 SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8}
 
@@ -361,3 +361,72 @@ def test_qm(name, params, monkeypatch):
     tn_runner.run("tn_qm", sources, "test_qm", f"qmsch/qm_{name}",
                   parameters=params, testcase=QM_TESTS,
                   test_dirs=[tn_runner.ROOT / "dv" / "unit"])
+
+
+def rotating_order(arrivals, first):
+    """Refetch order of one bank under rotating priority: after a read for queue q the
+    lowest waiting queue from q + 1 upwards goes next, wrapping to the lowest waiting one."""
+    waiting = set(arrivals[0])
+    waiting.remove(first)
+    order = [first]
+    pointer = first + 1
+    cycle = 1
+    while waiting or cycle < len(arrivals):
+        if cycle < len(arrivals):
+            waiting.update(arrivals[cycle])
+        if waiting:
+            ahead = [q for q in waiting if q >= pointer]
+            pick = min(ahead) if ahead else min(waiting)
+            order.append(pick)
+            waiting.remove(pick)
+            pointer = pick + 1
+        cycle += 1
+    return order
+
+
+@cocotb.test()
+async def refetch_rotation(dut):
+    """Queues 0 to 7 each wait for a head read from pool bank 0, joining two per cycle from
+    the highest queue down, and the bank serves them in rotating priority."""
+    bench = await start(dut, 18, 3000)
+    queues = list(range(8))
+    filler = bench.num_queues - 1
+
+    # with no dequeue since reset, slots are handed out in order above the queues' own tail
+    # slots, so each queue's first enqueue is given a bank 0 slot, which its second fills
+    order = []
+    for qid in queues:
+        while (bench.num_queues + len(order)) % 8:
+            order.append(filler)
+        order.append(qid)
+    order += queues
+    first = 0
+    while first < len(order):
+        enq = [(qid, bench.desc()) for qid in order[first:first + 4]]
+        first += await bench.step(enq, lambda ready: [])
+    for _ in range(40):
+        await bench.step([], lambda ready: [])
+    ready = value(dut.o_q_ready)
+    assert all(ready >> qid & 1 for qid in queues), f"queues not ready: {ready:#x}"
+
+    pairs = [queues[k:k + 2][::-1] for k in range(len(queues) - 2, -1, -2)]
+    fell = set()
+    rose = {}
+    for step in range(60):
+        picks = pairs[step] if step < len(pairs) else []
+        await bench.step([], lambda ready, picks=picks: picks)
+        ready = value(dut.o_q_ready)
+        for qid in queues:
+            if not ready >> qid & 1:
+                fell.add(qid)
+            elif qid in fell and qid not in rose:
+                rose[qid] = step
+    assert sorted(rose) == queues, f"head reads done for queues {sorted(rose)} only"
+    times = sorted(rose.values())
+    assert len(set(times)) == len(times), f"bank 0 served two queues in one cycle: {rose}"
+
+    seen = sorted(queues, key=lambda qid: rose[qid])
+    expected = rotating_order(pairs, seen[0])
+    dut._log.info("head reads of bank 0 in the order %s", seen)
+    assert seen == expected, f"head reads in the order {seen}, expected {expected}"
+    await bench.drain()
