@@ -10,6 +10,8 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import miter
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
@@ -138,6 +140,14 @@ def run_one(row):
                           cwd=work, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build" + moved
+    if row["ci"] == "miter":
+        names = [Path(line).name for line in (ROOT / "rtl" / "tn_top.f").read_text().split()
+                 if not line.startswith("//") and Path(line).name != "tn_top.sv"]
+        params = " ".join(f"-G {k}={v}" for k, v in PARAMS.get(row["id"], {}).items())
+        outcome = miter.prove(row, {"gold": ROOT / "rtl", "gate": rtl}, names, params,
+                              " ".join(f"--blackboxed-module {m}" for m in RAMS),
+                              " ".join(f"={m}" for m in RAMS), work)
+        return row, outcome + moved
     if row["ci"] == "eqy":
         # the mutant is claimed equivalent, so eqy must prove the faulted unit equal to rtl/
         script = work / "mutant.eqy"
@@ -188,7 +198,7 @@ def main():
     still_open = [r for r in rows if r["ci"] == "open"]
     for row in still_open:
         print(f"{row['id']:>3} {row['unit']:<8} open: {row['note']}")
-    rows = [r for r in rows if r["ci"] in ("yes", "eqy")]
+    rows = [r for r in rows if r["ci"] in ("yes", "eqy", "miter")]
     # ids on the command line run only those rows
     if len(sys.argv) > 1:
         rows = [r for r in rows if r["id"] in sys.argv[1:]]
@@ -197,7 +207,7 @@ def main():
         return 1
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
     # the proofs are the longest jobs, so they start first
-    order = sorted(rows, key=lambda r: r["ci"] != "eqy")
+    order = sorted(rows, key=lambda r: r["ci"] == "yes")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = sorted(pool.map(run_one, order), key=lambda result: int(result[0]["id"]))
     bad = 0

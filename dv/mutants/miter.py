@@ -1,0 +1,189 @@
+"""Equivalence of a faulted unit with rtl/ by a miter of both copies, proved with sby."""
+
+import json
+import re
+import subprocess
+from pathlib import Path
+
+TIME_LIMIT = 900
+
+READ = """read_slang --ignore-assertions {boxes} {params} --top {top} {files}
+delete {box_defs}
+hierarchy -generate tn_ram_* o:o_rdata i:*
+hierarchy -top {top}
+proc
+flatten
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+memory_map
+opt_clean
+rename -hide w:* x:* %d t:$*dff* %x:+[Q] %d t:tn_ram_* %x:+[o_rdata] %d
+setundef -undriven -zero
+splitnets -driver
+expose -evert-dff
+expose -evert t:tn_ram_*
+hierarchy -top {top}
+opt_clean
+select -assert-none t:$*dff* t:$ff t:$*dlatch* t:$mem*
+rename {top} {side}
+write_rtlil {side}.il
+write_json {side}.json
+"""
+
+# Each copy is flattened with every register turned into an input (its value) and an output
+# (its next value), and every ram wrapper into outputs (its inputs) and an input (its read
+# data). The miter gives both copies the same inputs and read data and checks that outputs,
+# ram inputs and registers agree. Undriven and x bits are tied to zero in both copies alike,
+# so a don't-care cannot differ between them.
+#
+# Without a relation both copies share one register set and the next values are compared,
+# which is a combinational proof over every state. A row with a relation keeps a register set
+# per copy, starts both from one arbitrary state with reset asserted, and proves by induction
+# that the registers agree, those named in the relation only as far as the relation says.
+RELATIONS = {
+    # live_r counts only while valid_r is set, and every write that sets valid_r sets live_r
+    "59": {"live_r": "((gold_live_r ^ gate_live_r) & gold_valid_r) == 0"},
+    # held_r is rebuilt from the queue counts, and a room of PEND_DEPTH or PEND_DEPTH + 1
+    # lets both pushes through alike
+    "73": {"held_r": "gold_held_r == gate_held_r || (gold_held_r == 0 && &gate_held_r)"},
+}
+
+SBY = """[options]
+mode prove
+depth {depth}
+timeout {timeout}
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_verilog -formal -sv miter.sv
+read_rtlil gold.il
+read_rtlil gate.il
+prep -flatten -top miter
+
+[files]
+miter.sv
+gold.il
+gate.il
+"""
+
+
+def ident(name):
+    return re.sub(r"\W", "_", name)
+
+
+def ports(path, side):
+    module = json.loads(path.read_text())["modules"][side]
+    return {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
+
+
+def miter_text(gold, gate, relation):
+    if gold != gate:
+        raise ValueError(f"ports differ: {sorted(set(gold.items()) ^ set(gate.items()))}")
+    if len({ident(name) for name in gold}) != len(gold):
+        raise ValueError("two ports map to one name")
+    shared = not relation
+    states = sorted(n[:-2] for n, (d, _) in gold.items() if d == "input" and n.endswith(".q"))
+    for name, (direction, _) in gold.items():
+        if direction == "output" and name.endswith(".d") and name[:-2] not in states:
+            raise ValueError(f"next value {name} without a register")
+        if name.endswith((".e", ".r", ".s", ".ad", ".en")):
+            raise ValueError(f"register port {name} not handled")
+    if set(relation) - set(states):
+        raise ValueError(f"relation names unknown registers {sorted(set(relation) - set(states))}")
+    inputs = [n for n, (d, _) in gold.items() if d == "input" and not n.endswith(".q")
+              and n != "i_clk"]
+    outputs = [n for n, (d, _) in gold.items() if d == "output" and not n.endswith((".d", ".c"))]
+
+    lines = ["module miter (input i_clk);"]
+    for name in inputs:
+        lines.append(f"  wire [{gold[name][1] - 1}:0] in_{ident(name)} = $anyseq;")
+    for name in states:
+        width = gold[name + ".q"][1]
+        copies = [""] if shared else ["gold_", "gate_"]
+        for prefix in copies:
+            lines.append(f"  reg [{width - 1}:0] {prefix}{ident(name)};")
+        for prefix in ("gold_", "gate_"):
+            lines.append(f"  wire [{width - 1}:0] {prefix}{ident(name)}_d;")
+    for name in outputs:
+        for prefix in ("gold_", "gate_"):
+            lines.append(f"  wire [{gold[name][1] - 1}:0] {prefix}out_{ident(name)};")
+
+    for side in ("gold", "gate"):
+        prefix = f"{side}_"
+        pins = [".i_clk (i_clk)"]
+        pins += [f".\\{n} (in_{ident(n)})" for n in inputs]
+        pins += [f".\\{n}.q ({'' if shared else prefix}{ident(n)})" for n in states]
+        pins += [f".\\{n}.d ({prefix}{ident(n)}_d)" for n in states]
+        pins += [f".\\{n} ({prefix}out_{ident(n)})" for n in outputs]
+        lines.append(f"  {side} u_{side} (")
+        lines.append(",\n".join(f"      {pin}" for pin in pins))
+        lines.append("  );")
+
+    lines.append("  always @(posedge i_clk) begin")
+    for name in states:
+        if shared:
+            lines.append(f"    {ident(name)} <= gold_{ident(name)}_d;")
+        else:
+            lines.append(f"    gold_{ident(name)} <= gold_{ident(name)}_d;")
+            lines.append(f"    gate_{ident(name)} <= gate_{ident(name)}_d;")
+    lines.append("  end")
+
+    lines.append("  always @* begin")
+    if not shared:
+        lines.append("    if ($initstate) begin")
+        if "i_rst_n" in inputs:
+            lines.append("      assume (!in_i_rst_n);")
+        for name in states:
+            lines.append(f"      assume (gold_{ident(name)} == gate_{ident(name)});")
+        lines.append("    end")
+    for name in outputs:
+        lines.append(f"    assert (gold_out_{ident(name)} == gate_out_{ident(name)});")
+    for name in states:
+        if shared:
+            lines.append(f"    assert (gold_{ident(name)}_d == gate_{ident(name)}_d);")
+        elif name in relation:
+            lines.append(f"    assert ({relation[name]});")
+        else:
+            lines.append(f"    assert (gold_{ident(name)} == gate_{ident(name)});")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def prove(row, folders, files, params, boxes, box_defs, work):
+    """Prove the copy in folders['gate'] equal to the one in folders['gold']."""
+    top = row["test"]
+    log = []
+    for side, folder in folders.items():
+        script = work / f"{side}.ys"
+        script.write_text(READ.format(boxes=boxes, box_defs=box_defs, params=params, top=top,
+                                      files=" ".join(str(folder / n) for n in files),
+                                      side=side))
+        result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", str(script)], cwd=work,
+                                capture_output=True, text=True, timeout=TIME_LIMIT)
+        log.append(result.stdout + result.stderr)
+        if result.returncode != 0:
+            return "miter not built"
+    relation = RELATIONS.get(row["id"], {})
+    try:
+        text = miter_text(ports(work / "gold.json", "gold"), ports(work / "gate.json", "gate"),
+                          relation)
+    except ValueError as error:
+        (work / "miter.err").write_text(str(error) + "\n")
+        return "miter not built"
+    (work / "miter.sv").write_text(text)
+    (work / "miter.sby").write_text(SBY.format(depth=3 if relation else 1,
+                                               timeout=TIME_LIMIT - 60))
+    try:
+        proof = subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True,
+                               text=True, timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "miter timed out"
+    (work / "sby.log").write_text(proof.stdout + proof.stderr)
+    status = work / "miter" / "status"
+    if proof.returncode == 0 and status.exists() and status.read_text().split()[0] == "PASS":
+        return "equivalent"
+    return "not proved equivalent"
