@@ -156,15 +156,16 @@ def miter_text(gold, gate, relation):
 def prove(row, folders, files, params, boxes, box_defs, work):
     """Prove the copy in folders['gate'] equal to the one in folders['gold']."""
     top = row["test"]
-    log = []
     for side, folder in folders.items():
         script = work / f"{side}.ys"
         script.write_text(READ.format(boxes=boxes, box_defs=box_defs, params=params, top=top,
                                       files=" ".join(str(folder / n) for n in files),
                                       side=side))
-        result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", str(script)], cwd=work,
-                                capture_output=True, text=True, timeout=TIME_LIMIT)
-        log.append(result.stdout + result.stderr)
+        try:
+            result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", str(script)], cwd=work,
+                                    capture_output=True, text=True, timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            return "miter timed out"
         if result.returncode != 0:
             return "miter not built"
     relation = RELATIONS.get(row["id"], {})
