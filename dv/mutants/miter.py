@@ -5,7 +5,7 @@ import re
 import subprocess
 from pathlib import Path
 
-TIME_LIMIT = 900
+TIME_LIMIT = 1800
 
 READ = """read_slang --ignore-assertions {boxes} {params} --top {top} {files}
 delete {box_defs}
