@@ -100,7 +100,7 @@ alone never exceed the free slots. Cells of a shared copy
 
 ``o_free`` is registered. Inline frees are placed in return lane order, and
 the release engine fills the lanes left over, alternating which of its lanes
-goes first. Discarded packets are freed by the release engine, so apart from
+goes first in every cycle, lane 0 in the first cycle after reset. Discarded packets are freed by the release engine, so apart from
 reads already in flight when a discard begins, inline frees come only from
 cells that are sent.
 

@@ -78,6 +78,11 @@ list, the next entry becomes the head, and ``o_q_ready`` falls. When the next
 head is being appended in cycle *t* it is cached at once from the append
 stage. Otherwise it is read from the pool.
 
+The heads of one pool bank are read in rotating order. After a read for
+queue *q* the bank's priority starts at queue *q* + 1 and rises with the
+queue number, wrapping after the last queue, so every waiting queue of the
+bank is read before any of them is read a second time.
+
 A head read must not pass the pool write of the same entry, which may still
 wait in a bank write queue. Each bank counts the writes pushed and the writes
 done. The dequeue records the push count of the new head's bank, and the read
