@@ -98,6 +98,8 @@ module tn_qm
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_ptr_nxt;
   logic     [ NUM_BANKS-1:0]                  read_valid_r;
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] read_queue_r;
+  logic     [ NUM_BANKS-1:0]                  ram_valid_r;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] ram_queue_r;
   logic     [ NUM_BANKS-1:0]                  return_valid_r;
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] return_queue_r;
   entry_t   [ NUM_BANKS-1:0]                  return_entry_r;
@@ -391,7 +393,8 @@ module tn_qm
     cache_next_r   <= cache_next_nxt;
     wait_seq_r     <= wait_seq_nxt;
     read_queue_r   <= issue_queue;
-    return_queue_r <= read_queue_r;
+    ram_queue_r    <= read_queue_r;
+    return_queue_r <= ram_queue_r;
     return_entry_r <= bank_rdata;
   end
 
@@ -403,6 +406,7 @@ module tn_qm
       write_valid_r  <= '0;
       pick_ptr_r     <= '0;
       read_valid_r   <= '0;
+      ram_valid_r    <= '0;
       return_valid_r <= '0;
       cached_r       <= '0;
       fetch_r        <= '0;
@@ -424,7 +428,8 @@ module tn_qm
       write_valid_r  <= write_valid_nxt;
       pick_ptr_r     <= pick_ptr_nxt;
       read_valid_r   <= issue;
-      return_valid_r <= read_valid_r;
+      ram_valid_r    <= read_valid_r;
+      return_valid_r <= ram_valid_r;
       cached_r       <= cached_nxt;
       fetch_r        <= fetch_nxt;
       written_r      <= written_nxt;

@@ -52,10 +52,13 @@ module tn_qm_bank #(
 
   assign write = (count != '0);
 
+  // a bank RAM is 64 macros at full size, so its read address is registered
+  // in the wrapper first
   tn_ram_1r1w #(
-      .WIDTH (WIDTH),
-      .DEPTH (ROWS),
-      .MASK_W(1)
+      .WIDTH  (WIDTH),
+      .DEPTH  (ROWS),
+      .MASK_W (1),
+      .LATENCY(2)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (i_re),

@@ -1,8 +1,9 @@
 module tn_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned MASK_W = 1,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 256,
+    parameter  int unsigned MASK_W  = 1,
+    parameter  int unsigned LATENCY = 1,
+    localparam int unsigned ADDR_W  = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_re,
@@ -15,6 +16,10 @@ module tn_ram_1r1w #(
 );
 
   localparam int unsigned SLICE_W = WIDTH / MASK_W;
+
+  if (LATENCY != 1 && LATENCY != 2) begin : g_bad_latency
+    $error("tn_ram_1r1w: LATENCY must be 1 or 2");
+  end
 
   logic [WIDTH-1:0] rdata;
 
@@ -36,30 +41,66 @@ module tn_ram_1r1w #(
   localparam int unsigned ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned SLOT_W = (PACK > 1) ? PACK_LOG : 1;
 
+  // Every pin group of the macros is driven from its own register, each
+  // register driving at most eight macros, so no net of the wrapper fans out
+  // across the whole array. GROUP_ROWS rows of macros share one copy.
+  localparam int unsigned GROUP_MACROS = 8;
+  localparam int unsigned GROUP_ROWS = (COLS >= GROUP_MACROS) ? 1 : GROUP_MACROS / COLS;
+  localparam int unsigned GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+
+  // a whole-entry write needs no mask pins, the row enable carries it
+  localparam bit FULL_WRITE = (PACK == 1) && (MASK_W == 1);
+
   if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem_rdata;
 
     always_ff @(posedge i_clk) begin
-      if (i_re) rdata <= mem[i_raddr];
+      if (i_re) mem_rdata <= mem[i_raddr];
       if (i_we) begin
         for (int s = 0; s < MASK_W; s++) begin
           if (i_wmask[s]) mem[i_waddr][s*SLICE_W+:SLICE_W] <= i_wdata[s*SLICE_W+:SLICE_W];
         end
       end
     end
+
+    if (LATENCY == 2) begin : g_late
+      logic [WIDTH-1:0] late_rdata_r;
+
+      always_ff @(posedge i_clk) late_rdata_r <= mem_rdata;
+
+      assign rdata = late_rdata_r;
+    end else begin : g_early
+      assign rdata = mem_rdata;
+    end
   end else begin : g_macros
     logic [SLOT_W-1:0] rslot;
     logic [SLOT_W-1:0] wslot;
-    logic [SLOT_W-1:0] rslot_r;
     logic [ROW_SEL_W-1:0] rrow;
     logic [ROW_SEL_W-1:0] wrow;
-    logic [ROW_SEL_W-1:0] rrow_r;
-    logic [MACRO_ADDR_W-1:0] raddr_macro;
-    logic [MACRO_ADDR_W-1:0] waddr_macro;
-    logic [COLS*MACRO_W-1:0] wdata_word;
-    logic [COLS*MACRO_W-1:0] wmask_word;
+    logic [WORD_W-1:0] wdata_word;
+    logic [WORD_W-1:0] wmask_word;
+    logic wen;
+
+    // macro read cycle
+    logic macro_re;
+    logic [ROW_SEL_W-1:0] macro_rrow;
+    logic [SLOT_W-1:0] macro_rslot;
+    logic [ROWS-1:0] macro_ren;
+    logic [GROUPS-1:0][MACRO_ADDR_W-1:0] macro_raddr;
+
+    // delayed write, one copy per group
+    logic [ROWS-1:0] wen_row_r;
+    logic [GROUPS-1:0][MACRO_ADDR_W-1:0] waddr_r;
+    logic [GROUPS-1:0][WORD_W-1:0] wdata_r;
+    logic [GROUPS-1:0][WORD_W-1:0] wmask_r;
+
+    // output select
+    logic [COLS-1:0][ROWS-1:0] rsel_r;
+    logic [PACK-1:0] rslot_sel_r;
     logic [ROWS-1:0][COLS*MACRO_W-1:0] row_rdata;
     logic [COLS*MACRO_W-1:0] rdata_word;
+    logic [WIDTH-1:0] rdata_entry;
 
     if (PACK > 1) begin : g_slot
       assign rslot = i_raddr[PACK_LOG-1:0];
@@ -77,9 +118,6 @@ module tn_ram_1r1w #(
       assign wrow = '0;
     end
 
-    assign raddr_macro = MACRO_ADDR_W'(i_raddr >> PACK_LOG);
-    assign waddr_macro = MACRO_ADDR_W'(i_waddr >> PACK_LOG);
-
     // replicate the entry into every slot, the mask picks one
     always_comb begin
       wdata_word = '0;
@@ -92,10 +130,84 @@ module tn_ram_1r1w #(
       end
     end
 
+    assign wen = FULL_WRITE ? (i_we && i_wmask[0]) : i_we;
+
+    // Replicas have the same inputs, so every register of the array is
+    // marked keep, which stops the synthesis from merging the copies again.
+    (* keep *)
     always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rslot_r <= rslot;
-        rrow_r  <= rrow;
+      for (int r = 0; r < ROWS; r++) begin
+        wen_row_r[r] <= wen && (wrow == ROW_SEL_W'(r));
+      end
+    end
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_write_copy
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        if (i_we) begin
+          waddr_r[g] <= MACRO_ADDR_W'(i_waddr >> PACK_LOG);
+          wdata_r[g] <= wdata_word;
+          wmask_r[g] <= wmask_word;
+        end
+      end
+    end
+
+    // read address, straight to the macros or through a register per group
+    if (LATENCY == 2) begin : g_read_late
+      logic re_r;
+      logic [ROW_SEL_W-1:0] rrow_r;
+      logic [SLOT_W-1:0] rslot_r;
+      logic [ROWS-1:0] ren_row_r;
+      logic [GROUPS-1:0][MACRO_ADDR_W-1:0] raddr_r;
+
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        re_r <= i_re;
+        for (int r = 0; r < ROWS; r++) begin
+          ren_row_r[r] <= i_re && (rrow == ROW_SEL_W'(r));
+        end
+        if (i_re) begin
+          rrow_r  <= rrow;
+          rslot_r <= rslot;
+        end
+      end
+
+      for (genvar g = 0; g < GROUPS; g++) begin : g_read_copy
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (i_re) raddr_r[g] <= MACRO_ADDR_W'(i_raddr >> PACK_LOG);
+        end
+      end
+
+      assign macro_re    = re_r;
+      assign macro_rrow  = rrow_r;
+      assign macro_rslot = rslot_r;
+      assign macro_ren   = ren_row_r;
+      assign macro_raddr = raddr_r;
+    end else begin : g_read_early
+      assign macro_re    = i_re;
+      assign macro_rrow  = rrow;
+      assign macro_rslot = rslot;
+      for (genvar r = 0; r < ROWS; r++) begin : g_ren
+        assign macro_ren[r] = i_re && (rrow == ROW_SEL_W'(r));
+      end
+      for (genvar g = 0; g < GROUPS; g++) begin : g_raddr
+        assign macro_raddr[g] = MACRO_ADDR_W'(i_raddr >> PACK_LOG);
+      end
+    end
+
+    // row and slot selects, one row select per macro column
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (macro_re) begin
+        for (int c = 0; c < COLS; c++) begin
+          for (int r = 0; r < ROWS; r++) begin
+            rsel_r[c][r] <= (macro_rrow == ROW_SEL_W'(r));
+          end
+        end
+        for (int k = 0; k < PACK; k++) begin
+          rslot_sel_r[k] <= (macro_rslot == SLOT_W'(k));
+        end
       end
     end
 
@@ -106,33 +218,114 @@ module tn_ram_1r1w #(
     // without the pin, so the model in syn/macros follows the pin name.
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
+        localparam int unsigned LOW = c * MACRO_W;
+        localparam int unsigned USED = (WORD_W - LOW < MACRO_W) ? WORD_W - LOW : MACRO_W;
+
+        logic [MACRO_W-1:0] macro_wdata;
+        logic [MACRO_W-1:0] macro_wmask;
+
+        if (USED < MACRO_W) begin : g_pad
+          assign macro_wdata = {{(MACRO_W - USED) {1'b0}}, wdata_r[r/GROUP_ROWS][LOW+:USED]};
+          assign macro_wmask = FULL_WRITE ? '1 :
+              {{(MACRO_W - USED) {1'b0}}, wmask_r[r/GROUP_ROWS][LOW+:USED]};
+        end else begin : g_full
+          assign macro_wdata = wdata_r[r/GROUP_ROWS][LOW+:MACRO_W];
+          assign macro_wmask = FULL_WRITE ? '1 : wmask_r[r/GROUP_ROWS][LOW+:MACRO_W];
+        end
+
         fakeregfile_128x64 u_macro (
             .rclk     (i_clk),
-            .ren_in   (i_re && (rrow == ROW_SEL_W'(r))),
-            .raddr_in (raddr_macro),
+            .ren_in   (macro_ren[r]),
+            .raddr_in (macro_raddr[r/GROUP_ROWS]),
             .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W]),
             .wclk     (i_clk),
-            .wen_in   (i_we && (wrow == ROW_SEL_W'(r))),
-            .waddr_in (waddr_macro),
-            .wmask_in (wmask_word[c*MACRO_W+:MACRO_W]),
-            .wdata_in (wdata_word[c*MACRO_W+:MACRO_W])
+            .wen_in   (wen_row_r[r]),
+            .waddr_in (waddr_r[r/GROUP_ROWS]),
+            .wmask_in (macro_wmask),
+            .wdata_in (macro_wdata)
         );
       end
     end
 
-    assign rdata_word = row_rdata[rrow_r];
-    assign rdata = rdata_word[rslot_r*WIDTH+:WIDTH];
+    // one-hot selects, so each select register drives one column of gates
+    always_comb begin
+      rdata_word = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) begin
+          rdata_word[c*MACRO_W+:MACRO_W] |= row_rdata[r][c*MACRO_W+:MACRO_W]
+              & {MACRO_W{rsel_r[c][r]}};
+        end
+      end
+      rdata_entry = '0;
+      for (int k = 0; k < PACK; k++) begin
+        rdata_entry |= rdata_word[k*WIDTH+:WIDTH] & {WIDTH{rslot_sel_r[k]}};
+      end
+    end
+
+    // Forwarding of the delayed write. With LATENCY 1 the write reaches the
+    // macro a cycle after the read that follows it, and the macro does not
+    // define the written bits of a word read in the cycle of its write.
+    if (LATENCY == 1) begin : g_forward
+      logic fwd_valid_r;
+      logic [ADDR_W-1:0] fwd_addr_r;
+      logic [MASK_W-1:0] fwd_mask_r;
+      logic [WIDTH-1:0] fwd_data_r;
+      logic hit_r;
+      logic [MASK_W-1:0] hit_mask_r;
+      logic [WIDTH-1:0] hit_data_r;
+
+      always_ff @(posedge i_clk) begin
+        fwd_valid_r <= i_we;
+        if (i_we) begin
+          fwd_addr_r <= i_waddr;
+          fwd_mask_r <= i_wmask;
+          fwd_data_r <= i_wdata;
+        end
+        if (i_re) begin
+          hit_r      <= fwd_valid_r && (i_raddr == fwd_addr_r);
+          hit_mask_r <= fwd_mask_r;
+          hit_data_r <= fwd_data_r;
+        end
+      end
+
+      always_comb begin
+        rdata = rdata_entry;
+        for (int s = 0; s < MASK_W; s++) begin
+          if (hit_r && hit_mask_r[s]) rdata[s*SLICE_W+:SLICE_W] = hit_data_r[s*SLICE_W+:SLICE_W];
+        end
+      end
+    end else begin : g_no_forward
+      assign rdata = rdata_entry;
+    end
+
+`ifndef SYNTHESIS
+    a_one_row_written :
+    assert property (@(posedge i_clk) $onehot0(wen_row_r));
+    a_one_row_read :
+    assert property (@(posedge i_clk) $onehot0(macro_ren));
+`endif
   end
 `else
   logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem_rdata;
 
   always_ff @(posedge i_clk) begin
-    if (i_re) rdata <= mem[i_raddr];
+    if (i_re) mem_rdata <= mem[i_raddr];
     if (i_we) begin
       for (int s = 0; s < MASK_W; s++) begin
         if (i_wmask[s]) mem[i_waddr][s*SLICE_W+:SLICE_W] <= i_wdata[s*SLICE_W+:SLICE_W];
       end
     end
+  end
+
+  if (LATENCY == 2) begin : g_late
+    logic [WIDTH-1:0] late_rdata_r;
+
+    always_ff @(posedge i_clk) late_rdata_r <= mem_rdata;
+
+    assign rdata = late_rdata_r;
+  end else begin : g_early
+    assign rdata = mem_rdata;
   end
 `endif
 
@@ -143,12 +336,23 @@ module tn_ram_1r1w #(
   localparam logic [WIDTH-1:0] POISON = WIDTH'({(WIDTH + 15) / 16{16'hdead}});
 
   logic collide_r;
+  logic collide;
 
   always_ff @(posedge i_clk) begin
     if (i_re) collide_r <= i_we && i_wmask != '0 && i_raddr == i_waddr;
   end
 
-  assign o_rdata = collide_r ? POISON : rdata;
+  if (LATENCY == 2) begin : g_collide_late
+    logic collide_late_r;
+
+    always_ff @(posedge i_clk) collide_late_r <= collide_r;
+
+    assign collide = collide_late_r;
+  end else begin : g_collide_early
+    assign collide = collide_r;
+  end
+
+  assign o_rdata = collide ? POISON : rdata;
 `else
   assign o_rdata = rdata;
 `endif
