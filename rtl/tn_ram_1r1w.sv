@@ -299,10 +299,11 @@ module tn_ram_1r1w #(
     end
 
 `ifndef SYNTHESIS
+    // the registers hold no reset, so the check starts one edge late
     a_one_row_written :
-    assert property (@(posedge i_clk) $onehot0(wen_row_r));
+    assert property (@(posedge i_clk) 1'b1 |=> $onehot0(wen_row_r));
     a_one_row_read :
-    assert property (@(posedge i_clk) $onehot0(macro_ren));
+    assert property (@(posedge i_clk) 1'b1 |=> $onehot0(macro_ren));
 `endif
   end
 `else

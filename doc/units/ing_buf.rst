@@ -200,8 +200,24 @@ or less, in which case it stays in flops. ``tn_ram_sp`` tiles
 the macro output. ``tn_ram_1r1w`` tiles ``fakeregfile_128x64``. Entries
 narrower than the macro word are packed two, four or eight to a word, and
 the write mask of the macro selects the entry, so a 15-bit link bank of
-4,096 words uses eight macros. Read data are valid in the cycle after the
-read and hold no meaning in other cycles.
+4,096 words uses eight macros. Read data are valid ``LATENCY`` cycles after
+the read (1 by default, 2 for the pool banks of tn_qm) and hold no meaning in
+other cycles. A write is seen by every read issued in a later cycle.
+
+In the macro build of ``tn_ram_1r1w`` the write is registered and reaches
+the macros one cycle late. The registers are replicated, one copy of the
+word address, data and mask for every group of at most eight macros and one
+write enable per row of macros, so that no write register drives more than
+eight macro pins. They carry ``keep`` so that synthesis does not merge the
+copies. With ``LATENCY`` 1 the read address goes to every macro directly from
+the user's logic, which suits the wrappers of 16 macros or fewer, and a read of the entry written in the cycle before takes the written slices
+from a forwarding register, because the macro does not define the bits it
+writes in the cycle of the read. With ``LATENCY`` 2 the read address and the
+row enables are registered per group like the write, so the macros see reads
+and writes in their original order and no forwarding is needed. The row and
+slot of the output are selected by one-hot registers, one row select per
+macro column. The behavioral model and the flop build add the same register
+after the array for ``LATENCY`` 2.
 
 The Liberty views of the macros do not say what a read returns when its word
 is written in the same cycle, so no unit may rely on it. In simulation every

@@ -82,18 +82,20 @@ A head read must not pass the pool write of the same entry, which may still
 wait in a bank write queue. Each bank counts the writes pushed and the writes
 done. The dequeue records the push count of the new head's bank, and the read
 is issued only when the done count has reached it. Each bank issues one read
-per cycle, with rotating priority over the waiting queues. The read data is
-registered and then loaded into the head cache.
+per cycle, with rotating priority over the waiting queues. The pool RAMs have
+a read latency of two cycles, because each bank spans 64 macros at full size
+and its read address is registered inside the RAM wrapper before it reaches
+them. The read data is registered and then loaded into the head cache.
 
 ============================================== ===========================
 path                                           latency
 ============================================== ===========================
 ``i_enq`` to ``o_q_ready``, empty queue, idle  3 cycles
 ``i_deq`` to ``o_deq_desc``                    1 cycle
-``i_deq`` to ``o_q_ready``, head read needed   5 cycles or more
+``i_deq`` to ``o_q_ready``, head read needed   6 cycles or more
 ============================================== ===========================
 
-One queue can therefore be dequeued at most once every five cycles, which is
+One queue can therefore be dequeued at most once every six cycles, which is
 well above the packet rate of one port.
 
 Free list
