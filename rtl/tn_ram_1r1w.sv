@@ -79,7 +79,10 @@ module tn_ram_1r1w #(
     logic [ROW_SEL_W-1:0] rrow;
     logic [ROW_SEL_W-1:0] wrow;
     logic [WORD_W-1:0] wdata_word;
+    // unused when the row enable carries the mask
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [WORD_W-1:0] wmask_word;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic wen;
 
     // macro read cycle
@@ -90,13 +93,14 @@ module tn_ram_1r1w #(
     logic [GROUPS-1:0][MACRO_ADDR_W-1:0] macro_raddr;
 
     // delayed write, one copy per group
+    logic [MACRO_ADDR_W-1:0] waddr_macro;
     logic [ROWS-1:0] wen_row_r;
-    logic [GROUPS-1:0][MACRO_ADDR_W-1:0] waddr_r;
-    logic [GROUPS-1:0][WORD_W-1:0] wdata_r;
-    logic [GROUPS-1:0][WORD_W-1:0] wmask_r;
+    logic [GROUPS-1:0][MACRO_ADDR_W-1:0] waddr_copy;
+    logic [GROUPS-1:0][WORD_W-1:0] wdata_copy;
+    logic [GROUPS-1:0][WORD_W-1:0] wmask_copy;
 
     // output select
-    logic [COLS-1:0][ROWS-1:0] rsel_r;
+    logic [COLS-1:0][ROWS-1:0] rsel;
     logic [PACK-1:0] rslot_sel_r;
     logic [ROWS-1:0][COLS*MACRO_W-1:0] row_rdata;
     logic [COLS*MACRO_W-1:0] rdata_word;
@@ -131,23 +135,51 @@ module tn_ram_1r1w #(
     end
 
     assign wen = FULL_WRITE ? (i_we && i_wmask[0]) : i_we;
+    assign waddr_macro = MACRO_ADDR_W'(i_waddr >> PACK_LOG);
 
-    // Replicas have the same inputs, so every register of the array is
-    // marked keep, which stops the synthesis from merging the copies again.
-    (* keep *)
     always_ff @(posedge i_clk) begin
       for (int r = 0; r < ROWS; r++) begin
         wen_row_r[r] <= wen && (wrow == ROW_SEL_W'(r));
       end
     end
 
+    // Copies have the same inputs, so each copied bit is a register of its
+    // own marked keep. Yosys merged the bits of one multi-bit register.
     for (genvar g = 0; g < GROUPS; g++) begin : g_write_copy
-      (* keep *)
-      always_ff @(posedge i_clk) begin
-        if (i_we) begin
-          waddr_r[g] <= MACRO_ADDR_W'(i_waddr >> PACK_LOG);
-          wdata_r[g] <= wdata_word;
-          wmask_r[g] <= wmask_word;
+      for (genvar b = 0; b < MACRO_ADDR_W; b++) begin : g_addr_bit
+        logic addr_r;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (i_we) addr_r <= waddr_macro[b];
+        end
+
+        assign waddr_copy[g][b] = addr_r;
+      end
+
+      for (genvar b = 0; b < WORD_W; b++) begin : g_data_bit
+        logic data_r;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (i_we) data_r <= wdata_word[b];
+        end
+
+        assign wdata_copy[g][b] = data_r;
+      end
+
+      if (FULL_WRITE) begin : g_no_mask
+        assign wmask_copy[g] = '1;
+      end else begin : g_mask
+        for (genvar b = 0; b < WORD_W; b++) begin : g_mask_bit
+          logic mask_r;
+
+          (* keep *)
+          always_ff @(posedge i_clk) begin
+            if (i_we) mask_r <= wmask_word[b];
+          end
+
+          assign wmask_copy[g][b] = mask_r;
         end
       end
     end
@@ -158,9 +190,11 @@ module tn_ram_1r1w #(
       logic [ROW_SEL_W-1:0] rrow_r;
       logic [SLOT_W-1:0] rslot_r;
       logic [ROWS-1:0] ren_row_r;
-      logic [GROUPS-1:0][MACRO_ADDR_W-1:0] raddr_r;
+      logic [MACRO_ADDR_W-1:0] raddr_macro;
+      logic [GROUPS-1:0][MACRO_ADDR_W-1:0] raddr_copy;
 
-      (* keep *)
+      assign raddr_macro = MACRO_ADDR_W'(i_raddr >> PACK_LOG);
+
       always_ff @(posedge i_clk) begin
         re_r <= i_re;
         for (int r = 0; r < ROWS; r++) begin
@@ -173,9 +207,15 @@ module tn_ram_1r1w #(
       end
 
       for (genvar g = 0; g < GROUPS; g++) begin : g_read_copy
-        (* keep *)
-        always_ff @(posedge i_clk) begin
-          if (i_re) raddr_r[g] <= MACRO_ADDR_W'(i_raddr >> PACK_LOG);
+        for (genvar b = 0; b < MACRO_ADDR_W; b++) begin : g_addr_bit
+          logic addr_r;
+
+          (* keep *)
+          always_ff @(posedge i_clk) begin
+            if (i_re) addr_r <= raddr_macro[b];
+          end
+
+          assign raddr_copy[g][b] = addr_r;
         end
       end
 
@@ -183,7 +223,7 @@ module tn_ram_1r1w #(
       assign macro_rrow  = rrow_r;
       assign macro_rslot = rslot_r;
       assign macro_ren   = ren_row_r;
-      assign macro_raddr = raddr_r;
+      assign macro_raddr = raddr_copy;
     end else begin : g_read_early
       assign macro_re    = i_re;
       assign macro_rrow  = rrow;
@@ -197,14 +237,21 @@ module tn_ram_1r1w #(
     end
 
     // row and slot selects, one row select per macro column
-    (* keep *)
+    for (genvar c = 0; c < COLS; c++) begin : g_sel_col
+      for (genvar r = 0; r < ROWS; r++) begin : g_sel_row
+        logic sel_r;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (macro_re) sel_r <= (macro_rrow == ROW_SEL_W'(r));
+        end
+
+        assign rsel[c][r] = sel_r;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (macro_re) begin
-        for (int c = 0; c < COLS; c++) begin
-          for (int r = 0; r < ROWS; r++) begin
-            rsel_r[c][r] <= (macro_rrow == ROW_SEL_W'(r));
-          end
-        end
         for (int k = 0; k < PACK; k++) begin
           rslot_sel_r[k] <= (macro_rslot == SLOT_W'(k));
         end
@@ -225,12 +272,12 @@ module tn_ram_1r1w #(
         logic [MACRO_W-1:0] macro_wmask;
 
         if (USED < MACRO_W) begin : g_pad
-          assign macro_wdata = {{(MACRO_W - USED) {1'b0}}, wdata_r[r/GROUP_ROWS][LOW+:USED]};
+          assign macro_wdata = {{(MACRO_W - USED) {1'b0}}, wdata_copy[r/GROUP_ROWS][LOW+:USED]};
           assign macro_wmask = FULL_WRITE ? '1 :
-              {{(MACRO_W - USED) {1'b0}}, wmask_r[r/GROUP_ROWS][LOW+:USED]};
+              {{(MACRO_W - USED) {1'b0}}, wmask_copy[r/GROUP_ROWS][LOW+:USED]};
         end else begin : g_full
-          assign macro_wdata = wdata_r[r/GROUP_ROWS][LOW+:MACRO_W];
-          assign macro_wmask = FULL_WRITE ? '1 : wmask_r[r/GROUP_ROWS][LOW+:MACRO_W];
+          assign macro_wdata = wdata_copy[r/GROUP_ROWS][LOW+:MACRO_W];
+          assign macro_wmask = FULL_WRITE ? '1 : wmask_copy[r/GROUP_ROWS][LOW+:MACRO_W];
         end
 
         fakeregfile_128x64 u_macro (
@@ -240,7 +287,7 @@ module tn_ram_1r1w #(
             .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W]),
             .wclk     (i_clk),
             .wen_in   (wen_row_r[r]),
-            .waddr_in (waddr_r[r/GROUP_ROWS]),
+            .waddr_in (waddr_copy[r/GROUP_ROWS]),
             .wmask_in (macro_wmask),
             .wdata_in (macro_wdata)
         );
@@ -253,7 +300,7 @@ module tn_ram_1r1w #(
       for (int r = 0; r < ROWS; r++) begin
         for (int c = 0; c < COLS; c++) begin
           rdata_word[c*MACRO_W+:MACRO_W] |= row_rdata[r][c*MACRO_W+:MACRO_W]
-              & {MACRO_W{rsel_r[c][r]}};
+              & {MACRO_W{rsel[c][r]}};
         end
       end
       rdata_entry = '0;
