@@ -358,6 +358,7 @@ def test_qm(name, params, monkeypatch):
     sources = [tn_runner.RTL / f for f in (
         "tn_pkg.sv", "tn_ram_1r1w.sv", "tn_qm_fifo.sv", "tn_qm_bank.sv",
         "tn_qm_free.sv", "tn_qm.sv")]
-    tn_runner.run("tn_qm", sources, "test_qm", f"qmsch/qm_{name}",
+    sources.append(tn_runner.ROOT / "dv" / "formal" / "tn_qm_formal.sv")
+    tn_runner.run("tn_qm_formal", sources, "test_qm", f"qmsch/qm_{name}",
                   parameters=params, testcase=QM_TESTS,
                   test_dirs=[tn_runner.ROOT / "dv" / "unit"])

@@ -1,0 +1,632 @@
+module tn_qm_formal
+  import tn_pkg::*;
+#(
+    parameter  int unsigned NUM_PORTS   = 1,
+    parameter  int unsigned NUM_CELLS   = 16,
+    parameter  int unsigned NUM_CLASSES = 4,
+    parameter  int unsigned CHECK       = 0,
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    output logic                     o_init_done,
+    input  tn_enq_t [           3:0] i_enq,
+    output logic                     o_enq_ready,
+    output logic    [NUM_QUEUES-1:0] o_q_ready,
+    output logic    [NUM_QUEUES-1:0] o_q_backlog,
+    input  tn_deq_t [           1:0] i_deq,
+    output tn_enq_t [           1:0] o_deq_desc,
+    output logic    [ NUM_PORTS-1:0] o_port_empty,
+    output logic                     o_error
+);
+  localparam int unsigned Q_W = $clog2(NUM_QUEUES);
+  localparam int unsigned SLOT_W = $clog2(NUM_CELLS);
+  localparam int unsigned LEN_W = SLOT_W;
+  localparam int unsigned STRIPES = 4;
+  localparam int unsigned LINES = NUM_CELLS / STRIPES;
+  localparam int unsigned LINE_W = $clog2(LINES);
+  localparam int unsigned POOL_ROWS = NUM_CELLS / NUM_BANKS;
+  localparam int unsigned ROW_W = $clog2(POOL_ROWS);
+  localparam int unsigned DESC_W = $bits(tn_desc_t);
+  localparam int unsigned ENTRY_W = DESC_W + SLOT_W;
+  localparam int unsigned IN_DEPTH = 32;
+  localparam int unsigned IN_ITEM_W = Q_W + DESC_W;
+  localparam int unsigned WRITE_DEPTH = 16;
+  localparam int unsigned WRITE_ITEM_W = ROW_W + ENTRY_W;
+  localparam int unsigned SEQ_W = 6;
+  localparam int unsigned SUM_W = SLOT_W + 4;
+
+  // slot owners and pool write states of the shadow model
+  localparam logic [1:0] OWN_FREE = 2'd0;
+  localparam logic [1:0] OWN_TAKEN = 2'd1;
+  localparam logic [1:0] OWN_QUEUED = 2'd2;
+  localparam logic [1:0] WRITE_NONE = 2'd0;
+  localparam logic [1:0] WRITE_STAGED = 2'd1;
+  localparam logic [1:0] WRITE_PENDING = 2'd2;
+  localparam logic [1:0] WRITE_DONE = 2'd3;
+
+  tn_qm #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_qm (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_init_done (o_init_done),
+      .i_enq       (i_enq),
+      .o_enq_ready (o_enq_ready),
+      .o_q_ready   (o_q_ready),
+      .o_q_backlog (o_q_backlog),
+      .i_deq       (i_deq),
+      .o_deq_desc  (o_deq_desc),
+      .o_port_empty(o_port_empty),
+      .o_error     (o_error)
+  );
+
+  // start in reset
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  // entries sent since o_enq_ready fell
+  logic [4:0] skid_r;
+  logic [2:0] enq_count;
+
+  always_comb begin
+    enq_count = '0;
+    for (int k = 0; k < 4; k++) enq_count = enq_count + 3'(i_enq[k].valid);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_enq_ready) skid_r <= '0;
+    else skid_r <= skid_r + 5'(enq_count);
+  end
+
+  // dequeues of the previous cycle
+  tn_deq_t [1:0] last_deq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_deq_r <= '0;
+    else last_deq_r <= i_deq;
+  end
+
+  // legal environment
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    for (int k = 0; k < 4; k++) begin
+      if (i_enq[k].valid) begin
+        assume (i_rst_n && o_init_done);
+        assume (32'(i_enq[k].qid) < NUM_QUEUES);
+      end
+    end
+    if (!o_enq_ready) assume (32'(skid_r) + 32'(enq_count) <= PKT_SKID);
+    for (int k = 0; k < 2; k++) begin
+      if (i_deq[k].valid) begin
+        assume (i_rst_n);
+        assume (32'(i_deq[k].qid) < NUM_QUEUES);
+        assume (o_q_ready[i_deq[k].qid[Q_W-1:0]]);
+        for (int j = 0; j < 2; j++) begin
+          assume (!last_deq_r[j].valid || last_deq_r[j].qid != i_deq[k].qid);
+        end
+      end
+    end
+    if (i_deq[0].valid && i_deq[1].valid) assume (i_deq[0].qid != i_deq[1].qid);
+  end
+`endif
+
+  // slots held, counted from the design's own structures
+  logic [SUM_W-1:0] held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int s = 0; s < STRIPES; s++) begin
+      held_total = held_total + SUM_W'(u_qm.u_free.stored_r[s]) + SUM_W'(u_qm.u_free.cache_cnt_r[s])
+          + SUM_W'(u_qm.u_free.fetch_r[s]) + SUM_W'(u_qm.u_free.put_r[s]);
+    end
+    for (int k = 0; k < 4; k++) held_total = held_total + SUM_W'(u_qm.append_valid_r[k]);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held_total = held_total + SUM_W'(u_qm.len_r[q]) + SUM_W'(1);
+    end
+  end
+
+  // free slots, slots between allocation and append, and queued slots make up the pool
+  a_slots_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(held_total) == NUM_CELLS);
+
+`ifdef FORMAL
+  // Every invariant belongs to one group. A proof with CHECK set to a group asserts that group
+  // and assumes the others one cycle back, so each step of the induction is split into five
+  // smaller queries whose conjunction is the whole step.
+  `define TN_QM_HOLDS(ok, group, holds) \
+  begin \
+    if (CHECK == 0 || CHECK == (group)) assert (holds); \
+    if (!(holds)) ok = 1'b0; \
+  end
+
+  localparam int unsigned GROUPS = 5;
+
+  logic check;
+
+  assign check = started_r && i_rst_n;
+
+  logic ok_free;
+  logic ok_shadow;
+  logic ok_writes;
+  logic ok_heads;
+  logic ok_counts;
+  logic ok_room;
+  logic [NUM_BANKS:0] order_ok;
+  logic [GROUPS:1] groups_ok;
+  logic [GROUPS:1] groups_ok_r;
+  logic check_r;
+
+  assign groups_ok = {ok_counts && ok_room && (&order_ok), ok_heads, ok_writes, ok_shadow, ok_free};
+
+  always_ff @(posedge i_clk) begin
+    check_r     <= check;
+    groups_ok_r <= groups_ok;
+  end
+
+  always_comb begin
+    if (check_r) begin
+      for (int g = 1; g <= GROUPS; g++) begin
+        if (CHECK != 0 && CHECK != g) assume (groups_ok_r[g]);
+      end
+    end
+  end
+
+  // shadow model of every slot
+  logic [NUM_CELLS-1:0][            1:0]                   owner_r;
+  logic [NUM_CELLS-1:0][            1:0]                   owner_nxt;
+  logic [NUM_CELLS-1:0][        Q_W-1:0]                   queue_r;
+  logic [NUM_CELLS-1:0][        Q_W-1:0]                   queue_nxt;
+  logic [NUM_CELLS-1:0][      LEN_W-1:0]                   place_r;
+  logic [NUM_CELLS-1:0][      LEN_W-1:0]                   place_nxt;
+  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                   link_r;
+  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                   link_nxt;
+  logic [NUM_CELLS-1:0][            1:0]                   write_r;
+  logic [NUM_CELLS-1:0][            1:0]                   write_nxt;
+  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                   seq_r;
+  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                   seq_nxt;
+
+  // views of the memories and queues inside the unit
+  logic [  STRIPES-1:0][      LINES-1:0][      SLOT_W-1:0] stripe_mem;
+  logic [NUM_BANKS-1:0][  POOL_ROWS-1:0][      SLOT_W-1:0] pool_next;
+  logic [NUM_BANKS-1:0][WRITE_DEPTH-1:0][WRITE_ITEM_W-1:0] pending;
+  logic [ IN_DEPTH-1:0][  IN_ITEM_W-1:0]                   waiting;
+  logic [NUM_BANKS-1:0][      SEQ_W-1:0]                   push_seq;
+  for (genvar s = 0; s < STRIPES; s++) begin : g_stripe_view
+    for (genvar r = 0; r < LINES; r++) begin : g_line
+      assign stripe_mem[s][r] = u_qm.u_free.g_stripe[s].u_ram.mem[r];
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_view
+    for (genvar r = 0; r < POOL_ROWS; r++) begin : g_row
+      assign pool_next[b][r] = u_qm.g_bank[b].u_bank.u_ram.mem[r][SLOT_W-1:0];
+    end
+
+    assign push_seq[b] = u_qm.g_bank[b].u_bank.push_seq_r;
+
+    tn_qm_fifo_order #(
+        .WIDTH(WRITE_ITEM_W),
+        .DEPTH(WRITE_DEPTH),
+        .LANES(4)
+    ) u_order (
+        .i_check  (check && (CHECK == 0 || CHECK == 5)),
+        .o_ok     (order_ok[b]),
+        .i_count  (u_qm.g_bank[b].u_bank.u_queue.count_r),
+        .i_wr_lane(u_qm.g_bank[b].u_bank.u_queue.wr_lane_r),
+        .i_rd_lane(u_qm.g_bank[b].u_bank.u_queue.rd_lane_r),
+        .i_ring_wr(u_qm.g_bank[b].u_bank.u_queue.ring_wr_r),
+        .i_ring_rd(u_qm.g_bank[b].u_bank.u_queue.ring_rd_r),
+        .i_ring   (u_qm.g_bank[b].u_bank.u_queue.ring_r),
+        .o_entry  (pending[b])
+    );
+  end
+
+  tn_qm_fifo_order #(
+      .WIDTH(IN_ITEM_W),
+      .DEPTH(IN_DEPTH),
+      .LANES(4)
+  ) u_in_order (
+      .i_check  (check && (CHECK == 0 || CHECK == 5)),
+      .o_ok     (order_ok[NUM_BANKS]),
+      .i_count  (u_qm.u_in.count_r),
+      .i_wr_lane(u_qm.u_in.wr_lane_r),
+      .i_rd_lane(u_qm.u_in.rd_lane_r),
+      .i_ring_wr(u_qm.u_in.ring_wr_r),
+      .i_ring_rd(u_qm.u_in.ring_rd_r),
+      .i_ring   (u_qm.u_in.ring_r),
+      .o_entry  (waiting)
+  );
+
+  // shadow model update
+  always_comb begin
+    logic [NUM_QUEUES-1:0] deq_queue;
+    logic [Q_W-1:0] q;
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] prev;
+    logic [LEN_W-1:0] rank;
+    logic [BANK_W-1:0] bank;
+    logic [SEQ_W-1:0] order;
+
+    owner_nxt = owner_r;
+    queue_nxt = queue_r;
+    place_nxt = place_r;
+    link_nxt  = link_r;
+    write_nxt = write_r;
+    seq_nxt   = seq_r;
+
+    deq_queue = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (i_deq[k].valid) deq_queue[i_deq[k].qid[Q_W-1:0]] = 1'b1;
+    end
+
+    // dequeues free the head and move the rest up
+    for (int s = 0; s < NUM_CELLS; s++) begin
+      if (owner_r[s] == OWN_QUEUED && deq_queue[queue_r[s]]) begin
+        if (place_r[s] == '0) owner_nxt[s] = OWN_FREE;
+        else place_nxt[s] = place_r[s] - LEN_W'(1);
+      end
+    end
+
+    // pool writes leave their bank queue in order
+    for (int s = 0; s < NUM_CELLS; s++) begin
+      bank = BANK_W'(s);
+      if (write_r[s] == WRITE_PENDING && u_qm.bank_count[bank] != '0
+          && seq_r[s] == u_qm.bank_write_seq[bank] + SEQ_W'(1))
+        write_nxt[s] = WRITE_DONE;
+    end
+
+    // pool writes enter their bank queue
+    for (int k = 0; k < 4; k++) begin
+      if (u_qm.write_valid_r[k]) begin
+        slot  = u_qm.write_addr_r[k];
+        bank  = slot[BANK_W-1:0];
+        order = '0;
+        for (int j = 0; j <= k; j++) begin
+          if (u_qm.write_valid_r[j] && u_qm.write_addr_r[j][BANK_W-1:0] == bank)
+            order = order + SEQ_W'(1);
+        end
+        write_nxt[slot] = WRITE_PENDING;
+        seq_nxt[slot]   = push_seq[bank] + order;
+      end
+    end
+
+    // appends link the new slot behind the tail or the lane before
+    for (int k = 0; k < 4; k++) begin
+      if (u_qm.append_valid_r[k]) begin
+        q    = u_qm.append_qid_r[k];
+        prev = u_qm.tail_r[q];
+        rank = LEN_W'(1);
+        for (int j = 0; j < k; j++) begin
+          if (u_qm.append_valid_r[j] && u_qm.append_qid_r[j] == q) begin
+            prev = u_qm.append_slot_r[j];
+            rank = rank + LEN_W'(1);
+          end
+        end
+        slot = u_qm.append_slot_r[k];
+        owner_nxt[slot] = OWN_QUEUED;
+        queue_nxt[slot] = q;
+        place_nxt[slot] = u_qm.len_r[q] + rank - LEN_W'(deq_queue[q]);
+        write_nxt[slot] = WRITE_NONE;
+        link_nxt[prev] = slot;
+        write_nxt[prev] = WRITE_STAGED;
+      end
+    end
+
+    // allocations
+    for (int k = 0; k < 4; k++) begin
+      if (3'(k) < u_qm.take) begin
+        slot = u_qm.slot[k];
+        owner_nxt[slot] = OWN_TAKEN;
+        write_nxt[slot] = WRITE_NONE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_CELLS; s++) begin
+        owner_r[s] <= (s < NUM_QUEUES) ? OWN_QUEUED : OWN_FREE;
+        queue_r[s] <= Q_W'(s);
+        place_r[s] <= '0;
+        write_r[s] <= WRITE_NONE;
+      end
+    end else begin
+      owner_r <= owner_nxt;
+      queue_r <= queue_nxt;
+      place_r <= place_nxt;
+      write_r <= write_nxt;
+    end
+    link_r <= link_nxt;
+    seq_r  <= seq_nxt;
+  end
+
+  // copies of every slot held by the free list
+  logic [NUM_CELLS-1:0][3:0] free_hits;
+
+  always_comb begin
+    logic [LINE_W-1:0] offset;
+    logic [1:0] at;
+    logic listed;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      free_hits[c] = '0;
+      for (int s = 0; s < STRIPES; s++) begin
+        for (int r = 0; r < LINES; r++) begin
+          offset = LINE_W'(r) - u_qm.u_free.rd_ptr_r[s];
+          if (u_qm.u_free.fresh_r[s]) begin
+            if (LINE_W'(r) >= u_qm.u_free.rd_ptr_r[s] && r * STRIPES + s == c) free_hits[c]++;
+            listed = LINE_W'(r) < u_qm.u_free.wr_ptr_r[s];
+          end else begin
+            listed = (LINE_W + 1)'(offset) < u_qm.u_free.stored_r[s];
+          end
+          if (listed && stripe_mem[s][r] == SLOT_W'(c)) free_hits[c]++;
+        end
+        if (u_qm.u_free.fetch_r[s]) begin
+          if (u_qm.u_free.fetch_fresh_r[s]) begin
+            if ({u_qm.u_free.fetch_row_r[s], 2'(s)} == SLOT_W'(c)) free_hits[c]++;
+          end else begin
+            if (u_qm.u_free.ram_rdata[s] == SLOT_W'(c)) free_hits[c]++;
+          end
+        end
+        for (int i = 0; i < 4; i++) begin
+          at = u_qm.u_free.cache_rd_r[s] + 2'(i);
+          if (3'(i) < u_qm.u_free.cache_cnt_r[s] && u_qm.u_free.cache_r[s][at] == SLOT_W'(c))
+            free_hits[c]++;
+        end
+        if (u_qm.u_free.put_r[s] && u_qm.u_free.put_slot_r[s] == SLOT_W'(c)) free_hits[c]++;
+      end
+    end
+  end
+
+  // every slot is in exactly the place its owner says
+  always_comb begin
+    logic [2:0] lanes;
+    logic [SLOT_W:0] members;
+    logic [SLOT_W-1:0] next;
+    ok_shadow = 1'b1;
+    if (check) begin
+      `TN_QM_HOLDS(ok_shadow, 2, 32'(held_total) == NUM_CELLS)
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        `TN_QM_HOLDS(ok_shadow, 2, free_hits[c] == 4'(owner_r[c] == OWN_FREE))
+        `TN_QM_HOLDS(ok_shadow, 2, owner_r[c] != 2'd3)
+        lanes = '0;
+        for (int k = 0; k < 4; k++) begin
+          lanes = lanes + 3'(u_qm.append_valid_r[k] && u_qm.append_slot_r[k] == SLOT_W'(c));
+        end
+        `TN_QM_HOLDS(ok_shadow, 2, lanes == 3'(owner_r[c] == OWN_TAKEN))
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          `TN_QM_HOLDS(ok_shadow, 2,
+                       (u_qm.tail_r[q] == SLOT_W'(c)) == (owner_r[c] == OWN_QUEUED
+              && queue_r[c] == Q_W'(q) && place_r[c] == u_qm.len_r[q]))
+          `TN_QM_HOLDS(ok_shadow, 2,
+                       (u_qm.head_r[q] == SLOT_W'(c)) == (owner_r[c] == OWN_QUEUED
+              && queue_r[c] == Q_W'(q) && place_r[c] == '0))
+        end
+        if (owner_r[c] == OWN_QUEUED) begin
+          `TN_QM_HOLDS(ok_shadow, 2, place_r[c] <= u_qm.len_r[queue_r[c]])
+          if (place_r[c] != u_qm.len_r[queue_r[c]]) begin
+            next = link_r[c];
+            `TN_QM_HOLDS(ok_shadow, 2, owner_r[next] == OWN_QUEUED)
+            `TN_QM_HOLDS(ok_shadow, 2, queue_r[next] == queue_r[c])
+            `TN_QM_HOLDS(ok_shadow, 2, place_r[next] == place_r[c] + LEN_W'(1))
+            `TN_QM_HOLDS(ok_shadow, 2, write_r[c] != WRITE_NONE)
+          end else begin
+            `TN_QM_HOLDS(ok_shadow, 2, write_r[c] == WRITE_NONE)
+          end
+        end
+        for (int d = c + 1; d < NUM_CELLS; d++) begin
+          `TN_QM_HOLDS(ok_shadow, 2,
+                       !(owner_r[c] == OWN_QUEUED && owner_r[d] == OWN_QUEUED
+              && queue_r[c] == queue_r[d] && place_r[c] == place_r[d]))
+        end
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        members = '0;
+        for (int c = 0; c < NUM_CELLS; c++) begin
+          members = members + (SLOT_W + 1)'(owner_r[c] == OWN_QUEUED && queue_r[c] == Q_W'(q));
+        end
+        `TN_QM_HOLDS(ok_shadow, 2, members == (SLOT_W + 1)'(u_qm.len_r[q]) + (SLOT_W + 1)'(1))
+      end
+    end
+  end
+
+  // pool writes agree with the links
+  always_comb begin
+    logic [2:0] copies;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0] row;
+    logic [SEQ_W-1:0] age;
+    logic [SLOT_W-1:0] slot;
+    logic [WRITE_ITEM_W-1:0] item;
+    ok_writes = 1'b1;
+    if (check) begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        bank = BANK_W'(c);
+        row = ROW_W'(c >> BANK_W);
+        copies = '0;
+        for (int k = 0; k < 4; k++) begin
+          if (u_qm.write_valid_r[k] && u_qm.write_addr_r[k] == SLOT_W'(c)) begin
+            copies = copies + 3'd1;
+            `TN_QM_HOLDS(ok_writes, 3, u_qm.write_entry_r[k][SLOT_W-1:0] == link_r[c])
+          end
+        end
+        `TN_QM_HOLDS(ok_writes, 3, copies == 3'(write_r[c] == WRITE_STAGED))
+        if (write_r[c] == WRITE_PENDING) begin
+          age = seq_r[c] - u_qm.bank_write_seq[bank] - SEQ_W'(1);
+          `TN_QM_HOLDS(ok_writes, 3, 32'(age) < 32'(u_qm.bank_count[bank]))
+          item = pending[bank][age[3:0]];
+          `TN_QM_HOLDS(ok_writes, 3, item[WRITE_ITEM_W-1-:ROW_W] == row)
+          `TN_QM_HOLDS(ok_writes, 3, item[SLOT_W-1:0] == link_r[c])
+        end
+        if (write_r[c] == WRITE_DONE && owner_r[c] == OWN_QUEUED
+            && place_r[c] != u_qm.len_r[queue_r[c]])
+          `TN_QM_HOLDS(ok_writes, 3, pool_next[bank][row] == link_r[c])
+      end
+
+      // no later write of a slot waits behind its own
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        `TN_QM_HOLDS(ok_writes, 3,
+                     SEQ_W'(push_seq[b] - u_qm.bank_write_seq[b]) == SEQ_W'(u_qm.bank_count[b]))
+        for (int a = 0; a < WRITE_DEPTH; a++) begin
+          item = pending[b][a];
+          slot = {item[WRITE_ITEM_W-1-:ROW_W], BANK_W'(b)};
+          if (32'(a) < 32'(u_qm.bank_count[b])) begin
+            `TN_QM_HOLDS(ok_writes, 3, write_r[slot] != WRITE_DONE)
+            if (write_r[slot] == WRITE_PENDING) begin
+              age = seq_r[slot] - u_qm.bank_write_seq[b] - SEQ_W'(1);
+              `TN_QM_HOLDS(ok_writes, 3, SEQ_W'(a) <= age)
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // head caches and refetches
+  always_comb begin
+    logic [2:0] states;
+    logic [SLOT_W-1:0] head;
+    logic [BANK_W-1:0] bank;
+    logic [SEQ_W-1:0] wait_gap;
+    logic [SEQ_W-1:0] write_gap;
+    ok_heads = 1'b1;
+    if (check) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        head   = u_qm.head_r[q];
+        bank   = head[BANK_W-1:0];
+        states = 3'(u_qm.cached_r[q]) + 3'(u_qm.fetch_r[q]);
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          states = states + 3'(u_qm.read_valid_r[b] && u_qm.read_queue_r[b] == Q_W'(q));
+          states = states + 3'(u_qm.return_valid_r[b] && u_qm.return_queue_r[b] == Q_W'(q));
+        end
+        `TN_QM_HOLDS(ok_heads, 4, states == 3'(u_qm.len_r[q] != '0))
+        if (u_qm.cached_r[q]) `TN_QM_HOLDS(ok_heads, 4, u_qm.cache_next_r[q] == link_r[head])
+        if (u_qm.fetch_r[q] && u_qm.written_r[q])
+          `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+        if (u_qm.fetch_r[q] && !u_qm.written_r[q]) begin
+          wait_gap  = u_qm.wait_seq_r[q] - u_qm.bank_write_seq[bank];
+          write_gap = seq_r[head] - u_qm.bank_write_seq[bank];
+          `TN_QM_HOLDS(ok_heads, 4, 32'(wait_gap) <= 32'(u_qm.bank_count[bank]))
+          `TN_QM_HOLDS(
+              ok_heads, 4,
+              write_r[head] == WRITE_DONE || (write_r[head] == WRITE_PENDING && write_gap <= wait_gap))
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (u_qm.read_valid_r[b]) begin
+          head = u_qm.head_r[u_qm.read_queue_r[b]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
+          `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+          `TN_QM_HOLDS(ok_heads, 4, u_qm.bank_rdata[b][SLOT_W-1:0] == link_r[head])
+        end
+        if (u_qm.return_valid_r[b]) begin
+          head = u_qm.head_r[u_qm.return_queue_r[b]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
+          `TN_QM_HOLDS(ok_heads, 4, u_qm.return_entry_r[b][SLOT_W-1:0] == link_r[head])
+        end
+      end
+    end
+  end
+
+  // free list stripes
+  always_comb begin
+    logic [LINE_W-1:0] span;
+    logic [1:0] behind;
+    logic [3:0] level;
+    logic [3:0] base;
+    ok_free = 1'b1;
+    if (check) begin
+      for (int s = 0; s < STRIPES; s++) begin
+        span = u_qm.u_free.wr_ptr_r[s] - u_qm.u_free.rd_ptr_r[s];
+        if (u_qm.u_free.fresh_r[s]) begin
+          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.rd_ptr_r[s] != '0)
+          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.wr_ptr_r[s] <= u_qm.u_free.rd_ptr_r[s])
+          `TN_QM_HOLDS(
+              ok_free, 1,
+              32'(u_qm.u_free.stored_r[s]) == LINES - 32'(u_qm.u_free.rd_ptr_r[s]) + 32'(u_qm.u_free.wr_ptr_r[s]))
+        end else begin
+          `TN_QM_HOLDS(ok_free, 1, 32'(u_qm.u_free.stored_r[s]) <= LINES)
+          `TN_QM_HOLDS(ok_free, 1, LINE_W'(u_qm.u_free.stored_r[s]) == span)
+        end
+        `TN_QM_HOLDS(ok_free, 1, 32'(u_qm.u_free.cache_cnt_r[s]) + 32'(u_qm.u_free.fetch_r[s]) <= 4)
+        `TN_QM_HOLDS(ok_free, 1,
+                     2'(u_qm.u_free.cache_wr_r[s] - u_qm.u_free.cache_rd_r[s])
+            == 2'(u_qm.u_free.cache_cnt_r[s]))
+
+        // the last frees sit in the stripes just before the free pointer
+        behind = u_qm.u_free.free_ptr_r - 2'(s);
+        if (u_qm.u_free.put_r[s]) begin
+          `TN_QM_HOLDS(ok_free, 1, behind == 2'd1 || behind == 2'd2)
+          if (behind == 2'd2)
+            `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.put_r[u_qm.u_free.free_ptr_r-2'd1])
+        end
+
+        // frees and allocations rotate over the stripes, so the stripes stay level
+        level = 4'(u_qm.u_free.stored_r[s]) + 4'(u_qm.u_free.cache_cnt_r[s])
+            + 4'(u_qm.u_free.fetch_r[s]) + 4'(u_qm.u_free.put_r[s])
+            + 4'(2'(s) < u_qm.u_free.take_ptr_r) - 4'(2'(s) < u_qm.u_free.free_ptr_r);
+        if (s == 0) base = level;
+        else `TN_QM_HOLDS(ok_free, 1, level == base)
+      end
+    end
+  end
+
+  // input queue, occupancy and the skid rule
+  always_comb begin
+    logic [5:0] held;
+    logic [SUM_W-1:0] queued;
+    ok_counts = 1'b1;
+    if (check) begin
+      `TN_QM_HOLDS(ok_counts, 5, u_qm.u_free.init_done_r || u_qm.in_count == '0)
+      `TN_QM_HOLDS(ok_counts, 5, !u_qm.enq_ready_r || u_qm.in_count <= 12)
+      `TN_QM_HOLDS(ok_counts, 5, 32'(u_qm.in_count) <= 16 + 32'(skid_r))
+      `TN_QM_HOLDS(ok_counts, 5, 32'(skid_r) <= PKT_SKID)
+      queued = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        held = '0;
+        for (int a = 0; a < IN_DEPTH; a++) begin
+          if (32'(a) < 32'(u_qm.in_count) && waiting[a][IN_ITEM_W-1-:Q_W] == Q_W'(q))
+            held = held + 6'd1;
+        end
+        for (int k = 0; k < 4; k++) begin
+          if (u_qm.append_valid_r[k] && u_qm.append_qid_r[k] == Q_W'(q)) held = held + 6'd1;
+        end
+        `TN_QM_HOLDS(ok_counts, 5, u_qm.held_r[q] == held)
+        `TN_QM_HOLDS(ok_counts, 5,
+                     u_qm.backlog_r[q] == (u_qm.held_r[q] != '0 || u_qm.len_r[q] != '0))
+        queued = queued + SUM_W'(u_qm.len_r[q]);
+      end
+      `TN_QM_HOLDS(ok_counts, 5, SUM_W'(u_qm.desc_count_r) == queued)
+      for (int k = 0; k < 2; k++) begin
+        `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].valid == last_deq_r[k].valid)
+        if (last_deq_r[k].valid)
+          `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].qid == last_deq_r[k].qid)
+      end
+    end
+  end
+
+  // bank write queues keep room for the rows past the take stage
+  always_comb begin
+    logic [5:0] rows;
+    ok_room = 1'b1;
+    if (check) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rows = 6'(u_qm.bank_count[b]) + (u_qm.bank_room_r ? 6'd4 : 6'd0);
+        for (int k = 0; k < 4; k++) begin
+          rows = rows + 6'(u_qm.append_valid_r[k])
+              + 6'(u_qm.write_valid_r[k] && u_qm.write_addr_r[k][BANK_W-1:0] == BANK_W'(b));
+        end
+        `TN_QM_HOLDS(ok_room, 5, rows <= 6'(WRITE_DEPTH))
+        if (u_qm.bank_room_r) `TN_QM_HOLDS(ok_room, 5, u_qm.bank_count[b] <= 4)
+      end
+      `TN_QM_HOLDS(ok_room, 5, !o_error)
+    end
+  end
+  `undef TN_QM_HOLDS
+`endif
+
+endmodule
