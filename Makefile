@@ -10,7 +10,7 @@ BUILD     := build
 JOBS      ?= $(shell nproc)
 ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check lint test measure coverage elab formal mutants synth synth-units pnr gate clean
+.PHONY: all check lint test measure coverage elab formal formal-qm mutants synth synth-units pnr gate clean
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ elab:
 
 formal:
 	JOBS=$(JOBS) bash dv/formal/run.sh
+
+# the tn_qm conservation proof, left out of make formal for its run time
+formal-qm:
+	JOBS=$(JOBS) bash dv/formal/run.sh dv/formal/long/tn_qm.sby
 
 mutants:
 	MUTANT_JOBS=$(JOBS) python3 dv/mutants/run_mutants.py

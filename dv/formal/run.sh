@@ -1,10 +1,15 @@
 #!/usr/bin/env bash
-# run every SymbiYosys proof, JOBS at a time; an undecided or failed proof fails the target
+# run the SymbiYosys proofs named as arguments, or else every proof in dv/formal, JOBS at a
+# time; an undecided or failed proof fails the target
 # a proof file with tasks runs each task as a proof of its own
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 shopt -s nullglob
-proofs=(dv/formal/*.sby)
+if [ $# -gt 0 ]; then
+  proofs=("$@")
+else
+  proofs=(dv/formal/*.sby)
+fi
 if [ ${#proofs[@]} -eq 0 ]; then
   echo "no proofs found"
   exit 1

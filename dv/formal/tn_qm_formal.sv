@@ -136,7 +136,7 @@ module tn_qm_formal
 
 `ifdef FORMAL
   // Every invariant belongs to one group. A proof with CHECK set to a group asserts that group
-  // and assumes the others one cycle back, so each step of the induction is split into five
+  // and assumes the others one cycle back, so each step of the induction is split into six
   // smaller queries whose conjunction is the whole step.
   `define TN_QM_HOLDS(ok, group, holds) \
   begin \
@@ -144,7 +144,7 @@ module tn_qm_formal
     if (!(holds)) ok = 1'b0; \
   end
 
-  localparam int unsigned GROUPS = 5;
+  localparam int unsigned GROUPS = 6;
 
   logic check;
 
@@ -161,7 +161,14 @@ module tn_qm_formal
   logic [GROUPS:1] groups_ok_r;
   logic check_r;
 
-  assign groups_ok = {ok_counts && ok_room && (&order_ok), ok_heads, ok_writes, ok_shadow, ok_free};
+  assign groups_ok = {
+    ok_room && (&order_ok[NUM_BANKS-1:0]),
+    ok_counts && order_ok[NUM_BANKS],
+    ok_heads,
+    ok_writes,
+    ok_shadow,
+    ok_free
+  };
 
   always_ff @(posedge i_clk) begin
     check_r     <= check;
@@ -214,7 +221,7 @@ module tn_qm_formal
         .DEPTH(WRITE_DEPTH),
         .LANES(4)
     ) u_order (
-        .i_check  (check && (CHECK == 0 || CHECK == 5)),
+        .i_check  (check && (CHECK == 0 || CHECK == 6)),
         .o_ok     (order_ok[b]),
         .i_count  (u_qm.g_bank[b].u_bank.u_queue.count_r),
         .i_wr_lane(u_qm.g_bank[b].u_bank.u_queue.wr_lane_r),
@@ -620,10 +627,10 @@ module tn_qm_formal
           rows = rows + 6'(u_qm.append_valid_r[k])
               + 6'(u_qm.write_valid_r[k] && u_qm.write_addr_r[k][BANK_W-1:0] == BANK_W'(b));
         end
-        `TN_QM_HOLDS(ok_room, 5, rows <= 6'(WRITE_DEPTH))
-        if (u_qm.bank_room_r) `TN_QM_HOLDS(ok_room, 5, u_qm.bank_count[b] <= 4)
+        `TN_QM_HOLDS(ok_room, 6, rows <= 6'(WRITE_DEPTH))
+        if (u_qm.bank_room_r) `TN_QM_HOLDS(ok_room, 6, u_qm.bank_count[b] <= 4)
       end
-      `TN_QM_HOLDS(ok_room, 5, !o_error)
+      `TN_QM_HOLDS(ok_room, 6, !o_error)
     end
   end
   `undef TN_QM_HOLDS

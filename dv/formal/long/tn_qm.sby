@@ -3,7 +3,8 @@ free
 shadow
 writes
 heads
-counts
+input
+banks
 
 [options]
 mode prove
@@ -17,7 +18,8 @@ free: read_slang -D FORMAL --top tn_qm_formal -G CHECK=1 -G NUM_PORTS=1 -G NUM_C
 shadow: read_slang -D FORMAL --top tn_qm_formal -G CHECK=2 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
 writes: read_slang -D FORMAL --top tn_qm_formal -G CHECK=3 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
 heads: read_slang -D FORMAL --top tn_qm_formal -G CHECK=4 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
-counts: read_slang -D FORMAL --top tn_qm_formal -G CHECK=5 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
+input: read_slang -D FORMAL --top tn_qm_formal -G CHECK=5 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
+banks: read_slang -D FORMAL --top tn_qm_formal -G CHECK=6 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
 prep -top tn_qm_formal
 
 [files]
