@@ -203,6 +203,9 @@ module tn_qm_formal
   logic [NUM_BANKS-1:0][WRITE_DEPTH-1:0][WRITE_ITEM_W-1:0] pending;
   logic [ IN_DEPTH-1:0][  IN_ITEM_W-1:0]                   waiting;
   logic [NUM_BANKS-1:0][      SEQ_W-1:0]                   push_seq;
+  logic [NUM_BANKS-1:0][3:0][WRITE_DEPTH/4-1:0][WRITE_ITEM_W-1:0] bank_ring;
+  logic [NUM_BANKS-1:0][3:0][1:0] bank_ring_rd;
+  logic [NUM_BANKS-1:0][1:0] bank_rd_lane;
   for (genvar s = 0; s < STRIPES; s++) begin : g_stripe_view
     for (genvar r = 0; r < LINES; r++) begin : g_line
       assign stripe_mem[s][r] = u_qm.u_free.g_stripe[s].u_ram.mem[r];
@@ -215,6 +218,9 @@ module tn_qm_formal
     end
 
     assign push_seq[b] = u_qm.g_bank[b].u_bank.push_seq_r;
+    assign bank_ring[b] = u_qm.g_bank[b].u_bank.u_queue.ring_r;
+    assign bank_ring_rd[b] = u_qm.g_bank[b].u_bank.u_queue.ring_rd_r;
+    assign bank_rd_lane[b] = u_qm.g_bank[b].u_bank.u_queue.rd_lane_r;
 
     tn_qm_fifo_order #(
         .WIDTH(WRITE_ITEM_W),
@@ -442,13 +448,18 @@ module tn_qm_formal
   end
 
   // pool writes agree with the links
+  // Bank write queue entries are addressed where they sit in the rings, with their age
+  // worked out from the ring pointers, which keeps data multiplexers out of the proof.
   always_comb begin
     logic [2:0] copies;
     logic [BANK_W-1:0] bank;
     logic [ROW_W-1:0] row;
     logic [SEQ_W-1:0] age;
+    logic [SEQ_W-1:0] own_age;
     logic [SLOT_W-1:0] slot;
     logic [WRITE_ITEM_W-1:0] item;
+    logic [1:0] lane;
+    logic [1:0] depth;
     ok_writes = 1'b1;
     if (check) begin
       for (int c = 0; c < NUM_CELLS; c++) begin
@@ -463,29 +474,47 @@ module tn_qm_formal
         end
         `TN_QM_HOLDS(ok_writes, 3, copies == 3'(write_r[c] == WRITE_STAGED))
         if (write_r[c] == WRITE_PENDING) begin
-          age = seq_r[c] - u_qm.bank_write_seq[bank] - SEQ_W'(1);
-          `TN_QM_HOLDS(ok_writes, 3, 32'(age) < 32'(u_qm.bank_count[bank]))
-          item = pending[bank][age[3:0]];
-          `TN_QM_HOLDS(ok_writes, 3, item[WRITE_ITEM_W-1-:ROW_W] == row)
-          `TN_QM_HOLDS(ok_writes, 3, item[SLOT_W-1:0] == link_r[c])
+          own_age = seq_r[c] - u_qm.bank_write_seq[bank] - SEQ_W'(1);
+          `TN_QM_HOLDS(ok_writes, 3, 32'(own_age) < 32'(u_qm.bank_count[bank]))
         end
         if (write_r[c] == WRITE_DONE && owner_r[c] == OWN_QUEUED
             && place_r[c] != u_qm.len_r[queue_r[c]])
           `TN_QM_HOLDS(ok_writes, 3, pool_next[bank][row] == link_r[c])
       end
 
-      // no later write of a slot waits behind its own
       for (int b = 0; b < NUM_BANKS; b++) begin
         `TN_QM_HOLDS(ok_writes, 3,
                      SEQ_W'(push_seq[b] - u_qm.bank_write_seq[b]) == SEQ_W'(u_qm.bank_count[b]))
-        for (int a = 0; a < WRITE_DEPTH; a++) begin
-          item = pending[b][a];
-          slot = {item[WRITE_ITEM_W-1-:ROW_W], BANK_W'(b)};
-          if (32'(a) < 32'(u_qm.bank_count[b])) begin
-            `TN_QM_HOLDS(ok_writes, 3, write_r[slot] != WRITE_DONE)
-            if (write_r[slot] == WRITE_PENDING) begin
-              age = seq_r[slot] - u_qm.bank_write_seq[b] - SEQ_W'(1);
-              `TN_QM_HOLDS(ok_writes, 3, SEQ_W'(a) <= age)
+        for (int r = 0; r < 4; r++) begin
+          for (int j = 0; j < WRITE_DEPTH / 4; j++) begin
+            lane  = 2'(r) - bank_rd_lane[b];
+            depth = 2'(j) - bank_ring_rd[b][r];
+            age   = SEQ_W'({depth, lane});
+            item  = bank_ring[b][r][j];
+            slot  = {item[WRITE_ITEM_W-1-:ROW_W], BANK_W'(b)};
+            if (32'(age) < 32'(u_qm.bank_count[b])) begin
+              // no later write of a slot waits behind its own
+              `TN_QM_HOLDS(ok_writes, 3, write_r[slot] != WRITE_DONE)
+              if (write_r[slot] == WRITE_PENDING) begin
+                own_age = seq_r[slot] - u_qm.bank_write_seq[b] - SEQ_W'(1);
+                `TN_QM_HOLDS(ok_writes, 3, age <= own_age)
+                if (age == own_age) `TN_QM_HOLDS(ok_writes, 3, item[SLOT_W-1:0] == link_r[slot])
+              end
+            end
+          end
+        end
+        for (int c = 0; c < NUM_CELLS; c++) begin
+          if (BANK_W'(c) == BANK_W'(b) && write_r[c] == WRITE_PENDING) begin
+            own_age = seq_r[c] - u_qm.bank_write_seq[b] - SEQ_W'(1);
+            for (int r = 0; r < 4; r++) begin
+              for (int j = 0; j < WRITE_DEPTH / 4; j++) begin
+                lane  = 2'(r) - bank_rd_lane[b];
+                depth = 2'(j) - bank_ring_rd[b][r];
+                age   = SEQ_W'({depth, lane});
+                item  = bank_ring[b][r][j];
+                if (age == own_age)
+                  `TN_QM_HOLDS(ok_writes, 3, item[WRITE_ITEM_W-1-:ROW_W] == ROW_W'(c >> BANK_W))
+              end
             end
           end
         end
@@ -564,6 +593,13 @@ module tn_qm_formal
                      2'(u_qm.u_free.cache_wr_r[s] - u_qm.u_free.cache_rd_r[s])
             == 2'(u_qm.u_free.cache_cnt_r[s]))
 
+        // a stripe never holds more than its rows, so a free never lands on a listed row
+        `TN_QM_HOLDS(ok_free, 1,
+                     32'(u_qm.u_free.stored_r[s]) + 32'(u_qm.u_free.cache_cnt_r[s])
+            + 32'(u_qm.u_free.fetch_r[s]) + 32'(u_qm.u_free.put_r[s]) <= LINES)
+        if (u_qm.u_free.fresh_r[s] && u_qm.u_free.put_r[s])
+          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.wr_ptr_r[s] < u_qm.u_free.rd_ptr_r[s])
+
         // the last frees sit in the stripes just before the free pointer
         behind = u_qm.u_free.free_ptr_r - 2'(s);
         if (u_qm.u_free.put_r[s]) begin
@@ -585,6 +621,9 @@ module tn_qm_formal
   // input queue, occupancy and the skid rule
   always_comb begin
     logic [5:0] held;
+    logic [1:0] lane;
+    logic [6:0] fill;
+    logic [2:0] depth;
     logic [SUM_W-1:0] queued;
     ok_counts = 1'b1;
     if (check) begin
@@ -595,9 +634,15 @@ module tn_qm_formal
       queued = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         held = '0;
-        for (int a = 0; a < IN_DEPTH; a++) begin
-          if (32'(a) < 32'(u_qm.in_count) && waiting[a][IN_ITEM_W-1-:Q_W] == Q_W'(q))
-            held = held + 6'd1;
+        for (int r = 0; r < 4; r++) begin
+          lane = 2'(r) - u_qm.u_in.rd_lane_r;
+          fill = (7'(u_qm.in_count) + 7'd3 - 7'(lane)) >> 2;
+          if (7'(lane) >= 7'(u_qm.in_count)) fill = '0;
+          for (int j = 0; j < IN_DEPTH / 4; j++) begin
+            depth = 3'(j) - u_qm.u_in.ring_rd_r[r];
+            if (7'(depth) < fill && u_qm.u_in.ring_r[r][j][IN_ITEM_W-1-:Q_W] == Q_W'(q))
+              held = held + 6'd1;
+          end
         end
         for (int k = 0; k < 4; k++) begin
           if (u_qm.append_valid_r[k] && u_qm.append_qid_r[k] == Q_W'(q)) held = held + 6'd1;
