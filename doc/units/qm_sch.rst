@@ -364,3 +364,103 @@ No path from an input is worse.
 
 The mutants of ``tn_sch`` in ``dv/mutants/mutants.tsv`` (rows 21 to 23) were
 moved to the new lines and each is killed by the test named in its row.
+
+Conservation proof of tn_qm
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/long/tn_qm.sby`` proves that ``tn_qm`` neither loses a
+descriptor slot nor holds one in two places. It runs at one port, four
+classes and 16 slots, the smallest size the unit elaborates at, because the
+free list starts from the slots above the queues' own tail slots in rows of
+four and each pool bank needs two rows. The input queue, the bank write
+queues and the free-list caches keep their full depths, which the RTL fixes.
+
+The harness ``dv/formal/tn_qm_formal.sv`` keeps a record of every slot. A
+slot is free, taken by an allocation and waiting in the append stage, or
+held by queue ``q`` at position ``i``, where 0 is the head and ``len_r[q]``
+the pre-allocated tail. A queued slot ahead of the tail also records the
+slot linked behind it and where its pool write is: in the write stage, in
+its bank write queue under a sequence number, or in the pool. The record
+follows the unit's allocations, appends, pool writes and dequeues, and the
+proof shows in every cycle that the unit's structures agree with it:
+
+============================ ================================================
+invariant group              contents
+============================ ================================================
+free list                    stripe pointers, the first pass, prefetch
+                             caches, registered frees, and the stripes kept
+                             level by the rotation
+slot owners                  the free list holds every free slot exactly
+                             once and no other slot, every taken slot is in
+                             exactly one append lane, ``head_r`` and
+                             ``tail_r`` name positions 0 and ``len_r``,
+                             positions are distinct, each queue holds
+                             ``len_r + 1`` slots and every link points to the
+                             next position, and ``a_slots_conserved``
+pool writes                  write-stage entries, bank write queue entries
+                             and pool words carry the recorded link, and no
+                             later write of a slot waits behind its own
+head caches                  a non-empty queue has exactly one of a cached
+                             head, a refetch, a read or read data, and the
+                             cached link, read data and refetch wait agree
+                             with the record
+input queue                  skid rule, held counts per queue, backlog and
+                             descriptor count, ring pointers of the input
+                             queue
+bank queues                  write-queue room and ring pointers, and
+                             ``o_error`` stays low
+============================ ================================================
+
+``a_slots_conserved`` states the count directly: the stored rows, cached
+entries, fetches and registered frees of the four stripes, the valid append
+lanes and ``len_r[q] + 1`` for every queue add up to ``NUM_CELLS``. It is
+also a concurrent assertion, and the harness is the toplevel of the unit
+test, so it runs in Verilator. The unit test passed with it at 4 ports and
+4,096 cells; the run at 16 ports and 32,768 cells was not repeated with the
+harness. The assertions of ``tn_qm``,
+``tn_qm_free``, ``tn_qm_fifo`` and ``tn_qm_bank`` are checked by the proof
+as well.
+
+The environment is the one the microarchitecture manual gives under
+"Packet handshake", "Queues" and "Initialization":
+
+* reset is asserted in the first cycle, and no lane is valid during reset;
+* enqueues arrive only after ``o_init_done``, with a queue number below
+  ``NUM_QUEUES``;
+* after ``o_enq_ready`` falls, at most ``PKT_SKID`` entries arrive until it
+  rises again;
+* a dequeue names a queue whose ``o_q_ready`` is set, the two lanes never
+  name one queue, and no queue is dequeued in two consecutive cycles.
+
+The proof is k-induction of depth 1 with smtbmc and bitwuzla. Each of the six
+tasks asserts one invariant group in the last step and assumes all six in
+the step before, through a register of each group's result. The six steps
+together form the induction step of the whole set, and each task's base
+case checks its group from reset. ``make formal-qm`` runs the six tasks,
+apart from ``make formal`` because of their run time.
+
+The proof is not complete. The tasks were run on the shared build machine
+under a load of about 45 processes on six cores, and four of them were still
+undecided when they were stopped. An undecided task is a failure, so
+``make formal-qm`` fails and descriptor conservation is not proven.
+
+========== ============ =====================================================
+task       result       CPU time
+========== ============ =====================================================
+``free``   passed       46 s
+``banks``  passed       50 s
+``heads``  passed       418 s, on an earlier form of the harness that
+                        addressed the queue entries by age and had no
+                        stripe bound, not repeated on this one
+``shadow`` undecided    stopped after 320 s (bitwuzla) and 239 s (yices),
+                        and after 615 s on the earlier form
+``writes`` undecided    stopped after 325 s (bitwuzla) and 233 s (yices),
+                        and after 613 s on the earlier form
+``input``  undecided    stopped after 353 s on a form without the stripe
+                        bound, and after 560 s on the earlier form
+========== ============ =====================================================
+
+The times of the undecided tasks are those of the solver alone, and those
+of the passed tasks include elaboration. Even if every task passes, the six together exceed the
+10 CPU-minutes that ``make formal`` can give one proof, which is why the
+proof has a target of its own.
