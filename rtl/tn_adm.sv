@@ -54,7 +54,6 @@ module tn_adm
   localparam int unsigned DESC_CAP = NUM_CELLS - NUM_QUEUES;
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
-  localparam int unsigned QUEUE_IDX_W = $clog2(NUM_QUEUES);
   localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
   localparam int unsigned FREE_W = COUNT_W + 2;
   localparam int unsigned DELTA_W = NCELL_W + 4;
@@ -89,11 +88,6 @@ module tn_adm
     tn_desc_t                  desc;
   } adm_info_t;
 
-  typedef struct packed {
-    logic signed [DELTA_W-1:0] cells;
-    logic signed [DELTA_W-1:0] desc;
-  } adm_delta_t;
-
   // pipeline registers
   tn_pkt_t       [ NUM_LANES-1:0]                                  pkt_r;
   adm_info_t     [ NUM_LANES-1:0]                                  cfg_info_r;
@@ -102,13 +96,7 @@ module tn_adm
   logic signed   [    FREE_W-1:0]                                  cfg_pool_thr_nxt;
   adm_info_t     [ NUM_LANES-1:0]                                  look_info_r;
   adm_info_t     [ NUM_LANES-1:0]                                  look_info_nxt;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][ ALPHA_VAL_W:0] look_thr_cells;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][ ALPHA_VAL_W:0] look_thr_desc;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][   COUNT_W-1:0] look_thr_mark;
   port_mask_t    [ NUM_LANES-1:0]                                  look_lossless_r;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][   COUNT_W-1:0] look_cells_r;
-  logic          [ NUM_LANES-1:0][  NUM_PORTS-1:0][   COUNT_W-1:0] look_desc_r;
-  adm_delta_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                 look_delta_r;
   logic          [   COUNT_W-1:0]                                  look_pool_r;
   logic signed   [   DELTA_W-1:0]                                  look_pool_delta_r;
   logic signed   [    FREE_W-1:0]                                  look_pool_thr_r;
@@ -117,11 +105,8 @@ module tn_adm
   adm_info_t     [ NUM_LANES-1:0]                                  slack_info_r;
   port_mask_t    [ NUM_LANES-1:0]                                  slack_lossless_r;
   logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_cells_r;
-  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_cells_nxt;
   logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_mark_r;
-  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_mark_nxt;
   logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_desc_r;
-  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_desc_nxt;
   logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                 slack_pool_r;
   logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                 slack_pool_nxt;
   logic          [ NUM_LANES-1:0]                                  slack_pcnt_r;
@@ -145,7 +130,8 @@ module tn_adm
   logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] pcnt;
   logic          [ NUM_LANES-1:0]                                  take;
 
-  logic          [           2:0]                                  wrap;
+  logic          [           3:0]                                  wrap;
+  logic          [ NUM_PORTS-1:0]                                  port_wrap;
   logic                                                            error_r;
   logic                                                            pkt_ready_r;
   logic                                                            ready_last_r;
@@ -158,8 +144,14 @@ module tn_adm
   logic          [    SKID_W-1:0]                                  rel_skid_r;
   logic          [    SKID_W-1:0]                                  rel_skid_nxt;
 
+  // per-port results in port order
+  logic          [ NUM_PORTS-1:0][  NUM_LANES-1:0]                 port_lossless;
+  logic signed   [ NUM_PORTS-1:0][  NUM_LANES-1:0][   SLACK_W-1:0] port_slack_cells;
+  logic signed   [ NUM_PORTS-1:0][  NUM_LANES-1:0][   SLACK_W-1:0] port_slack_mark;
+  logic signed   [ NUM_PORTS-1:0][  NUM_LANES-1:0][   SLACK_W-1:0] port_slack_desc;
+  logic          [ NUM_LANES-1:0][ COPY_CNT_W-1:0]                 out_copy_count;
+
   // counter updates of this cycle, seen from each lane
-  adm_delta_t    [ NUM_LANES-1:0][  NUM_PORTS-1:0]                 now_delta;
   logic signed   [   DELTA_W-1:0]                                  now_pool_delta;
   logic signed   [ NUM_LANES-1:0][    DELTA_W-1:0]                 now_pcnt_delta;
   logic          [ NUM_LANES-1:0]                                  out_admit;
@@ -190,7 +182,7 @@ module tn_adm
     end
   end
 
-  // descriptor and queue accounting
+  // descriptors in use
   tn_adm_queue #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CELLS  (NUM_CELLS),
@@ -200,18 +192,66 @@ module tn_adm
       .i_rst_n    (i_rst_n),
       .i_admit    (out_admit),
       .i_copies   ({out_info_r[1].copies, out_info_r[0].copies}),
-      .i_tc       ({CLASS_W'(out_info_r[1].tc), CLASS_W'(out_info_r[0].tc)}),
-      .i_cells    ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
-      .i_port     ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
-      .i_pg       ({out_info_r[1].desc.pg, out_info_r[0].desc.pg}),
-      .i_deq      (deq_r),
-      .o_ing_desc (dpg_r),
-      .o_q_cells  (qcells_r),
-      .o_q_desc   (qdesc_r),
+      .i_deq      ({deq_r[1].valid, deq_r[0].valid}),
       .o_desc_used(dused_r),
       .o_free_desc(free_desc_r),
       .o_wrap     (wrap[0])
   );
+
+  // queue counters, thresholds and slack, one block per port
+  always_comb begin
+    for (int k = 0; k < NUM_LANES; k++) begin
+      out_copy_count[k] = count_copies(out_info_r[k].copies);
+    end
+  end
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_port
+    tn_adm_queue_port #(
+        .NUM_PORTS  (NUM_PORTS),
+        .NUM_CLASSES(NUM_CLASSES)
+    ) u_port (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_port       (PORT_IDX_W'(e)),
+        .i_admit      (out_admit),
+        .i_copy       ({out_info_r[1].copies[e], out_info_r[0].copies[e]}),
+        .i_copies     (out_copy_count),
+        .i_tc         ({out_info_r[1].tc, out_info_r[0].tc}),
+        .i_cells      ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
+        .i_src_port   ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
+        .i_pg         ({out_info_r[1].desc.pg, out_info_r[0].desc.pg}),
+        .i_deq        (deq_r),
+        .i_q_cfg      (i_q_cfg),
+        .i_q_profile  (i_q_profile[e*NUM_CLASSES+:NUM_CLASSES]),
+        .i_sel_tc     (pkt_tc),
+        .i_color      (pkt_color),
+        .i_cfg_tc     ({cfg_info_r[1].tc, cfg_info_r[0].tc}),
+        .i_free_cells (free_cells),
+        .i_free_desc  (free_desc_r),
+        .i_look_tc    ({look_info_r[1].tc, look_info_r[0].tc}),
+        .o_ing_desc   (dpg_r[e]),
+        .o_q_cells    (qcells_r[e*NUM_CLASSES+:NUM_CLASSES]),
+        .o_q_desc     (qdesc_r[e*NUM_CLASSES+:NUM_CLASSES]),
+        .o_lossless   (port_lossless[e]),
+        .o_slack_cells(port_slack_cells[e]),
+        .o_slack_mark (port_slack_mark[e]),
+        .o_slack_desc (port_slack_desc[e]),
+        .o_wrap       (port_wrap[e])
+    );
+  end
+
+  assign wrap[3] = port_wrap != '0;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        look_lossless_r[l][e] = port_lossless[e][l];
+        slack_cells_r[l][e] = port_slack_cells[e][l];
+        slack_mark_r[l][e] = port_slack_mark[e][l];
+        slack_desc_r[l][e] = port_slack_desc[e][l];
+      end
+    end
+  end
 
   // pending entries
   always_comb begin
@@ -259,26 +299,6 @@ module tn_adm
       .o_wrap         (wrap[2])
   );
 
-  // counter changes of this cycle as seen by queue (port, tc)
-  function automatic adm_delta_t queue_delta(
-      input logic [PORT_IDX_W-1:0] port, input logic [CLASS_IDX_W-1:0] tc,
-      input adm_info_t [NUM_LANES-1:0] info, input logic [NUM_LANES-1:0] admit,
-      input tn_enq_t [NUM_LANES-1:0] deq);
-    adm_delta_t delta;
-    delta = '0;
-    for (int k = 0; k < NUM_LANES; k++) begin
-      if (admit[k] && info[k].copies[port] && info[k].tc == tc) begin
-        delta.cells = delta.cells + DELTA_W'(info[k].desc.cells);
-        delta.desc  = delta.desc + 1'b1;
-      end
-      if (deq[k].valid && deq[k].qid[QUEUE_IDX_W-1:0] == QUEUE_IDX_W'({port, tc})) begin
-        delta.cells = delta.cells - DELTA_W'(deq[k].desc.cells);
-        delta.desc  = delta.desc - 1'b1;
-      end
-    end
-    return delta;
-  endfunction
-
   // pending-entry changes of this cycle as seen by (ingress port, tc)
   function automatic logic signed [DELTA_W-1:0] pcnt_delta(
       input logic [PORT_W-1:0] port, input logic [CLASS_IDX_W-1:0] tc,
@@ -305,10 +325,6 @@ module tn_adm
       if (deq_r[k].valid) now_pool_delta = now_pool_delta - 1'b1;
     end
     for (int l = 0; l < NUM_LANES; l++) begin
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        now_delta[l][e] =
-            queue_delta(PORT_IDX_W'(e), look_info_r[l].tc, out_info_r, out_admit, deq_r);
-      end
       now_pcnt_delta[l] = pcnt_delta(look_info_r[l].desc.port, look_info_r[l].tc, out_info_r,
                                      out_admit, pend_done_r);
     end
@@ -381,23 +397,6 @@ module tn_adm
     end
   end
 
-  tn_adm_thr #(
-      .NUM_PORTS  (NUM_PORTS),
-      .NUM_CLASSES(NUM_CLASSES)
-  ) u_thr (
-      .i_clk       (i_clk),
-      .i_q_cfg     (i_q_cfg),
-      .i_q_profile (i_q_profile),
-      .i_tc        (pkt_tc),
-      .i_color     (pkt_color),
-      .i_free_cells(free_cells),
-      .i_free_desc (free_desc_r),
-      .o_lossless  (look_lossless_r),
-      .o_cells     (look_thr_cells),
-      .o_desc      (look_thr_desc),
-      .o_mark      (look_thr_mark)
-  );
-
   // lookup stage: destination set, copy checks and thresholds
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -426,8 +425,8 @@ module tn_adm
   end
 
   // slack stage
-  // The lookup missed the counter updates of its own cycle and of this one, so both are added
-  // here. Slack is the room left under a limit; a copy is over it when slack <= pending.
+  // The lookup missed the pool updates of its own cycle and of this one, so both are added
+  // here. Slack is the room left under a limit, a copy is over it when slack <= pending.
   always_comb begin
     logic signed [SLACK_W-1:0] pool_before;
     pool_before = $signed(SLACK_W'(look_pool_r)) + SLACK_W'(look_pool_delta_r) +
@@ -435,18 +434,6 @@ module tn_adm
     for (int l = 0; l < NUM_LANES; l++) begin
       logic signed [SLACK_W-1:0] pool_thr;
       logic signed [PEND_CNT_W+1:0] pcnt_now;
-
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        logic signed [SLACK_W-1:0] cells_before;
-        logic signed [SLACK_W-1:0] desc_before;
-        cells_before = $signed(SLACK_W'(look_cells_r[l][e])) + SLACK_W'(look_delta_r[l][e].cells) +
-            SLACK_W'(now_delta[l][e].cells);
-        desc_before = $signed(SLACK_W'(look_desc_r[l][e])) + SLACK_W'(look_delta_r[l][e].desc) +
-            SLACK_W'(now_delta[l][e].desc);
-        slack_cells_nxt[l][e] = $signed(SLACK_W'(look_thr_cells[l][e])) - cells_before;
-        slack_mark_nxt[l][e] = $signed(SLACK_W'(look_thr_mark[l][e])) - cells_before;
-        slack_desc_nxt[l][e] = $signed(SLACK_W'(look_thr_desc[l][e])) - desc_before;
-      end
 
       // the reserve is open only when every copy goes to a lossless queue
       if ((look_info_r[l].copies & ~look_lossless_r[l]) == '0) begin
@@ -537,11 +524,6 @@ module tn_adm
       logic [CLASS_IDX_W-1:0] tc;
       port = cfg_info_r[l].desc.port[PORT_IDX_W-1:0];
       tc   = cfg_info_r[l].tc;
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        look_cells_r[l][e] <= qcells_r[{PORT_IDX_W'(e), tc}];
-        look_desc_r[l][e]  <= qdesc_r[{PORT_IDX_W'(e), tc}];
-        look_delta_r[l][e] <= queue_delta(PORT_IDX_W'(e), tc, out_info_r, out_admit, deq_r);
-      end
       look_pcnt_r[l] <= pcnt[port][tc];
       look_pcnt_delta_r[l] <= pcnt_delta(
           cfg_info_r[l].desc.port, tc, out_info_r, out_admit, pend_done_r
@@ -551,9 +533,6 @@ module tn_adm
     look_pool_delta_r <= now_pool_delta;
     look_pool_thr_r <= cfg_pool_thr_r;
     slack_lossless_r <= look_lossless_r;
-    slack_cells_r <= slack_cells_nxt;
-    slack_mark_r <= slack_mark_nxt;
-    slack_desc_r <= slack_desc_nxt;
     slack_pool_r <= slack_pool_nxt;
     slack_pcnt_r <= slack_pcnt_nxt;
   end

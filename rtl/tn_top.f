@@ -10,10 +10,11 @@ rtl/tn_buf.sv
 rtl/tn_ing_port.sv
 rtl/tn_ing.sv
 rtl/tn_adm_alpha.sv
+rtl/tn_adm_ing_port.sv
 rtl/tn_adm_ing.sv
 rtl/tn_adm_pend.sv
 rtl/tn_adm_queue.sv
-rtl/tn_adm_thr.sv
+rtl/tn_adm_queue_port.sv
 rtl/tn_adm_dec.sv
 rtl/tn_adm.sv
 rtl/tn_qm_fifo.sv

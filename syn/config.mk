@@ -27,6 +27,11 @@ export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUP
 # the flat netlist grew past 13 GB and ran out of memory on the build machines
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
+# slang gives every instance a module of its own unless instance caching is on, so the 16
+# port blocks of tn_adm would each be mapped by abc rather than once
+ifeq ($(TN_UNIT),tn_adm)
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
+endif
 endif
 
 # the port modules are mapped once on their own, so a unit made of them

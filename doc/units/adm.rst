@@ -7,23 +7,31 @@ specification. A packet is decided as a set of copies, one per egress port of
 its destination set, so unicast and multicast packets share one datapath. It
 is built from these modules:
 
-================ ================================================================
-module           contents
-================ ================================================================
-``tn_adm``       decision pipeline, packet checks, forwarding, slack stage,
-                 outputs and the error flag
-``tn_adm_thr``   egress profile of every queue of the packet's class and its
-                 thresholds, per lane and port
-``tn_adm_dec``   decision stage: packet checks 5 and 6, queue checks, marks and
-                 the lane 1 resolution
-``tn_adm_queue`` queue and descriptor counters (Qc, Qd, Dpg, Dused) and the
-                 free descriptor count
-``tn_adm_ing``   ingress counters (Imin, Ishr, Ihdr per port and group), S, H,
-                 the free shared count, XOFF and doom
-``tn_adm_pend``  pending-entry counters Pused, Ppg per (port, group) and Pcnt per
-                 (port, class)
-``tn_adm_alpha`` alpha shifter, a 16-way mux used for every alpha term
-================ ================================================================
+====================== ==========================================================
+module                 contents
+====================== ==========================================================
+``tn_adm``             decision pipeline, packet checks, forwarding, pool and
+                       pending slack, outputs and the error flag
+``tn_adm_queue_port``  one per port: Qc and Qd of the port's queues, Dpg of its
+                       (port, group) pairs, the egress profile and thresholds of
+                       queue (port, tc) for each lane, the counter lookup and the
+                       slack of each lane against the queue's limits
+``tn_adm_queue``       descriptors in use (Dused) and the free descriptor count
+``tn_adm_dec``         decision stage: packet checks 5 and 6, queue checks, marks
+                       and the lane 1 resolution
+``tn_adm_ing_port``    one per port: ingress counters (Imin, Ishr, Ihdr and their
+                       sum per group), the selected profile fields, XOFF and doom
+``tn_adm_ing``         S, H, the free shared count, the alpha and XOFF terms per
+                       profile, and the port blocks
+``tn_adm_pend``        pending-entry counters Pused, Ppg per (port, group) and Pcnt
+                       per (port, class)
+``tn_adm_alpha``       alpha shifter, a 16-way mux used for every alpha term
+====================== ==========================================================
+
+The two port blocks hold the queue and ingress counters and the per-port
+arithmetic of the lookup and slack stages. Each is instantiated once per port
+with the same parameters and takes its port number as an input, so synthesis
+at full size maps each of them once rather than sixteen times.
 
 Decision pipeline
 -----------------
@@ -129,7 +137,7 @@ Profiles
 
 The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
 ``tn_adm_ing`` the alpha term and the XOFF threshold ``min(xoff, alpha * FSc)``
-are held once per profile and selected per (port, group). The profile select
+are held once per profile, and each ``tn_adm_ing_port`` selects them per group. The profile select
 and the remaining fields (lossless, min, headroom, xon and the descriptor and
 pending thresholds) are registered per (port, group), so the select and its
 fanout of several hundred mux inputs end at flops and no counter update
@@ -137,9 +145,9 @@ passes through them. The ingress counters, XOFF and doom therefore take a
 commit one cycle after the decisions do. XOFF and doom follow a new profile
 one cycle later, and the charges and frees of the commit cycle are split
 between the parts of their counter by the old profile. The egress profile of
-queue *q* is ``i_q_cfg[i_q_profile[q]]``. It is selected per lane and port in
-the config stage, where only the 8 queues of the packet's class are candidates,
-and registered.
+queue *q* is ``i_q_cfg[i_q_profile[q]]``. Each ``tn_adm_queue_port`` selects
+it per lane in the config stage from the queues of its port, with the packet's
+class as the select, and registers it.
 
 Counter timing
 --------------
