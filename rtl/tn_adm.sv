@@ -598,9 +598,6 @@ module tn_adm
       if (slack_info_r[l].valid && slack_info_r[l].reason == DROP_NONE) begin
         port_busy_nxt |= slack_info_r[l].copies;
       end
-      if (slack_info_r[l].valid && out_info_nxt[l].reason == DROP_NONE) begin
-        port_busy_nxt |= out_info_nxt[l].copies;
-      end
     end
   end
 

@@ -73,6 +73,7 @@ module tn_adm_dec
     logic pend_full_alone;
     logic pend_full_with_first;
     logic signed [SLACK_W-1:0] pool_room;
+    logic [NUM_PORTS:0] pool_short;
     port_mask_t over_cells_with_first;
     port_mask_t over_desc_with_first;
     port_mask_t marked_with_first;
@@ -133,6 +134,11 @@ module tn_adm_dec
     pend_full_with_first = $signed(LIMIT_W'(i_pused)) + $signed(LIMIT_W'(pend_entries)) + 1 >=
         $signed(i_pend_limit[1]);
     pool_room = $signed(i_slack_pool[1]) - $signed(SLACK_W'(pend_pool));
+
+    // lane 1's pool check for every copy count lane 0 can take, picked late by that count
+    for (int k = 0; k <= NUM_PORTS; k++) begin
+      pool_short[k] = pool_room < $signed(SLACK_W'(k));
+    end
     for (int e = 0; e < NUM_PORTS; e++) begin
       logic [PEND_W-1:0] cells_with_first;
       over_cells[1][e] = $signed(i_slack_cells[1][e]) <= $signed(SLACK_W'(pend[1][e].cells));
@@ -172,7 +178,7 @@ module tn_adm_dec
     if (i_reason[1] == DROP_NONE && i_copies[1] != '0) begin
       if (entry[1] && (first_entry ? pend_full_with_first : pend_full_alone)) begin
         o_reason[1] = DROP_PENDING_FULL;
-      end else if (pool_room < $signed(SLACK_W'(first_copies))) begin
+      end else if (pool_short[first_copies]) begin
         o_reason[1] = DROP_DESC_POOL;
       end
     end

@@ -46,6 +46,7 @@ module tn_adm_ing
     return {wrap, sum[COUNT_W-1:0]};
   endfunction
 
+  tn_pg_cfg_t [NUM_PROFILES-1:0] pg_cfg_r;
   tn_charge_t [NUM_LANES-1:0] charge_r;
   tn_free_t [NUM_LANES-1:0] free_r;
   tn_charge_t [NUM_LANES-1:0] free_cell;
@@ -90,6 +91,11 @@ module tn_adm_ing
     end
   end
 
+  // profiles as the port blocks see them, one cycle after a commit
+  always_ff @(posedge i_clk) begin
+    pg_cfg_r <= i_pg_cfg;
+  end
+
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
       free_cell[k].valid = free_r[k].valid;
@@ -106,7 +112,7 @@ module tn_adm_ing
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_port           (PORT_W'(p)),
-        .i_pg_cfg         (i_pg_cfg),
+        .i_pg_cfg         (pg_cfg_r),
         .i_pg_profile     (i_pg_profile[p]),
         .i_charge         (charge_r),
         .i_free           (free_cell),

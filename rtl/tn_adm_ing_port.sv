@@ -73,7 +73,7 @@ module tn_adm_ing_port
     return sum > LANE_CNT_W'(NUM_LANES) ? LANE_CNT_W'(NUM_LANES) : sum;
   endfunction
 
-  adm_pg_sel_t [NUM_CLASSES-1:0]                pg_sel_r;
+  adm_pg_sel_t [NUM_CLASSES-1:0]                pg_sel;
   logic        [NUM_CLASSES-1:0][PROFILE_W-1:0] profile_r;
 
   logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] imin_r;
@@ -96,24 +96,28 @@ module tn_adm_ing_port
   logic        [NUM_CLASSES-1:0][NUM_LANES-1:0] free_shared_hit;
   logic        [NUM_CLASSES-1:0][NUM_LANES-1:0] free_headroom_hit;
 
-  // The selected profile of every group is registered, which cuts the select and its fanout
-  // out of the counter paths. A commit therefore reaches these counters one cycle late.
+  // The profile select is registered here and the profiles in the parent, so the select and
+  // its fanout stay out of the counter paths. A commit therefore reaches these counters one
+  // cycle late.
   always_ff @(posedge i_clk) begin
+    profile_r <= i_pg_profile;
+  end
+
+  always_comb begin
     for (int g = 0; g < NUM_CLASSES; g++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       // the alpha and xoff fields are read once per profile
       tn_pg_cfg_t cfg;
       /* verilator lint_on UNUSEDSIGNAL */
-      cfg = i_pg_cfg[i_pg_profile[g]];
-      profile_r[g] <= i_pg_profile[g];
-      pg_sel_r[g].lossless <= cfg.lossless;
-      pg_sel_r[g].minimum <= cfg.min;
-      pg_sel_r[g].headroom <= cfg.headroom;
-      pg_sel_r[g].xon <= cfg.xon;
-      pg_sel_r[g].desc_xoff <= cfg.desc_xoff;
-      pg_sel_r[g].desc_xon <= cfg.desc_xon;
-      pg_sel_r[g].pend_xoff <= cfg.pend_xoff;
-      pg_sel_r[g].pend_xon <= cfg.pend_xon;
+      cfg = i_pg_cfg[profile_r[g]];
+      pg_sel[g].lossless = cfg.lossless;
+      pg_sel[g].minimum = cfg.min;
+      pg_sel[g].headroom = cfg.headroom;
+      pg_sel[g].xon = cfg.xon;
+      pg_sel[g].desc_xoff = cfg.desc_xoff;
+      pg_sel[g].desc_xon = cfg.desc_xon;
+      pg_sel[g].pend_xoff = cfg.pend_xoff;
+      pg_sel[g].pend_xon = cfg.pend_xon;
     end
   end
 
@@ -145,7 +149,7 @@ module tn_adm_ing_port
       frees = LANE_CNT_W'($countones(free_hit));
 
       // charges
-      room = $signed((COUNT_W + 2)'(pg_sel_r[g].minimum)) - $signed((COUNT_W + 2)'(imin_r[g]));
+      room = $signed((COUNT_W + 2)'(pg_sel[g].minimum)) - $signed((COUNT_W + 2)'(imin_r[g]));
       if (room >= $signed((COUNT_W + 2)'(charges))) begin
         to_min = charges;
       end else if (room > 0) begin
@@ -153,7 +157,7 @@ module tn_adm_ing_port
       end else begin
         to_min = '0;
       end
-      if (pg_sel_r[g].lossless && xoff_r[g]) begin
+      if (pg_sel[g].lossless && xoff_r[g]) begin
         to_headroom = charges - to_min;
         to_shared   = '0;
       end else begin
@@ -209,7 +213,7 @@ module tn_adm_ing_port
       logic above_min;
       logic set_xoff;
       logic clear_xoff;
-      cfg = pg_sel_r[g];
+      cfg = pg_sel[g];
       profile = profile_r[g];
       above_min = imin_r[g] >= cfg.minimum;
       set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[g]) >= i_xoff_thr[profile])
@@ -252,7 +256,7 @@ module tn_adm_ing_port
   for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_check
     a_min_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_wrapped)
-      imin_nxt[g] <= imin_r[g] || imin_nxt[g] <= pg_sel_r[g].minimum);
+      imin_nxt[g] <= imin_r[g] || imin_nxt[g] <= pg_sel[g].minimum);
 
     a_parts_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_wrapped)

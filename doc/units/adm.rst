@@ -81,8 +81,8 @@ class equals the lane's class.
 Lane 1 sees lane 0 through a few late terms only: lane 0's admitted copy mask,
 its copy count, its cells and whether it took a pending entry. Each per-port
 compare of lane 1 is built both with and without lane 0's copy, and lane 0's
-mask picks one. The descriptor-pool check compares lane 1's room with lane 0's
-copy count. Two packets with overlapping copy sets in one cycle are therefore
+mask picks one. Lane 1's descriptor-pool check is made for every copy count
+lane 0 can take, and lane 0's count picks one. Two packets with overlapping copy sets in one cycle are therefore
 decided as if one followed the other.
 
 A decision in cycle *c+4* sees every dequeue and every pending-entry release
@@ -137,11 +137,12 @@ Profiles
 
 The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
 ``tn_adm_ing`` the alpha term and the XOFF threshold ``min(xoff, alpha * FSc)``
-are held once per profile, and each ``tn_adm_ing_port`` selects them per group. The profile select
-and the remaining fields (lossless, min, headroom, xon and the descriptor and
-pending thresholds) are registered per (port, group), so the select and its
-fanout of several hundred mux inputs end at flops and no counter update
-passes through them. The ingress counters, XOFF and doom therefore take a
+are held once per profile, and each ``tn_adm_ing_port`` selects them per group.
+The profiles are registered once in ``tn_adm_ing`` and the profile select once
+per (port, group), so the select input and its fanout end at flops. Each port
+block then picks the remaining fields (lossless, min, headroom, xon and the
+descriptor and pending thresholds) from the registered profiles, which keeps
+one copy of every profile instead of one per (port, group). The ingress counters, XOFF and doom therefore take a
 commit one cycle after the decisions do. XOFF and doom follow a new profile
 one cycle later, and the charges and frees of the commit cycle are split
 between the parts of their counter by the old profile. The egress profile of
@@ -282,5 +283,10 @@ Known limitations
 
 * A decision ignores dequeues and pending-entry releases of the last two
   cycles before it, as described above.
-* The per-port comparators of both lanes and the lane 1 resolution have not
-  been timed at full size in the flow yet.
+* At full size (``make synth``) the worst path runs from the decisions of the
+  cycle before through the lane 1 resolution into ``o_port_busy`` and had
+  +200 ps, short of the 300 ps margin. That run was made before the port busy
+  term of the decision stage was dropped (the slack stage term already covers
+  it), lane 1's pool check was built for every copy count of lane 0, and the
+  profiles were registered once per profile instead of once per (port, group).
+  The RTL with these changes was not synthesized at full size.
