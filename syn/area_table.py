@@ -4,47 +4,65 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-ROW = re.compile(r"^( +)(\d+)\s+\S+\s+(\S+)$")
 CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", re.MULTILINE)
 
 
 def structures(stat):
-    """Cells of each kept module type, summed over its instances, largest first."""
+    """Cells of each module type, times its instances, largest first.
+
+    Each module section gives its own cells and its instances of other modules, so a module
+    that slang shares between instances is counted once per instance.
+    """
     text = stat.read_text()
-    top = re.search(r"^=== (\S+) ===", text, re.MULTILINE)
-    if top is None:
+    sections = re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== |\Z)", text, re.MULTILINE | re.DOTALL)
+    if not sections:
         raise SystemExit(f"{stat}: no module statistics")
-    top = top.group(1)
+    modules = {name: body for name, body in sections if name != "design"}
+    local = {}
+    children = {}
+    for name, body in modules.items():
+        cells = CELLS.search(body)
+        if cells is None:
+            raise SystemExit(f"{stat}: no cell count for {name}")
+        local[name] = int(cells.group(1))
+        children[name] = [(int(count), child) for count, child in
+                          re.findall(r"^\s+(\d+)\s+-\s+(\S+)$", body, re.MULTILINE)
+                          if child in modules]
+    used = {child for kids in children.values() for _, child in kids}
+    tops = [name for name in modules if name not in used]
+    if len(tops) != 1:
+        raise SystemExit(f"{stat}: expected one top module, found {tops}")
+    top = tops[0]
+    instances = defaultdict(int)
+
+    def walk(name, count):
+        instances[name] += count
+        for number, child in children[name]:
+            walk(child, count * number)
+
+    walk(top, 1)
     groups = defaultdict(lambda: [0, 0])
-    if "=== design hierarchy ===" not in text:
-        total = CELLS.search(text)
-        if total is None:
-            raise SystemExit(f"{stat}: no cell count")
-        total = int(total.group(1))
-    else:
-        table = text.split("=== design hierarchy ===", 1)[1].split("Count including submodules")
-        if len(table) < 3:
-            raise SystemExit(f"{stat}: hierarchy table not found")
-        rows = [ROW.match(line) for line in table[1].splitlines()]
-        rows = [(int(row.group(2)), row.group(3).split("$")[0]) for row in rows if row]
-        if not rows:
-            raise SystemExit(f"{stat}: no cell counts")
-        total, top = rows[0]
-        for cells, kind in rows[1:]:
-            groups[kind][0] += cells
-            groups[kind][1] += 1
-    own = total - sum(cells for cells, _ in groups.values())
-    groups[f"{top} own logic"] = [own, 1]
-    return total, sorted(groups.items(), key=lambda item: -item[1][0])
+    for name, count in instances.items():
+        if name == top:
+            continue
+        kind = name.split("$")[0]
+        groups[kind][0] += local[name] * count
+        groups[kind][1] += count
+    groups[f"{top} own logic"] = [local[top], 1]
+    total = sum(cells for cells, _ in groups.values())
+    return total, sorted(groups.items(), key=lambda item: -item[1][0]), instances
 
 
-def registers(netlist):
-    """Flops of each register in the netlist, largest first."""
+def registers(netlist, instances):
+    """Flops of each register in the netlist, times its module's instances, largest first."""
     if not netlist.is_file():
         raise SystemExit(f"{netlist}: missing")
     counts = defaultdict(int)
-    for name in re.findall(r"^\s*DFF\w+ \\?(\S+)", netlist.read_text(), re.MULTILINE):
-        counts[re.sub(r"\[\d+\]", "", name.split("$")[0])] += 1
+    for name, body in re.findall(r"^module \\?(\S+?)\s*\((.*?)^endmodule", netlist.read_text(),
+                                 re.MULTILINE | re.DOTALL):
+        count = instances.get(name, 1)
+        for flop in re.findall(r"^\s*DFF\w+ \\?(\S+)", body, re.MULTILINE):
+            counts[re.sub(r"\[\d+\]", "", flop.split("$")[0])] += count
     return sorted(counts.items(), key=lambda item: -item[1])
 
 
@@ -52,13 +70,13 @@ def main():
     if len(sys.argv) < 2:
         raise SystemExit("usage: area_table.py <synth_stat.txt>...")
     for stat in map(Path, sys.argv[1:]):
-        total, ranked = structures(stat)
+        total, ranked, instances = structures(stat)
         print(f"{stat.parent.parent.name} {total} cells")
         for kind, (cells, count) in ranked[:3]:
             print(f"  {kind} x{count} {cells} {100 * cells / total:.1f}%")
         netlist = Path(*["results" if part == "reports" else part
                          for part in stat.parent.parts]) / "1_2_yosys.v"
-        for name, flops in registers(netlist)[:3]:
+        for name, flops in registers(netlist, instances)[:3]:
             print(f"  register {name} {flops} flops")
 
 
