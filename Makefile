@@ -15,13 +15,11 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the tests run once, with coverage on, and the elaboration and proofs run beside them;
-# toggle coverage is left out here because it costs a fifth of the simulation time and is
-# not a pass criterion
+# the plain tests run beside the elaboration and the proofs; the coverage run and the mutants
+# are their own targets, because with them make check does not fit in an hour on two cores
 check:
 	$(MAKE) lint
-	$(MAKE) -j3 --output-sync=target elab coverage formal COVERAGE_TOGGLE=0
-	$(MAKE) mutants
+	$(MAKE) -j3 --output-sync=target elab test formal
 
 lint:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
@@ -32,7 +30,9 @@ lint:
 
 # compiler cache for the Verilator models, used when ccache is installed
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
-PYTEST    := python3 -m pytest -q -n $(JOBS) --durations=25
+# worksteal hands each worker one block of the sorted list and lets an idle worker take over
+# the end of another's, so the 16-port build and the 4-port build are compiled side by side
+PYTEST    := python3 -m pytest -q -n $(JOBS) --dist worksteal --durations=25
 
 test:
 	$(PYTEST) -m "not measure" dv

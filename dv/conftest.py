@@ -15,9 +15,25 @@ def pytest_pycollect_makeitem(collector, name, obj):
     return None
 
 
+# the longest single runs of make test, which start first so that none of them is left
+# running alone at the end
+LONGEST = ("test_profiles.py::test_default_alpha_incast[full]",
+           "test_admission.py::test_admission_full[test_exact_admission]",
+           "test_overload.py::test_lossy_overload[full]")
+
+
 def pytest_collection_modifyitems(config, items):
-    """Start the runs at 16 ports first, so that the short unit tests fill the cores at the end."""
-    items.sort(key=lambda item: not ("full" in item.nodeid or item.get_closest_marker("slow")))
+    """Start the runs at 16 ports first, the longest of them at the head, so that the short
+    unit tests fill the cores at the end."""
+    def rank(item):
+        for index, name in enumerate(LONGEST):
+            if item.nodeid.endswith(name):
+                return index
+        if "full" in item.nodeid or item.get_closest_marker("slow"):
+            return len(LONGEST)
+        return len(LONGEST) + 1
+
+    items.sort(key=rank)
 
 
 @pytest.hookimpl(hookwrapper=True)

@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE))
 
 from regs import ERROR_BITS, IRQ_BITS  # noqa: E402
 from test_irq import IRQ_EDGES, expect_irq_after, timed_write  # noqa: E402
-from tn_env import FULL, SMALL, Env, popcount, record_result  # noqa: E402
+from tn_env import FULL, SMALL, Env, popcount, record_result, top_sources  # noqa: E402
 from traffic import SizeDist  # noqa: E402
 
 IRQ_ERROR = IRQ_BITS["ERROR"]
@@ -375,13 +375,11 @@ def run_errors(monkeypatch, build, testcases, name):
     params = {"small": SMALL, "full": FULL}[build]
     for param, value in params.items():
         monkeypatch.setenv(f"TN_{param}", str(value))
-    # a build of its own, because the held registers must be forceable
     tn_runner.run(
         toplevel="tn_tb",
-        sources=tn_runner.file_list() + [HERE / "tn_tb.sv", HERE / "tn_assert_quiet.sv",
-                                         HERE / "tn_errors.vlt"],
+        sources=top_sources(),
         test_module="test_errors",
-        build_name=f"top_errors_{build}",
+        build_name=f"top_{build}",
         parameters=params,
         testcase=list(testcases),
         test_dirs=[HERE],
@@ -394,5 +392,7 @@ def test_errors(monkeypatch, testcase):
     run_errors(monkeypatch, "small", [testcase], testcase)
 
 
-def test_errors_full(monkeypatch):
-    run_errors(monkeypatch, "full", CASES, "all")
+# one simulator per bit, so that the bits run side by side
+@pytest.mark.parametrize("testcase", CASES)
+def test_errors_full(monkeypatch, testcase):
+    run_errors(monkeypatch, "full", [testcase], testcase)

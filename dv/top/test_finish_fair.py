@@ -1,11 +1,9 @@
-from types import SimpleNamespace
-
 import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
-from regs import DROP_REASONS
+from flush_backlog import build_backlog, check_port_ratios, end_flush, queued_cells
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import QCfg
@@ -22,22 +20,6 @@ BACKLOG = 2500
 # shares of each ingress port's packets, the rest unicast to the other ports
 GROUP_SHARE = 0.056
 VICTIM_SHARE = 0.16
-
-
-def ideal_bytes(packets, port, start, stop):
-    """Bytes an ideal output-queued switch sends on port in the window, every packet arriving
-    when its last byte would have crossed a line-rate ingress port."""
-    arrivals = [SimpleNamespace(destinations=(port,), size=pkt.size,
-                                accept_cycle=pkt.start_cycle + traffic.wire_cycles(pkt.size))
-                for pkt in packets if port in pkt.destinations]
-    return traffic.ideal_output_queued(arrivals, start, stop)
-
-
-async def queued_cells(env, port):
-    total = 0
-    for cls in range(env.num_classes):
-        total += await env.regs.read("Q_CELLS", port=port, entry=cls)
-    return total
 
 
 class RecordProbe:
@@ -84,21 +66,7 @@ async def finish_fair(dut):
     probe = RecordProbe(env)
 
     # backlog of single-cell packets on the paused victim
-    for cls in classes:
-        env.set_pause(VICTIM, cls, 1)
-    begin = env.cycle + 10
-    for port in others:
-        for start, size in traffic.bernoulli_schedule(env.rng, begin, begin + 40000, 1.0,
-                                                      traffic.SizeDist(fixed=SIZE)):
-            env.send(env.make_packet(port, VICTIM, size, tc=env.rng.choice(classes),
-                                     start=start))
-    while await queued_cells(env, VICTIM) < BACKLOG:
-        await ClockCycles(dut.clk, 200)
-    for port in others:
-        env.schedule[port].clear()
-    while env.feeding():
-        await ClockCycles(dut.clk, 16)
-    held = await queued_cells(env, VICTIM)
+    held = await build_backlog(env, VICTIM, BACKLOG, traffic.SizeDist(fixed=SIZE))
 
     # line rate on every ingress port, part of it broadcast to the outer ports
     length = WARMUP + WINDOW + 2000
@@ -130,30 +98,15 @@ async def finish_fair(dut):
     await ClockCycles(dut.clk, max(0, begin + length - env.cycle + 10))
     await env.drain()
 
-    rows = {}
-    for port in others:
-        ideal = ideal_bytes(steady, port, flush_start, flush_start + WINDOW)
-        rows[port] = delivered[port] / ideal if ideal else 1.0
-        if delivered[port] < TARGET * ideal:
-            env.scoreboard.error(f"egress {port} sent {delivered[port]} bytes in the window, "
-                                 f"{rows[port]:.4f} of the ideal {ideal:.0f}")
+    rows = check_port_ratios(env, others, steady, delivered, flush_start, flush_start + WINDOW,
+                             TARGET, "in the window")
     # the backlog outlasts the window, so the victim discards throughout it
     if left >= queued:
         env.scoreboard.error(f"the victim discarded nothing in {WINDOW} cycles of flush")
 
     # the flushed port's packets were discarded or dropped at admission, and counted
-    await env.regs.write("FLUSH", 0)
-    for cls in classes:
-        env.set_pause(VICTIM, cls, 0)
-    await env.drain()
+    count = await end_flush(env, VICTIM)
     probe.running = False
-    flushed = [pkt for pkt, port in env.scoreboard.missing() if port == VICTIM]
-    for pkt in flushed:
-        pkt.expect_drop = DROP_REASONS["DROP_FLUSH"]
-    count = await env.regs.read("DROP_COUNT", DROP_REASONS["DROP_FLUSH"])
-    if count != len(flushed):
-        env.scoreboard.error(f"DROP_FLUSH is {count}, {len(flushed)} packets for the flushed "
-                             f"port were not delivered")
     await env.check_drops()
     await env.check_idle_counters()
 

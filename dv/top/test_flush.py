@@ -1,11 +1,9 @@
-from types import SimpleNamespace
-
 import cocotb
 import pytest
 from cocotb.triggers import ClockCycles
 
 import traffic
-from regs import DROP_REASONS
+from flush_backlog import build_backlog, check_port_ratios, end_flush, queued_cells
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import QCfg
@@ -18,22 +16,6 @@ MIN_WINDOW = 10000
 
 # backlog of the flushed port before the flush, in cells, by build
 BACKLOG = {4: 2000, 16: 4000}
-
-
-def offered_ideal(packets, port, start, stop):
-    """Bytes an ideal output-queued switch sends on port in the window, with every packet
-    arriving when its last byte would have crossed a line-rate ingress port."""
-    arrivals = [SimpleNamespace(destinations=(pkt.dest,), size=pkt.size,
-                                accept_cycle=pkt.start_cycle + traffic.wire_cycles(pkt.size))
-                for pkt in packets if pkt.dest == port]
-    return traffic.ideal_output_queued(arrivals, start, stop)
-
-
-async def queued_cells(env, port):
-    total = 0
-    for cls in range(env.num_classes):
-        total += await env.regs.read("Q_CELLS", port=port, entry=cls)
-    return total
 
 
 @cocotb.test()
@@ -50,23 +32,7 @@ async def flush_isolation(dut):
                   * env.num_classes)
 
     # backlog on the paused port
-    for cls in classes:
-        env.set_pause(VICTIM, cls, 1)
-    begin = env.cycle + 10
-    fill = {port: traffic.bernoulli_schedule(env.rng, begin, begin + 40000, 1.0,
-                                             traffic.SizeDist(fixed=FILL_SIZE))
-            for port in others}
-    for port, arrivals in fill.items():
-        for start, size in arrivals:
-            env.send(env.make_packet(port, VICTIM, size, tc=env.rng.choice(classes),
-                                     start=start))
-    while await queued_cells(env, VICTIM) < backlog:
-        await ClockCycles(dut.clk, 200)
-    for port in others:
-        env.schedule[port].clear()
-    while env.feeding():
-        await ClockCycles(dut.clk, 16)
-    held = await queued_cells(env, VICTIM)
+    held = await build_backlog(env, VICTIM, backlog, traffic.SizeDist(fixed=FILL_SIZE))
 
     # line-rate traffic between the other ports, with a share still sent to the victim
     # the specification gives no discard rate, so the traffic outlasts a slow flush
@@ -115,17 +81,15 @@ async def flush_isolation(dut):
     await env.drain()
 
     # the others against an ideal switch fed at the offered times
+    ratios = check_port_ratios(env, others, steady, delivered, flush_start, window_end, TARGET,
+                               "during the flush")
     rows = {}
     for port in others:
-        ideal = offered_ideal(steady, port, flush_start, window_end)
         offered_in = sum(pkt.size for pkt in steady
                          if pkt.port == port and flush_start <= pkt.start_cycle
                          and pkt.start_cycle + traffic.wire_cycles(pkt.size) <= window_end)
-        rows[port] = {"egress_ratio": delivered[port] / ideal if ideal else 1.0,
+        rows[port] = {"egress_ratio": ratios[port],
                       "ingress_ratio": received[port] / offered_in if offered_in else 1.0}
-        if delivered[port] < TARGET * ideal:
-            env.scoreboard.error(f"egress {port} sent {delivered[port]} bytes during the flush, "
-                                 f"{delivered[port] / ideal:.4f} of the ideal {ideal:.0f}")
 
     # a flush still running after the traffic has stopped is stuck, not slow
     late = None
@@ -139,17 +103,7 @@ async def flush_isolation(dut):
         env.log.warning(f"FLUSH_DONE in cycle {late}, victim queues hold {left} cells")
 
     # the flushed port's packets left whole or were counted as flushed
-    await env.regs.write("FLUSH", 0)
-    for cls in classes:
-        env.set_pause(VICTIM, cls, 0)
-    await env.drain()
-    flushed = [pkt for pkt, port in env.scoreboard.missing() if port == VICTIM]
-    for pkt in flushed:
-        pkt.expect_drop = DROP_REASONS["DROP_FLUSH"]
-    count = await env.regs.read("DROP_COUNT", DROP_REASONS["DROP_FLUSH"])
-    if count != len(flushed):
-        env.scoreboard.error(f"DROP_FLUSH is {count}, {len(flushed)} packets for the flushed "
-                             f"port were not delivered")
+    count = await end_flush(env, VICTIM)
     await env.check_drops()
     await env.check_idle_counters()
 

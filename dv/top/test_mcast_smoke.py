@@ -48,12 +48,13 @@ async def broadcast(dut):
 def test_mcast_smoke():
     sys.path.insert(0, str(HERE.parent))
     import tn_runner
+    from tn_env import top_sources
 
     for name, value in SMALL.items():
         os.environ[f"TN_{name}"] = str(value)
     tn_runner.run(
         toplevel="tn_tb",
-        sources=tn_runner.file_list() + [HERE / "tn_tb.sv"],
+        sources=top_sources(),
         test_module="test_mcast_smoke",
         build_name="top_small",
         parameters=SMALL,

@@ -240,23 +240,23 @@ async def random_backpressure(dut):
 # pytest entry points; every top-level test of one parameter set shares one build
 
 BUILDS = {"small": SMALL, "full": FULL}
-TESTCASES = {"uniform": [f"uniform/size={size}" for size in UNIFORM_SIZES]}
 
 
 def run_top(testcase, build, label=None):
     sys.path.insert(0, str(HERE.parent))
     import tn_runner
+    from tn_env import top_sources
 
     params = BUILDS[build]
     for name, value in params.items():
         os.environ[f"TN_{name}"] = str(value)
     tn_runner.run(
         toplevel="tn_tb",
-        sources=tn_runner.file_list() + [HERE / "tn_tb.sv"],
+        sources=top_sources(),
         test_module="test_top",
         build_name=f"top_{build}",
         parameters=params,
-        testcase=TESTCASES.get(testcase, testcase),
+        testcase=testcase,
         test_dirs=[HERE],
         test_name=f"top_{label or testcase}",
     )
@@ -267,15 +267,18 @@ def test_smoke(build):
     run_top("smoke", build)
 
 
-def test_uniform_small():
-    run_top("uniform", "small")
+# one simulator per size, so that xdist runs them side by side; make test keeps the random
+# mix at both sizes, make measure runs the fixed sizes
+UNIFORM_PARAMS = [size if size == "mix" else pytest.param(size, marks=pytest.mark.measure)
+                  for size in UNIFORM_SIZES]
 
 
-# one simulator per size at full size, so that xdist runs them side by side; make test keeps
-# the random mix, make measure runs the fixed sizes
-@pytest.mark.parametrize("size", [
-    size if size == "mix" else pytest.param(size, marks=pytest.mark.measure)
-    for size in UNIFORM_SIZES])
+@pytest.mark.parametrize("size", UNIFORM_PARAMS)
+def test_uniform_small(size):
+    run_top(f"uniform/size={size}", "small", label=f"uniform_{size}_small")
+
+
+@pytest.mark.parametrize("size", UNIFORM_PARAMS)
 def test_uniform_full(size):
     run_top(f"uniform/size={size}", "full", label=f"uniform_{size}")
 

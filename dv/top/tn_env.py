@@ -826,7 +826,27 @@ def record_result(name, figures):
         path.write_text(json.dumps(results, indent=2, sort_keys=True) + "\n")
 
 
-def run_top_module(monkeypatch, module, build, testcase):
+def top_sources():
+    """Sources of the one model per parameter set that every top-level test shares.
+
+    The assertion switch and the forceable registers of test_errors.py are in every build,
+    because a build of their own would cost a second compile at each size.
+    """
+    from pathlib import Path
+
+    import tn_runner
+
+    here = Path(__file__).resolve().parent
+    return tn_runner.file_list() + [here / "tn_tb.sv", here / "tn_assert_quiet.sv",
+                                    here / "tn_errors.vlt"]
+
+
+def measure_run():
+    """True in the full-length runs of make measure, false in the shorter ones of make test."""
+    return os.environ.get("TN_MEASURE") == "1"
+
+
+def run_top_module(monkeypatch, module, build, testcase, measure=False):
     """Run one cocotb test of a dv/top module on the shared build of its parameter set."""
     from pathlib import Path
 
@@ -836,13 +856,14 @@ def run_top_module(monkeypatch, module, build, testcase):
     params = {"small": SMALL, "full": FULL}[build]
     for name, value in params.items():
         monkeypatch.setenv(f"TN_{name}", str(value))
+    monkeypatch.setenv("TN_MEASURE", "1" if measure else "0")
     tn_runner.run(
         toplevel="tn_tb",
-        sources=tn_runner.file_list() + [here / "tn_tb.sv"],
+        sources=top_sources(),
         test_module=module,
         build_name=f"top_{build}",
         parameters=params,
         testcase=testcase,
         test_dirs=[here],
-        test_name=f"{module}_{testcase}",
+        test_name=f"{module}_{testcase}" + ("_measure" if measure else ""),
     )
