@@ -150,7 +150,7 @@ def main():
         total[0] += count > 0
         total[1] += 1
 
-    # make check leaves toggle coverage out, and with it the use of the toggle exclusions
+    # a run with COVERAGE_TOGGLE=0 has no toggle points, so its toggle exclusions stay unused
     toggles = any(key[1] == "toggle" for key in points)
     stale = [entry["where"] for entry in entries
              if not entry["used"] and (toggles or entry["metric"] != "toggle")]

@@ -841,12 +841,7 @@ def top_sources():
                                     here / "tn_errors.vlt"]
 
 
-def measure_run():
-    """True in the full-length runs of make measure, false in the shorter ones of make test."""
-    return os.environ.get("TN_MEASURE") == "1"
-
-
-def run_top_module(monkeypatch, module, build, testcase, measure=False):
+def run_top_module(monkeypatch, module, build, testcase):
     """Run one cocotb test of a dv/top module on the shared build of its parameter set."""
     from pathlib import Path
 
@@ -856,7 +851,6 @@ def run_top_module(monkeypatch, module, build, testcase, measure=False):
     params = {"small": SMALL, "full": FULL}[build]
     for name, value in params.items():
         monkeypatch.setenv(f"TN_{name}", str(value))
-    monkeypatch.setenv("TN_MEASURE", "1" if measure else "0")
     tn_runner.run(
         toplevel="tn_tb",
         sources=top_sources(),
@@ -865,5 +859,5 @@ def run_top_module(monkeypatch, module, build, testcase, measure=False):
         parameters=params,
         testcase=testcase,
         test_dirs=[here],
-        test_name=f"{module}_{testcase}" + ("_measure" if measure else ""),
+        test_name=f"{module}_{testcase}",
     )
