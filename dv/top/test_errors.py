@@ -28,9 +28,12 @@ PEND_DEPTH = 1024
 READY_CYCLES = 2000
 LOAD = 0.9
 HOT_PORT = 0
-HOT_FRACTION = 0.4
+# The hot port is offered about twice its line rate at both sizes. With the 4-port share at
+# 16 ports it took six times its rate, and its drain was four fifths of the run.
+HOT_FRACTION = {4: 0.4, 16: 0.08}
 SIZES = SizeDist(mix=((64, 2), (300, 1), (1518, 1)))
-TRAFFIC_CYCLES = 4000
+# both holds fall within the first 800 cycles of traffic
+TRAFFIC_CYCLES = 2500
 WARMUP = 600
 
 # The unit registers the fault, tn_csr sets ERROR_STATUS and IRQ_STATUS at the next
@@ -274,7 +277,7 @@ async def error_case(dut, bit_name, make_fault, seed, own_unit=True):
     # a hot port keeps its queues backlogged, so the held counts are not all zero
     env.send_uniform(start, start + TRAFFIC_CYCLES, LOAD, SIZES,
                      classes=tuple(range(env.num_classes)), hot=HOT_PORT,
-                     hot_fraction=HOT_FRACTION)
+                     hot_fraction=HOT_FRACTION[env.num_ports])
     await ClockCycles(dut.clk, WARMUP)
 
     # masked
