@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE))
 
 from regs import ERROR_BITS, IRQ_BITS  # noqa: E402
 from test_irq import IRQ_EDGES, expect_irq_after, timed_write  # noqa: E402
-from tn_env import FULL, SMALL, Env, popcount, record_result  # noqa: E402
+from tn_env import FULL, SMALL, Env, popcount, record_result, top_sources  # noqa: E402
 from traffic import SizeDist  # noqa: E402
 
 IRQ_ERROR = IRQ_BITS["ERROR"]
@@ -28,9 +28,12 @@ PEND_DEPTH = 1024
 READY_CYCLES = 2000
 LOAD = 0.9
 HOT_PORT = 0
-HOT_FRACTION = 0.4
+# The hot port is offered about twice its line rate at both sizes. With the 4-port share at
+# 16 ports it took six times its rate, and its drain was four fifths of the run.
+HOT_FRACTION = {4: 0.4, 16: 0.08}
 SIZES = SizeDist(mix=((64, 2), (300, 1), (1518, 1)))
-TRAFFIC_CYCLES = 4000
+# both holds fall within the first 800 cycles of traffic
+TRAFFIC_CYCLES = 2500
 WARMUP = 600
 
 # The unit registers the fault, tn_csr sets ERROR_STATUS and IRQ_STATUS at the next
@@ -274,7 +277,7 @@ async def error_case(dut, bit_name, make_fault, seed, own_unit=True):
     # a hot port keeps its queues backlogged, so the held counts are not all zero
     env.send_uniform(start, start + TRAFFIC_CYCLES, LOAD, SIZES,
                      classes=tuple(range(env.num_classes)), hot=HOT_PORT,
-                     hot_fraction=HOT_FRACTION)
+                     hot_fraction=HOT_FRACTION[env.num_ports])
     await ClockCycles(dut.clk, WARMUP)
 
     # masked
@@ -375,13 +378,11 @@ def run_errors(monkeypatch, build, testcases, name):
     params = {"small": SMALL, "full": FULL}[build]
     for param, value in params.items():
         monkeypatch.setenv(f"TN_{param}", str(value))
-    # a build of its own, because the held registers must be forceable
     tn_runner.run(
         toplevel="tn_tb",
-        sources=tn_runner.file_list() + [HERE / "tn_tb.sv", HERE / "tn_assert_quiet.sv",
-                                         HERE / "tn_errors.vlt"],
+        sources=top_sources(),
         test_module="test_errors",
-        build_name=f"top_errors_{build}",
+        build_name=f"top_{build}",
         parameters=params,
         testcase=list(testcases),
         test_dirs=[HERE],
@@ -394,5 +395,7 @@ def test_errors(monkeypatch, testcase):
     run_errors(monkeypatch, "small", [testcase], testcase)
 
 
-def test_errors_full(monkeypatch):
-    run_errors(monkeypatch, "full", CASES, "all")
+# one simulator per bit, so that the bits run side by side
+@pytest.mark.parametrize("testcase", CASES)
+def test_errors_full(monkeypatch, testcase):
+    run_errors(monkeypatch, "full", [testcase], testcase)

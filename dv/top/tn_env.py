@@ -826,6 +826,21 @@ def record_result(name, figures):
         path.write_text(json.dumps(results, indent=2, sort_keys=True) + "\n")
 
 
+def top_sources():
+    """Sources of the one model per parameter set that every top-level test shares.
+
+    The assertion switch and the forceable registers of test_errors.py are in every build,
+    because a build of their own would cost a second compile at each size.
+    """
+    from pathlib import Path
+
+    import tn_runner
+
+    here = Path(__file__).resolve().parent
+    return tn_runner.file_list() + [here / "tn_tb.sv", here / "tn_assert_quiet.sv",
+                                    here / "tn_errors.vlt"]
+
+
 def run_top_module(monkeypatch, module, build, testcase):
     """Run one cocotb test of a dv/top module on the shared build of its parameter set."""
     from pathlib import Path
@@ -838,7 +853,7 @@ def run_top_module(monkeypatch, module, build, testcase):
         monkeypatch.setenv(f"TN_{name}", str(value))
     tn_runner.run(
         toplevel="tn_tb",
-        sources=tn_runner.file_list() + [here / "tn_tb.sv"],
+        sources=top_sources(),
         test_module=module,
         build_name=f"top_{build}",
         parameters=params,
