@@ -86,10 +86,11 @@ synth:
 	python3 syn/area_table.py $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/reports/asap7/$(unit)/full/synth_stat.txt)
 	python3 syn/port_budget.py $(BUILD)/synth
 
-# each unit synthesized and timed on its own at the small size, one at a time
-# on two threads, summary in build/units/logs/asap7/<unit>/small/1_4_unit.log
+# each unit synthesized and timed on its own, at the small size unless TN_SIZE=full,
+# one at a time on two threads, summary in build/units/logs/asap7/<unit>/<size>/1_4_unit.log
 UNITS     := tn_arb tn_wd tn_fl tn_sch tn_mcr tn_csr tn_ing tn_adm tn_buf tn_egr tn_qm
-UNIT_FLOW  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_SIZE=small TN_UNIT=$(unit)
+TN_SIZE   ?= small
+UNIT_FLOW  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_SIZE=$(TN_SIZE) TN_UNIT=$(unit)
 
 synth-units:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
