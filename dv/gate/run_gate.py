@@ -24,10 +24,10 @@ SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
 SCH_TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
              "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
              "shaper_reconfigured", "max_shaper_burst", "watchdog_actions"]
-# update_collisions reads upd_r inside each port module, which the netlist has no longer
 EGR_TESTS = ["mixed_traffic", "back_to_back", "long_read_waits", "release_rate",
-             "release_backpressure", "flush_port", "shared_copies", "watchdog_drop",
-             "same_bank_reads", "flush_isolation"]
+             "release_backpressure", "flush_port", "shared_copies", "update_collisions",
+             "watchdog_drop", "same_bank_reads", "flush_isolation", "release_share",
+             "record_rotation", "orphan_returns"]
 
 
 def cell_models():
@@ -79,7 +79,7 @@ def egr_with_gate_ports():
     return [rest, netlist("tn_egr_port")]
 
 
-def run(toplevel, sources, test_module, testcase, extra_env=None):
+def run(toplevel, sources, test_module, testcase):
     """Build once per netlist under a lock, then run one testcase in its own folder."""
     build_dir = GATE / toplevel
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -91,8 +91,7 @@ def run(toplevel, sources, test_module, testcase, extra_env=None):
                      always=False)
     results = runner.test(
         test_module=test_module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
-        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase,
-        extra_env=extra_env or {})
+        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase)
     total, failed = get_results(results)
     assert total > 0, "no test ran"
     assert failed == 0, f"{failed} of {total} tests failed"
@@ -116,7 +115,4 @@ def test_sch_gate(testcase):
 
 @pytest.mark.parametrize("testcase", EGR_TESTS)
 def test_egr_port_gate(testcase):
-    # the testbench reads the stream payload in every cycle, also while tvalid is low and
-    # the payload is unknown, so unknown bits read as random values, which a stuck unknown
-    # in a control signal would turn into a failed check
-    run("tn_egr", SOURCES["tn_egr"], "test_egr", testcase, {"COCOTB_RESOLVE_X": "random"})
+    run("tn_egr", SOURCES["tn_egr"], "test_egr", testcase)

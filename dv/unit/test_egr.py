@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import tn_runner
 import watchdog
-from structs import pack_lanes, unpack_lanes
+from structs import pack_lanes, unpack, width
 
 CELL_W = 15
 PORT_W = 4
@@ -46,8 +46,26 @@ DROP_FIELDS = [("valid", 1), ("reason", 4), ("queue_valid", 1), ("qid", QUEUE_W)
                ("port", PORT_W), ("pg", CLASS_W)]
 
 
-def field(word, index, w):
-    return (word >> (index * w)) & ((1 << w) - 1)
+def field(value, index, w):
+    """One lane of an output, which must be known."""
+    bits = str(value)
+    lane = bits[len(bits) - (index + 1) * w:len(bits) - index * w]
+    try:
+        return int(lane, 2)
+    except ValueError:
+        raise AssertionError(f"lane {index} unknown: {lane}") from None
+
+
+# the payload of a lane whose valid bit is low can be unknown in a netlist, so it is not read
+def read_lanes(fields, value, count):
+    w = width(fields)
+    lanes = []
+    for i in range(count):
+        if field(value, i * w + w - 1, 1):
+            lanes.append(unpack(fields, field(value, i, w)))
+        else:
+            lanes.append({"valid": 0})
+    return lanes
 
 
 class Memory:
@@ -222,7 +240,7 @@ class Env:
 
         # frees
         self.last_freed = []
-        for free in unpack_lanes(FREE_FIELDS, int(dut.o_free.value), 2):
+        for free in read_lanes(FREE_FIELDS, dut.o_free.value, 2):
             if not free["valid"]:
                 continue
             addr = free["addr"]
@@ -239,14 +257,14 @@ class Env:
             self.mem.freed[addr] = self.cycle
 
         # discard events
-        for evt in unpack_lanes(DROP_FIELDS, int(dut.o_disc_evt.value), 2):
+        for evt in read_lanes(DROP_FIELDS, dut.o_disc_evt.value, 2):
             if evt["valid"]:
                 self.discards.append(evt)
 
         # finished shared copies, answered in order a fixed time later
         answers = []
         banks = set()
-        for upd in unpack_lanes(REF_UPD_FIELDS, int(dut.o_ref_upd.value), 2):
+        for upd in read_lanes(REF_UPD_FIELDS, dut.o_ref_upd.value, 2):
             if not upd["valid"]:
                 answers.append({})
                 continue
@@ -286,10 +304,11 @@ class Env:
 
         # egress streams
         tvalid = int(dut.o_tx_tvalid.value)
-        tdata = int(dut.o_tx_tdata.value)
-        tkeep = int(dut.o_tx_tkeep.value)
-        tlast = int(dut.o_tx_tlast.value)
-        tuser = int(dut.o_tx_tuser.value)
+        # payload read only while tvalid is high
+        tdata = dut.o_tx_tdata.value
+        tkeep = dut.o_tx_tkeep.value
+        tlast = dut.o_tx_tlast.value
+        tuser = dut.o_tx_tuser.value
         tready = 0
         if len(self.gap_left) != n:
             self.gap_left = [0] * n
@@ -303,13 +322,13 @@ class Env:
             if (tvalid & tready) >> p & 1:
                 keep = field(tkeep, p, 8)
                 data = field(tdata, p, 64).to_bytes(8, "little")
-                last = tlast >> p & 1
+                last = field(tlast, p, 1)
                 if not last and keep != 0xFF:
                     self.error(f"port {p} tkeep {keep:#x} inside a packet")
                 if keep == 0 or keep & (keep + 1):
                     self.error(f"port {p} tkeep {keep:#x} not contiguous")
                 nbytes = bin(keep).count("1")
-                self.beats[p].append((data[:nbytes], tuser >> p & 1))
+                self.beats[p].append((data[:nbytes], field(tuser, p, 1)))
                 if last:
                     self.received[p].append(self.beats[p])
                     self.beats[p] = []
@@ -319,7 +338,7 @@ class Env:
 
         # cell reads: two grants in distinct banks
         req = int(dut.o_rd_req.value)
-        cells = int(dut.o_rd_cell.value)
+        cells = dut.o_rd_cell.value
         order = [p for p in range(n) if req >> p & 1]
         self.rng.shuffle(order)
         gnt = 0
@@ -387,7 +406,7 @@ class Env:
         dut.i_rd_data.value = datas[0] | (datas[1] << (CELL_BYTES * 8))
 
         # link-only reads, lane by lane
-        lnk_reqs = unpack_lanes(LNK_REQ_FIELDS, int(dut.o_lnk_req.value), 2)
+        lnk_reqs = read_lanes(LNK_REQ_FIELDS, dut.o_lnk_req.value, 2)
         lnk_gnt = 0
         issued = [None, None]
         for lane, lnk in enumerate(lnk_reqs):
@@ -666,13 +685,13 @@ async def update_collisions(dut):
     for _ in range(8):
         env.add_shared(list(range(n)), env.rng.choice([64, 100, 128]), bank=0)
     env.flush = (1 << n) - 1
-    ports = [dut.g_port[p].u_port for p in range(n)]
+    upd_width = width(REF_UPD_FIELDS)
     waiting_together = 0
     for _ in range(60000):
         await FallingEdge(dut.i_clk)
         env.step()
-        upd_width = sum(w for _, w in REF_UPD_FIELDS)
-        pending = sum(int(port.upd_r.value) >> (upd_width - 1) & 1 for port in ports)
+        # update outputs of the port modules, which a netlist keeps
+        pending = sum(field(dut.port_upd.value, (p + 1) * upd_width - 1, 1) for p in range(n))
         if pending > 1:
             waiting_together += 1
         if not env.outstanding_work():
@@ -844,11 +863,11 @@ async def orphan_returns(dut):
 
     # a port with no read in flight, a cell nobody walks, an answer nobody owes
     stray = env.mem.chain(1)[0]
-    ports = [dut.g_port[p].u_port for p in range(n)]
     placed = False
     while not placed:
         await FallingEdge(dut.i_clk)
-        idle = [p for p in range(n) if int(ports[p].tag_count_r.value) == 0]
+        # reads in flight as the testbench counts them
+        idle = [p for p in range(n) if env.outstanding[p] == 0]
         if idle:
             env.extra_rd_ret = {"valid": 1, "port": idle[0], "addr": stray, "next": 0}
             placed = True
@@ -864,7 +883,7 @@ async def orphan_returns(dut):
     placed = False
     while not placed:
         await FallingEdge(dut.i_clk)
-        if int(dut.u_rel.owed_r.value) == 0:
+        if not any(answer for lanes in env.ref_pipe for answer in lanes):
             env.extra_ref_ret = {"valid": 1, "last": 1, "valid_rel": 1, "head": stray,
                                  "cells": 1, "port": 0, "pg": 0}
             placed = True
