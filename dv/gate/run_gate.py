@@ -5,6 +5,7 @@ import os
 import re
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -20,14 +21,17 @@ for folder in ("dv", "dv/unit", "dv/gate"):
         sys.path.insert(0, str(ROOT / folder))
 
 SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
+# clock periods of the testbenches (ns), to count cycles
+PERIOD = {"gate_reset": 2, "test_sch": 10, "test_egr": 2}
 
-SCH_TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
-             "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
-             "shaper_reconfigured", "max_shaper_burst", "watchdog_actions"]
-EGR_TESTS = ["mixed_traffic", "back_to_back", "long_read_waits", "release_rate",
-             "release_backpressure", "flush_port", "shared_copies", "update_collisions",
-             "watchdog_drop", "same_bank_reads", "flush_isolation", "release_share",
-             "record_rotation", "orphan_returns"]
+# longest first, so that two workers end together
+SCH_TESTS = ["minimum_guarantee", "port_shaper_shares", "shaper_reconfigured", "shapers_together",
+             "max_shaper_rates", "dwrr_shares", "strict_priority", "max_shaper_burst",
+             "watchdog_actions", "pause_bound", "lone_queue", "flush_ignores_pause"]
+EGR_TESTS = ["long_read_waits", "mixed_traffic", "same_bank_reads", "shared_copies",
+             "release_backpressure", "flush_port", "flush_isolation", "watchdog_drop",
+             "back_to_back", "update_collisions", "record_rotation", "release_share",
+             "orphan_returns", "release_rate"]
 
 
 def cell_models():
@@ -79,19 +83,39 @@ def egr_with_gate_ports():
     return [rest, netlist("tn_egr_port")]
 
 
+def record(toplevel, test_module, results):
+    """Append each testcase's result, cycles and run time to results.tsv."""
+    rows = []
+    for case in ElementTree.parse(results).iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        props = {prop.get("name"): prop.get("value") for prop in case.iter("property")}
+        if props.get("sim_time_unit") != "ns":
+            raise RuntimeError(f"no simulated time in ns in {results}")
+        cycles = round(float(props["sim_time_duration"]) / PERIOD[test_module])
+        rows.append(f"{toplevel}\t{case.get('name')}\t{'failed' if failed else 'passed'}\t"
+                    f"{cycles}\t{float(case.get('time', 0)):.0f}\n")
+    with open(GATE / "results.tsv", "a") as log:
+        fcntl.flock(log, fcntl.LOCK_EX)
+        log.writelines(rows)
+
+
 def run(toplevel, sources, test_module, testcase):
     """Build once per netlist under a lock, then run one testcase in its own folder."""
     build_dir = GATE / toplevel
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("icarus")
+    # every path delay in the cell models is zero, and Icarus skips their timing checks, so
+    # the specify blocks are left out, which runs about three times faster
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(sources=[str(s) for s in sources()], hdl_toplevel=toplevel,
-                     build_dir=build_dir, timescale=("1ns", "1ps"), build_args=["-gspecify"],
-                     always=False)
+                     build_dir=build_dir, timescale=("1ns", "1ps"), always=False)
+    deadline = {key: os.environ[key] for key in ("TN_GATE_DEADLINE",) if key in os.environ}
     results = runner.test(
-        test_module=test_module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
-        testcase=testcase, build_dir=build_dir, test_dir=build_dir / "runs" / testcase)
+        test_module=["gate_limit", test_module], hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog", testcase=testcase, build_dir=build_dir,
+        test_dir=build_dir / "runs" / testcase, extra_env=deadline)
+    record(toplevel, test_module, results)
     total, failed = get_results(results)
     assert total > 0, "no test ran"
     assert failed == 0, f"{failed} of {total} tests failed"
