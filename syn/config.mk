@@ -68,3 +68,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# port delays follow the clock tree once it is built
+export PRE_CTS_TCL = $(TN_ROOT)/syn/layout_io.tcl
+
+# each regfile macro has its 210 pins on one 33.6 um edge, and with a 2 um halo
+# the first pass of detailed route on tn_fl (eight macros) was left with 1,401
+# violations after an hour, so tn_fl gets wider channels beside its macros and a
+# lower cell density
+ifeq ($(TN_UNIT),tn_fl)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 8 4
+endif

@@ -17,12 +17,23 @@ COLUMNS = [("Partition", None), ("Cells", "cells"), ("Area (um^2)", "area"),
            ("DRC", "drc"), ("Wire (um)", "wire")]
 
 
+def last_step(folder):
+    """The step a run stopped in, from the flow's logs (a .tmp.log is a step that never ended)."""
+    logs = sorted(folder.glob("[0-9]_*.log"))
+    if not logs:
+        return "not started"
+    name = logs[-1].name
+    if name.endswith(".tmp.log"):
+        return f"stopped in {name[:-len('.tmp.log')]}"
+    return f"stopped after {name[:-len('.log')]}"
+
+
 def read(log_dir, partition):
     layout = log_dir / partition / "small" / "5_4_layout.log"
     route = log_dir / partition / "small" / "5_2_route.log"
     for path in (layout, route):
         if not path.is_file():
-            raise SystemExit(f"{partition}: {path.name} missing")
+            return last_step(log_dir / partition / "small")
     text = layout.read_text()
     row = {}
     for key, pattern in LAYOUT.items():
@@ -42,8 +53,10 @@ def main():
     partitions = sys.argv[2:]
     if not partitions:
         raise SystemExit("usage: pnr_table.py <work folder> <partition>...")
-    rows = [[name] + [read(log_dir, name)[key] for _, key in COLUMNS[1:]]
-            for name in partitions]
+    found = {name: read(log_dir, name) for name in partitions}
+    rows = [[name] + [row[key] for _, key in COLUMNS[1:]]
+            for name, row in found.items() if isinstance(row, dict)]
+    unfinished = [f"{name}: {row}" for name, row in found.items() if not isinstance(row, dict)]
     header = [title for title, _ in COLUMNS]
     widths = [max(len(str(cell)) for cell in column) for column in zip(header, *rows)]
     rule = " ".join("=" * width for width in widths)
@@ -53,6 +66,8 @@ def main():
     for row in rows:
         print(" ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
     print(rule)
+    if unfinished:
+        raise SystemExit("not laid out:\n" + "\n".join(unfinished))
 
 
 if __name__ == "__main__":
