@@ -24,14 +24,14 @@ SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
 # clock periods of the testbenches (ns), to count cycles
 PERIOD = {"gate_reset": 2, "test_sch": 10, "test_egr": 2}
 
-# longest first, so that two workers end together
-SCH_TESTS = ["minimum_guarantee", "port_shaper_shares", "shaper_reconfigured", "shapers_together",
-             "max_shaper_rates", "dwrr_shares", "strict_priority", "max_shaper_burst",
-             "watchdog_actions", "pause_bound", "lone_queue", "flush_ignores_pause"]
-EGR_TESTS = ["long_read_waits", "mixed_traffic", "same_bank_reads", "shared_copies",
-             "release_backpressure", "flush_port", "flush_isolation", "watchdog_drop",
-             "back_to_back", "update_collisions", "record_rotation", "release_share",
-             "orphan_returns", "release_rate"]
+# shortest first, so that a deadline leaves the fewest testcases unrun
+SCH_TESTS = ["lone_queue", "flush_ignores_pause", "pause_bound", "strict_priority",
+             "watchdog_actions", "max_shaper_burst", "dwrr_shares", "max_shaper_rates",
+             "shapers_together", "shaper_reconfigured", "port_shaper_shares", "minimum_guarantee"]
+EGR_TESTS = ["release_rate", "back_to_back", "orphan_returns", "update_collisions",
+             "record_rotation", "mixed_traffic", "shared_copies", "release_backpressure",
+             "flush_port", "flush_isolation", "watchdog_drop", "release_share", "same_bank_reads",
+             "long_read_waits"]
 
 
 def cell_models():
