@@ -18,14 +18,19 @@ COLUMNS = [("Partition", None), ("Cells", "cells"), ("Area (um^2)", "area"),
 
 
 def last_step(folder):
-    """The step a run stopped in, from the flow's logs (a .tmp.log is a step that never ended)."""
+    """The step a run stopped in, from the flow's logs.
+
+    A step that ended has a log closed by the flow's elapsed time line, one that was stopped
+    has a .tmp.log or a log without that line.
+    """
     logs = sorted(folder.glob("[0-9]_*.log"))
     if not logs:
         return "not started"
-    name = logs[-1].name
-    if name.endswith(".tmp.log"):
-        return f"stopped in {name[:-len('.tmp.log')]}"
-    return f"stopped after {name[:-len('.log')]}"
+    last = logs[-1]
+    step = last.name.split(".")[0]
+    if last.name.endswith(".tmp.log") or "Elapsed time:" not in last.read_text():
+        return f"stopped in {step}"
+    return f"stopped after {step}"
 
 
 def read(log_dir, partition):

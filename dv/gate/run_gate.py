@@ -5,6 +5,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -111,10 +112,18 @@ def run(toplevel, sources, test_module, testcase):
         runner.build(sources=[str(s) for s in sources()], hdl_toplevel=toplevel,
                      build_dir=build_dir, timescale=("1ns", "1ps"), always=False)
     deadline = {key: os.environ[key] for key in ("TN_GATE_DEADLINE",) if key in os.environ}
-    results = runner.test(
-        test_module=["gate_limit", test_module], hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog", testcase=testcase, build_dir=build_dir,
-        test_dir=build_dir / "runs" / testcase, extra_env=deadline)
+    if deadline and time.time() > float(deadline["TN_GATE_DEADLINE"]):
+        pytest.fail("not started, the deadline has passed")
+    test_dir = build_dir / "runs" / testcase
+    try:
+        results = runner.test(
+            test_module=["gate_limit", test_module], hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog", testcase=testcase, build_dir=build_dir,
+            test_dir=test_dir, extra_env=deadline)
+    except SystemExit:
+        # the runner exits on a failed testcase, after writing its results
+        record(toplevel, test_module, max(test_dir.glob("*.xml"), key=os.path.getmtime))
+        raise
     record(toplevel, test_module, results)
     total, failed = get_results(results)
     assert total > 0, "no test ran"
