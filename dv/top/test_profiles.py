@@ -8,7 +8,7 @@ from test_admission import make_env, program, snapshot
 from test_overload import (check_lossy_outputs, check_queue_drops, hot_queue_bound,
                            hot_queue_floor, line_data_bytes, port_figures, sample_hot_queue)
 from test_headroom import LineRateSender
-from tn_env import record_result, run_top_module
+from tn_env import CONGESTION_REASONS, record_result, run_top_module
 from model.tn_model import GlbCfg, PgCfg, QCfg, cells_of, headroom_cells
 
 HOT = 0
@@ -16,8 +16,7 @@ HOT_FRACTION = 0.8
 FRAME = 1518
 WARMUP = 2000
 WINDOW = {4: 20000, 16: 26000}
-# the hot queue's backlog drains at line rate, about 260,000 cycles at 16 ports
-BUDGET = {4: 200000, 16: 600000}
+BUDGET = 200000
 TARGET = 0.99
 
 INCAST_CLASS = 0
@@ -34,7 +33,7 @@ CABLES = ((1, 10, 3), (2, 100, 5))
 async def default_alpha_incast(dut):
     """Every port at line rate, 80% onto one port, every setting at its reset value."""
     env, model, _ = make_env(dut, seed=79)
-    env.watchdog(BUDGET[env.num_ports])
+    env.watchdog(BUDGET)
     await env.start()
     bound = hot_queue_bound(model, model.pg_cfg[0].min, FRAME)
     window = WINDOW[env.num_ports]
@@ -54,12 +53,10 @@ async def default_alpha_incast(dut):
     sampler = cocotb.start_soon(sample_hot_queue(env, samples, bound, stop))
     await ClockCycles(dut.clk, stop - env.cycle + 1)
     await sampler
-    await env.drain(budget=BUDGET[env.num_ports])
+    flushed = await flush_hot_port(env)
+    await env.drain(budget=BUDGET)
 
-    counts = await env.check_drops(allow_congestion=True)
-    for code, count in enumerate(counts):
-        if count and code not in (DROP_REASONS["DROP_QUEUE_CELLS"], DROP_REASONS["DROP_INGRESS"]):
-            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] is {count}")
+    counts, discarded = await check_flushed_drops(env, flushed)
     await check_queue_drops(env)
     await env.check_idle_counters()
     check_lossy_outputs(env)
@@ -82,13 +79,64 @@ async def default_alpha_incast(dut):
         env.scoreboard.error(f"the backlogged hot port sent {hot_line:.4f} of line rate")
     worst = min(row["ratio"] for row in neighbors)
     env.log.info(f"default alpha incast: drops {sum(counts)}, watermark {watermark} (floor "
-                 f"{floor}, bound {bound}), worst neighbour {worst:.4f}, hot port {hot_line:.4f}")
+                 f"{floor}, bound {bound}), worst neighbour {worst:.4f}, hot port {hot_line:.4f}, "
+                 f"flushed {discarded}")
     record_result(f"default_alpha_incast_{env.num_ports}ports", {
         "drops": {DROP_NAMES.get(c, str(c)): n for c, n in enumerate(counts) if n},
         "hot_watermark": watermark, "hot_bound": bound, "hot_floor": floor,
-        "worst_neighbor_ratio": worst, "hot_line_ratio": hot_line})
+        "worst_neighbor_ratio": worst, "hot_line_ratio": hot_line, "flushed": discarded})
     env.assert_clean()
     assert sum(counts), "the incast never reached the hot queue's threshold"
+
+
+async def flush_hot_port(env):
+    """Flush the hot port once every packet has entered, and return the congestion drop
+    counts taken before the flush.
+
+    Draining the hot queue at line rate takes about 260,000 cycles at 16 ports, and its
+    delivery is not what the test measures. The flush discards the backlog and counts every
+    discarded packet, so the accounting stays exact.
+    """
+    while env.feeding():
+        await ClockCycles(env.dut.clk, 16)
+    # let the last admission decisions reach the counters
+    await ClockCycles(env.dut.clk, 200)
+    before = await env.regs.drop_counts()
+    await env.regs.write("FLUSH", 1 << HOT)
+    while not await env.regs.read("FLUSH_DONE") >> HOT & 1:
+        await ClockCycles(env.dut.clk, 64)
+    await env.regs.write("FLUSH", 0)
+    return before
+
+
+async def check_flushed_drops(env, before):
+    """Every copy offered is delivered, dropped in congestion before the flush or discarded
+    by the flush of the hot port, and each drop is counted once."""
+    counts = await env.regs.drop_counts()
+    flush = DROP_REASONS["DROP_FLUSH"]
+    for code, count in enumerate(counts):
+        if count and code not in (DROP_REASONS["DROP_QUEUE_CELLS"], DROP_REASONS["DROP_INGRESS"],
+                                  flush):
+            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] is {count}")
+        if code != flush and count != before[code]:
+            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] rose from "
+                                 f"{before[code]} to {count} after the last packet arrived")
+    missing = env.scoreboard.missing()
+    congestion = sum(counts[code] for code in CONGESTION_REASONS)
+    if congestion + counts[flush] != len(missing):
+        env.scoreboard.error(f"{len(missing)} copies not delivered, drop counters show "
+                             f"{congestion} in congestion and {counts[flush]} flushed")
+    lost_hot = sum(1 for _, port in missing if port == HOT)
+    if counts[flush] > lost_hot:
+        env.scoreboard.error(f"{counts[flush]} packets flushed, only {lost_hot} for the hot "
+                             f"port were not delivered")
+    for pkt in env.scoreboard.sent.values():
+        if pkt.expect_drop:
+            env.scoreboard.error(f"packet {pkt.key} was sent expecting a drop")
+    # the congestion drops alone, for the threshold checks
+    discarded = counts[flush]
+    counts[flush] = 0
+    return counts, discarded
 
 
 @cocotb.test()
