@@ -5,7 +5,8 @@ from types import SimpleNamespace
 from cocotb.triggers import ClockCycles
 
 import traffic
-from regs import DROP_REASONS
+from regs import DROP_NAMES, DROP_REASONS
+from tn_env import CONGESTION_REASONS
 
 
 def ideal_bytes(packets, port, start, stop):
@@ -73,3 +74,47 @@ async def end_flush(env, victim):
         env.scoreboard.error(f"DROP_FLUSH is {count}, {len(flushed)} packets for the flushed "
                              f"port were not delivered")
     return count
+
+
+async def flush_ports(env, mask):
+    """Flush the ports in mask once every packet has entered, clear the flush and return
+    the drop counts taken before it."""
+    while env.feeding():
+        await ClockCycles(env.dut.clk, 16)
+    # let the last admission decisions reach the counters
+    await ClockCycles(env.dut.clk, 200)
+    before = await env.regs.drop_counts()
+    await env.regs.write("FLUSH", mask)
+    while await env.regs.read("FLUSH_DONE") & mask != mask:
+        await ClockCycles(env.dut.clk, 64)
+    await env.regs.write("FLUSH", 0)
+    return before
+
+
+async def check_flushed_drops(env, before, mask, allowed=CONGESTION_REASONS):
+    """Every copy offered is delivered, dropped in congestion before the flush or discarded
+    by the flush of a port in mask, and each drop is counted once. Return the congestion
+    drop counts and the number of packets flushed."""
+    counts = await env.regs.drop_counts()
+    flush = DROP_REASONS["DROP_FLUSH"]
+    for code, count in enumerate(counts):
+        if count and code not in (*allowed, flush):
+            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] is {count}")
+        if code != flush and count != before[code]:
+            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] rose from "
+                                 f"{before[code]} to {count} after the last packet arrived")
+    missing = env.scoreboard.missing()
+    congestion = sum(counts[code] for code in CONGESTION_REASONS)
+    if congestion + counts[flush] != len(missing):
+        env.scoreboard.error(f"{len(missing)} copies not delivered, drop counters show "
+                             f"{congestion} in congestion and {counts[flush]} flushed")
+    flushable = sum(1 for _, port in missing if mask >> port & 1)
+    if counts[flush] > flushable:
+        env.scoreboard.error(f"{counts[flush]} packets flushed, only {flushable} for the "
+                             f"flushed ports were not delivered")
+    for pkt in env.scoreboard.sent.values():
+        if pkt.expect_drop:
+            env.scoreboard.error(f"packet {pkt.key} was sent expecting a drop")
+    discarded = counts[flush]
+    counts[flush] = 0
+    return counts, discarded

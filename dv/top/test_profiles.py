@@ -8,7 +8,8 @@ from test_admission import make_env, program, snapshot
 from test_overload import (check_lossy_outputs, check_queue_drops, hot_queue_bound,
                            hot_queue_floor, line_data_bytes, port_figures, sample_hot_queue)
 from test_headroom import LineRateSender
-from tn_env import CONGESTION_REASONS, record_result, run_top_module
+from flush_backlog import check_flushed_drops, flush_ports
+from tn_env import record_result, run_top_module
 from model.tn_model import GlbCfg, PgCfg, QCfg, cells_of, headroom_cells
 
 HOT = 0
@@ -53,10 +54,13 @@ async def default_alpha_incast(dut):
     sampler = cocotb.start_soon(sample_hot_queue(env, samples, bound, stop))
     await ClockCycles(dut.clk, stop - env.cycle + 1)
     await sampler
-    flushed = await flush_hot_port(env)
+    # the hot queue's backlog is flushed, because draining it at line rate takes about
+    # 260,000 cycles at 16 ports and is not what the test measures
+    before = await flush_ports(env, 1 << HOT)
     await env.drain(budget=BUDGET)
 
-    counts, discarded = await check_flushed_drops(env, flushed)
+    congestion = (DROP_REASONS["DROP_QUEUE_CELLS"], DROP_REASONS["DROP_INGRESS"])
+    counts, discarded = await check_flushed_drops(env, before, 1 << HOT, congestion)
     await check_queue_drops(env)
     await env.check_idle_counters()
     check_lossy_outputs(env)
@@ -87,56 +91,6 @@ async def default_alpha_incast(dut):
         "worst_neighbor_ratio": worst, "hot_line_ratio": hot_line, "flushed": discarded})
     env.assert_clean()
     assert sum(counts), "the incast never reached the hot queue's threshold"
-
-
-async def flush_hot_port(env):
-    """Flush the hot port once every packet has entered, and return the congestion drop
-    counts taken before the flush.
-
-    Draining the hot queue at line rate takes about 260,000 cycles at 16 ports, and its
-    delivery is not what the test measures. The flush discards the backlog and counts every
-    discarded packet, so the accounting stays exact.
-    """
-    while env.feeding():
-        await ClockCycles(env.dut.clk, 16)
-    # let the last admission decisions reach the counters
-    await ClockCycles(env.dut.clk, 200)
-    before = await env.regs.drop_counts()
-    await env.regs.write("FLUSH", 1 << HOT)
-    while not await env.regs.read("FLUSH_DONE") >> HOT & 1:
-        await ClockCycles(env.dut.clk, 64)
-    await env.regs.write("FLUSH", 0)
-    return before
-
-
-async def check_flushed_drops(env, before):
-    """Every copy offered is delivered, dropped in congestion before the flush or discarded
-    by the flush of the hot port, and each drop is counted once."""
-    counts = await env.regs.drop_counts()
-    flush = DROP_REASONS["DROP_FLUSH"]
-    for code, count in enumerate(counts):
-        if count and code not in (DROP_REASONS["DROP_QUEUE_CELLS"], DROP_REASONS["DROP_INGRESS"],
-                                  flush):
-            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] is {count}")
-        if code != flush and count != before[code]:
-            env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] rose from "
-                                 f"{before[code]} to {count} after the last packet arrived")
-    missing = env.scoreboard.missing()
-    congestion = sum(counts[code] for code in CONGESTION_REASONS)
-    if congestion + counts[flush] != len(missing):
-        env.scoreboard.error(f"{len(missing)} copies not delivered, drop counters show "
-                             f"{congestion} in congestion and {counts[flush]} flushed")
-    lost_hot = sum(1 for _, port in missing if port == HOT)
-    if counts[flush] > lost_hot:
-        env.scoreboard.error(f"{counts[flush]} packets flushed, only {lost_hot} for the hot "
-                             f"port were not delivered")
-    for pkt in env.scoreboard.sent.values():
-        if pkt.expect_drop:
-            env.scoreboard.error(f"packet {pkt.key} was sent expecting a drop")
-    # the congestion drops alone, for the threshold checks
-    discarded = counts[flush]
-    counts[flush] = 0
-    return counts, discarded
 
 
 @cocotb.test()

@@ -8,7 +8,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, RisingEdge
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 import traffic
 from cover import Cover, current_test_name
@@ -179,17 +179,14 @@ class Env:
         self.clock = Clock(dut.clk, CLOCK_PS, unit="ps")
         self.clock.start()
 
+        # the egress side is collected in _cycle_loop from the packed buses, because one
+        # sink per port costs more Python time per cycle than the rest of the environment
         self.sources = []
-        self.sinks = []
         for handle in self.ports:
             source = AxiStreamSource(AxiStreamBus.from_prefix(handle, "rx"), dut.clk,
                                      dut.rst_n, reset_active_level=False)
-            sink = AxiStreamSink(AxiStreamBus.from_prefix(handle, "tx"), dut.clk,
-                                 dut.rst_n, reset_active_level=False)
             source.log.setLevel("WARNING")
-            sink.log.setLevel("WARNING")
             self.sources.append(source)
-            self.sinks.append(sink)
         self.regs = Registers(dut, dut.clk, seed=seed)
         self.regs.apb.log.setLevel("WARNING")
         self.cover = Cover(self, current_test_name())
@@ -200,9 +197,6 @@ class Env:
         self.xoff_edges = []
         self._reset_state()
 
-        for port in range(self.num_ports):
-            cocotb.start_soon(self._feed(port))
-            cocotb.start_soon(self._consume(port))
         cocotb.start_soon(self._meta_driver())
         cocotb.start_soon(self._cycle_loop())
 
@@ -242,6 +236,8 @@ class Env:
         self.rx_credit = [float(BUS_BYTES)] * self.num_ports
         self.tx_credit = [float(BUS_BYTES)] * self.num_ports
         self.tx_in_packet = [False] * self.num_ports
+        self.tx_ready = [0] * self.num_ports
+        self.tx_frames = [None] * self.num_ports
         self.rx_window_bytes = [0] * self.num_ports
         self.tx_window_bytes = [0] * self.num_ports
         self.window = None
@@ -265,8 +261,8 @@ class Env:
         self.in_reset = True
         for source in self.sources:
             source.clear()
-        for sink in self.sinks:
-            sink.clear()
+        for handle in self.ports:
+            handle.tx_tready.value = 0
         self._reset_state()
         self.scoreboard.clear()
         self.observer.on_reset()
@@ -423,14 +419,12 @@ class Env:
                 count += 1
         return count
 
-    async def _feed(self, port):
-        source = self.sources[port]
-        while True:
-            await RisingEdge(self.dut.clk)
-            queue = self.schedule[port]
-            if self.in_reset or not queue or source.count() or queue[0].start_cycle > self.cycle:
-                continue
-            self.launch(queue.popleft())
+    def _feed(self, cycle):
+        """Start the next packet of every port whose source has nothing waiting; a packet
+        becomes due in the cycle after its start cycle."""
+        for port, queue in enumerate(self.schedule):
+            if queue and queue[0].start_cycle < cycle and not self.sources[port].count():
+                self.launch(queue.popleft())
 
     def launch(self, pkt):
         """Hand a packet and its metadata word to the port models at once."""
@@ -475,30 +469,37 @@ class Env:
                     else:
                         handle.meta_valid.value = 0
 
-    async def _consume(self, port):
-        sink = self.sinks[port]
-        while True:
-            frame = await sink.recv(compact=False)
-            cycle = self.cycle
-            keep = frame.tkeep
-            beats = (len(keep) + BUS_BYTES - 1) // BUS_BYTES
-            for beat in range(beats):
-                lanes = keep[beat * BUS_BYTES:(beat + 1) * BUS_BYTES]
-                if beat < beats - 1 and not all(lanes):
-                    self.scoreboard.error(f"egress {port}: tkeep {lanes} before the last beat")
-                    break
-                if beat == beats - 1:
-                    count = sum(lanes)
-                    if count == 0 or lanes != [1] * count + [0] * (len(lanes) - count):
-                        self.scoreboard.error(f"egress {port}: last-beat tkeep {lanes} is not "
-                                              f"contiguous from byte 0")
-            if len(set(frame.tuser)) > 1:
-                self.scoreboard.error(f"egress {port}: tuser changes inside a packet")
-            data = bytes(b for b, k in zip(frame.tdata, keep) if k)
-            mark = frame.tuser[0] if frame.tuser else 0
-            pkt = self.scoreboard.deliver(port, data, mark, cycle)
-            if pkt is not None:
-                self.observer.on_egress(port, pkt, mark, cycle)
+    def _collect(self, port, data, keep, last, user, cycle):
+        """Add one egress beat to the frame of its port and hand a whole frame to the
+        scoreboard."""
+        frame = self.tx_frames[port]
+        if frame is None:
+            # bytes, tuser of the first beat, tuser changed, tkeep already reported
+            frame = self.tx_frames[port] = [bytearray(), user, False, False]
+        if user != frame[1]:
+            frame[2] = True
+        full = (1 << BUS_BYTES) - 1
+        lanes = [(keep >> lane) & 1 for lane in range(BUS_BYTES)]
+        if keep == full:
+            frame[0] += data.to_bytes(BUS_BYTES, "little")
+        else:
+            beat = data.to_bytes(BUS_BYTES, "little")
+            frame[0] += bytes(beat[lane] for lane in range(BUS_BYTES) if lanes[lane])
+            if not last and not frame[3]:
+                self.scoreboard.error(f"egress {port}: tkeep {lanes} before the last beat")
+                frame[3] = True
+        if not last:
+            return
+        self.tx_frames[port] = None
+        count = popcount(keep)
+        if not frame[3] and (count == 0 or keep != (1 << count) - 1):
+            self.scoreboard.error(f"egress {port}: last-beat tkeep {lanes} is not "
+                                  f"contiguous from byte 0")
+        if frame[2]:
+            self.scoreboard.error(f"egress {port}: tuser changes inside a packet")
+        pkt = self.scoreboard.deliver(port, bytes(frame[0]), frame[1], cycle)
+        if pkt is not None:
+            self.observer.on_egress(port, pkt, frame[1], cycle)
 
     async def _cycle_loop(self):
         """Once per clock: line-rate pacing, beat checks, byte counts and XOFF edges.
@@ -514,6 +515,8 @@ class Env:
             await RisingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
+            if not self.in_reset:
+                self._feed(cycle)
             in_window = self.window is not None and self.window[0] <= cycle < self.window[1]
 
             rx_valid = int(dut.rx_tvalid_all.value)
@@ -578,6 +581,11 @@ class Env:
             stalled = tx_valid & ~tx_ready
             if stalled or self.tx_held:
                 self._check_held_beats(cycle, tx_valid, stalled)
+            if tx_fire:
+                tx_data = int(dut.tx_tdata_all.value)
+                tx_keep_all = int(dut.tx_tkeep_all.value)
+                tx_user = int(dut.tx_tuser_all.value)
+                data_mask = (1 << (8 * BUS_BYTES)) - 1
             for port in ports:
                 valid = (tx_valid >> port) & 1
                 if self.tx_in_packet[port] and not valid:
@@ -587,6 +595,9 @@ class Env:
                 if valid:
                     self.tx_in_packet[port] = True
                 if (tx_fire >> port) & 1:
+                    self._collect(port, (tx_data >> (8 * BUS_BYTES * port)) & data_mask,
+                                  (tx_keep_all >> (BUS_BYTES * port)) & keep_mask,
+                                  (tx_last >> port) & 1, (tx_user >> port) & 1, cycle)
                     if (tx_last >> port) & 1:
                         size = popcount((tx_keep >> (BUS_BYTES * port)) & keep_mask)
                         self.tx_credit[port] -= size + WIRE_OVERHEAD
@@ -604,7 +615,10 @@ class Env:
                     hold = False
                 if self.backpressure and self.rng.random() < self.backpressure:
                     hold = True
-                self.sinks[port].pause = hold
+                ready = 0 if hold else 1
+                if ready != self.tx_ready[port]:
+                    self.ports[port].tx_tready.value = ready
+                    self.tx_ready[port] = ready
 
             # xoff edges
             xoff = int(dut.xoff_all.value)
