@@ -3,6 +3,7 @@ import pytest
 from cocotb.triggers import ClockCycles
 
 import traffic
+from flush_backlog import check_flushed_drops, flush_ports
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import (CLOCK_HZ, LINE_RATE_BPS, PgCfg, QCfg, SchCfg, min_burst, rate_bps,
@@ -72,8 +73,8 @@ def check_rate(env, what, measured, expected, figures):
 
 
 async def finish_shaped(env):
-    """Stop the traffic, lift every shaper so that the backlogs drain at line rate, and run
-    the end-of-test checks."""
+    """Stop the traffic, lift every shaper, flush the backlogs and run the end-of-test
+    checks."""
     for port in range(env.num_ports):
         env.schedule[port].clear()
     regs = env.regs
@@ -83,8 +84,13 @@ async def finish_shaped(env):
             await regs.write("MIN_RATE", 0, port=port, entry=cls)
             await regs.write("MAX_RATE", 0, port=port, entry=cls)
     await regs.commit()
+
+    # The backlogs are flushed rather than sent, because sending them at line rate took
+    # 16% to 51% of each test's cycles. The flush counts every packet it discards.
+    every_port = (1 << env.num_ports) - 1
+    before = await flush_ports(env, every_port)
     await env.drain(budget=600000)
-    await env.check_drops(allow_congestion=True)
+    await check_flushed_drops(env, before, every_port)
     await env.check_idle_counters()
 
 
