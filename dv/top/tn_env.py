@@ -8,11 +8,11 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, RisingEdge
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 import traffic
 from cover import Cover, current_test_name
 from regs import DROP_NAMES, DROP_REASONS, ERROR_BITS, NUM_DROP_REASONS, Registers
+from stream import StreamSource
 from traffic import BUS_BYTES, LINE_BYTES_PER_CYCLE, WIRE_OVERHEAD, Packet
 
 CLOCK_PS = 2352
@@ -179,14 +179,10 @@ class Env:
         self.clock = Clock(dut.clk, CLOCK_PS, unit="ps")
         self.clock.start()
 
-        # the egress side is collected in _cycle_loop from the packed buses, because one
-        # sink per port costs more Python time per cycle than the rest of the environment
-        self.sources = []
-        for handle in self.ports:
-            source = AxiStreamSource(AxiStreamBus.from_prefix(handle, "rx"), dut.clk,
-                                     dut.rst_n, reset_active_level=False)
-            source.log.setLevel("WARNING")
-            self.sources.append(source)
+        # the ports are driven and collected in _cycle_loop from the packed buses, because
+        # a coroutine per port costs more Python time per cycle than the rest of the
+        # environment
+        self.sources = [StreamSource(handle) for handle in self.ports]
         self.regs = Registers(dut, dut.clk, seed=seed)
         self.regs.apb.log.setLevel("WARNING")
         self.cover = Cover(self, current_test_name())
@@ -260,7 +256,7 @@ class Env:
         self.dut.rst_n.value = 0
         self.in_reset = True
         for source in self.sources:
-            source.clear()
+            source.reset()
         for handle in self.ports:
             handle.tx_tready.value = 0
         self._reset_state()
@@ -432,8 +428,7 @@ class Env:
         self.inflight[pkt.port].append(pkt)
         self.meta_queue[pkt.port].append(pkt)
         self.meta_wake.set()
-        tuser = [0] * (pkt.size - 1) + [1 if pkt.error else 0]
-        self.sources[pkt.port].send_nowait(AxiStreamFrame(pkt.data, tuser=tuser))
+        self.sources[pkt.port].send(pkt.data, pkt.error)
 
     def feeding(self):
         return any(self.schedule) or any(not s.idle() for s in self.sources) or any(
@@ -515,8 +510,6 @@ class Env:
             await RisingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
-            if not self.in_reset:
-                self._feed(cycle)
             in_window = self.window is not None and self.window[0] <= cycle < self.window[1]
 
             rx_valid = int(dut.rx_tvalid_all.value)
@@ -527,8 +520,15 @@ class Env:
                 self.reset_cycles += 1
                 if self.reset_cycles > 1:
                     self._check_reset_outputs(cycle, rx_ready, meta_ready)
+                if not self.in_reset:
+                    self._feed(cycle)
                 continue
             self.reset_cycles = 0
+
+            # a packet started now is presented from the next edge on
+            for port, source in enumerate(self.sources):
+                source.step((rx_ready >> port) & 1)
+            self._feed(cycle)
 
             if (int(dut.apb_psel.value) and int(dut.apb_penable.value)
                     and int(dut.apb_pready.value) and int(dut.apb_pwrite.value)):
