@@ -12,7 +12,8 @@ class StreamSource:
     is presented while pause is set."""
 
     def __init__(self, handle):
-        self.handle = handle
+        self.signals = (handle.rx_tvalid, handle.rx_tdata, handle.rx_tkeep, handle.rx_tlast,
+                        handle.rx_tuser)
         self.queue = deque()
         self.pause = False
         # last values written to the bus, so that a beat writes only what changed
@@ -25,9 +26,7 @@ class StreamSource:
         self.beats = None
         self.index = 0
         self.active = False
-        handle = self.handle
-        for position, signal in enumerate((handle.rx_tvalid, handle.rx_tdata, handle.rx_tkeep,
-                                           handle.rx_tlast, handle.rx_tuser)):
+        for position, signal in enumerate(self.signals):
             signal.value = 0
             self.driven[position] = 0
 
@@ -70,11 +69,8 @@ class StreamSource:
             self.active = self.beats is not None
 
     def _drive(self, *values):
-        handle = self.handle
         driven = self.driven
-        signals = (handle.rx_tvalid, handle.rx_tdata, handle.rx_tkeep, handle.rx_tlast,
-                   handle.rx_tuser)
         for position, value in enumerate(values):
             if value != driven[position]:
-                signals[position].value = value
+                self.signals[position].value = value
                 driven[position] = value
