@@ -47,12 +47,15 @@ module tn_adm_queue
 
   // descriptors in use
   always_comb begin
+    logic [NUM_LANES-1:0][COPY_CNT_W-1:0] copies;
     sum_t used_up;
     sum_t used_down;
     used_up   = '0;
     used_down = '0;
     for (int k = 0; k < NUM_LANES; k++) begin
-      if (i_admit[k]) used_up += sum_t'(COPY_CNT_W'($countones(i_copies[k])));
+      // held in an unsigned count first, because a size cast keeps the sign of $countones
+      copies[k] = COPY_CNT_W'($countones(i_copies[k]));
+      if (i_admit[k]) used_up += sum_t'(copies[k]);
       if (i_deq[k]) used_down += sum_t'(1);
     end
     {dused_wrap, dused_nxt} = update(dused_r, used_up, used_down);
