@@ -90,50 +90,47 @@ make check
 It runs `lint` (Verilator `-Wall` and slang at both parameter ends, and a
 compile check of the C header), then `elab` (Yosys reads the whole design at
 both ends and fails on latches, loops, undriven or multiply driven nets),
-`coverage` and `formal` side by side, then `mutants`. `coverage` runs the
-tests of `make test` (cocotb unit and top-level tests on Verilator through
-pytest) with line and branch coverage on and prints the per-unit report of
-`dv/coverage/report.py` and the top-level cover points of
-`dv/top/cover_points.py`. `formal` runs the SymbiYosys proofs and `mutants`
-runs each drawn one-line fault of `dv/mutants/mutants.tsv` against the
-testcase that kills it. Python packages are listed in `dv/requirements.txt`,
-and `.ci/run` installs them and ccache.
+`test` and `formal` side by side. `test` runs the cocotb unit and top-level
+tests on Verilator through pytest, longest first, and `formal` runs the
+SymbiYosys proofs. Python packages are listed in `dv/requirements.txt`, and
+`.ci/run` installs them and ccache.
 
-Outside `make check`:
+Outside `make check`, each with the reason it was left out:
 
-| target | what it runs |
-|---|---|
-| `make test` | the tests alone, without coverage |
-| `make measure` | the full-length measurement runs left out of `make test`: `test_uniform_full` at 64, 65, 128, 129, 256, 1,518 and 9,216 bytes (`make test` keeps the random mix at 16 ports and the whole 4-port sweep) |
-| `make coverage COVERAGE_TOGGLE=1` | the coverage run with toggle coverage of signals up to 8 bits, which adds about a fifth to simulation time and is reported, not gated |
-| `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) |
-| `make synth-units` | the same at the small size |
-| `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` |
-| `make gate` | unit tests of the `tn_sch` and `tn_egr_port` netlists in Icarus Verilog, started from X |
+| target | what it runs | why it is outside `make check` |
+|---|---|---|
+| `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants to bring `make check` towards 60 minutes on two cores |
+| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 41 CPU-minutes |
+| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports (`make test` keeps the random mix at both ends) | measurement-length runs |
+| `make formal-qm` | the `tn_qm` conservation proof | it does not finish (see the known issues) |
+| `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
+| `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
+| `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` | flow run |
+| `make gate` | unit tests of the `tn_sch` and `tn_egr_port` netlists in Icarus Verilog, started from X | flow run |
 
 The flow targets need `FLOW_HOME` to name the flow folder of
 OpenROAD-flow-scripts.
 
 ## Measured results
 
-Each figure below names the make target and the test that measured it. The
-figures of `make test` come from the coverage run of `make check` on the
-final RTL (`make coverage` runs the tests of `make test`), in which 184 of
-188 tests passed. The four that failed were the `tn_fl` unit test at its four
-sizes, where a harness assertion fired on the fault that a new testcase
-injects on purpose. The harness was fixed, and that test and the `tn_fl`
-proof were run again and pass.
+Each figure below names the make target and the test that measured it.
+Unless a row says otherwise, the figures were measured on the RTL of this
+build by the tests named, at both parameter ends, and every test of
+`make test` passed in the last run of `make check` (see the end of this
+section).
 
 Uniform unicast at 25GbE line rate on every port (20 bytes of preamble and
 gap per packet), uniform destinations, 20,000-cycle window after a
 2,000-cycle warm-up. The ratio is the window's delivered bytes over those of
 an ideal output-queued switch fed the same arrivals, and the target is at
 least 0.995. Every offered byte left after the drain in every run
-(`dv/top/test_top.py`, `test_uniform_small` in `make test`, `test_uniform_full`
-in `make measure` for the fixed sizes and in `make test` for the mix). The
-`make measure` run was made before the last change to `tn_sch`.
+(`dv/top/test_top.py`, the fixed sizes in `make measure`, the random mix in
+`make test`). The fixed sizes were measured before this build's changes to
+`tn_sch`, `tn_adm`, the RAM wrappers and the test environment, and
+`make measure` was not run again. The mix gave 0.9999 at 4 ports and 0.9992
+at 16 ports on this build.
 
-| packet size (bytes) | 4 ports, 4,096 cells (`make test`) | 16 ports, 32,768 cells (`make measure`) |
+| packet size (bytes) | 4 ports, 4,096 cells (`make measure`) | 16 ports, 32,768 cells (`make measure`) |
 |---|---|---|
 | 64 | 0.9997 | 1.0000 |
 | 65 | 1.0000 | 0.9999 |
@@ -142,20 +139,20 @@ in `make measure` for the fixed sizes and in `make test` for the mix). The
 | 256 | 0.9998 | 1.0001 |
 | 1,518 | 0.9997 | 0.9999 |
 | 9,216 | 1.0001 | 0.9996 |
-| random mix | 1.0000 | 0.9991 (`make test`) |
+| random mix | 0.9999 (`make test`) | 0.9992 (`make test`) |
 
 | measurement | target | result | make target, test |
 |---|---|---|---|
 | four ports incast onto one, lossy and lossless classes, 16 ports | other ports at least 99% of offered, lossless loses nothing | passes; the test requires at least 0.99 of the ideal switch on every other port and no lossless drop | `make test`, `dv/top/test_admission.py` (`test_hot_spot_incast`) |
 | 16-port lossy overload, 1,518-byte frames, 80% to port 0 | other ports at least 99% of offered | passes at both parameter ends; the test requires 0.99 of offered on every other port | `make test`, `dv/top/test_overload.py` (`test_lossy_overload`) |
-| default-alpha incast, 4 and 16 ports | other ports at least 99% of offered | worst other port 1.0000 of offered at 16 ports, hot queue watermark 14,832 cells against a bound of 14,931 | `make test`, `dv/top/test_profiles.py` (`test_default_alpha_incast`) |
+| default-alpha incast, 4 and 16 ports | other ports at least 99% of offered | worst other port 1.0000 of offered at 16 ports, hot queue watermark 14,832 cells against a bound of 14,931; the hot port's backlog is flushed at the end and every discarded packet is counted | `make test`, `dv/top/test_profiles.py` (`test_default_alpha_incast`) |
 | multicast mixed with unicast, Bernoulli arrivals, copy sets per output, constant fanout, broadcast | every admitted copy leaves once, in order per flow, counters as the model | passes at both parameter ends | `make test`, `dv/top/test_mcast.py` (`mcast_random`) |
 | requirements' corner cases (paused and unpaused copies, group rewrite with copies pending, error flag after cells written, two admissions into the last free cell, flush beside shared copies) | as the model | passes | `make test`, `dv/top/test_corners.py` |
 | lossless incast of 129-byte frames, back to back at line rate, headroom at the formula (351 cells) | no drop | no drop, 231, 231 and 230 frames from three senders | `make test`, `dv/top/test_admission.py` (`test_lossless_incast_129`) |
 | lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells; at most 342 used, so 350 does not drop either (see known issues) | `make test`, `dv/top/test_headroom.py` |
 | DWRR byte shares, backlogged queues, weights up to 1:16 across eight queues, 64 to 1,518 bytes, every 256 KB window | error at most 0.02 | passes (the test requires 0.02) | `make test`, `dv/unit/test_sch.py` |
 | maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | below 0.01% | `make test`, `dv/unit/test_sch.py`, `dv/top/test_shaping.py` |
-| watchdog storm entry and restore | inside the window the specification gives | entry at 1,998 cycles (window 1,903 to 2,004), restore at 478 (403 to 504) | `make test`, `dv/top/test_watchdog.py` |
+| watchdog storm entry and restore, queues visited one per cycle | inside the window the specification gives | entry at 2,011 cycles (window 1,903 to 2,034), restore at 470 (403 to 534), forward entry at 511 (453 to 534), 4 ports | `make test`, `dv/top/test_watchdog.py` |
 | XOFF after the counter update | at most 8 cycles | 1 cycle (static or descriptor threshold), 3 cycles (alpha threshold) | `make test`, `dv/unit/test_adm.py` (`test_xoff_latency_alpha`, `test_xoff_hysteresis`) |
 | XOFF seen from the ports, every port completing cells at once | at most 28 cycles after the beat (specification, XOFF) | worst 19 cycles as sampled at 16 ports (129-byte frames), 7 at 4 ports | `make test`, `dv/top/test_contention.py` |
 | packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `make test`, `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
@@ -164,6 +161,7 @@ in `make measure` for the fixed sizes and in `make test` for the mix). The
 | flush of one port with a full backlog while the others run at line rate | other ports at least 99% of offered | at least 0.9983 (4 ports) and 0.9959 (16 ports) of the ideal switch | `make test`, `dv/top/test_flush.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | at most 470 cycles against 600 | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
+| pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model; 144 of 2,425 (4 ports) and 636 of 1,945 (16 ports) lossless packets dropped against 137 and 638 from the model; no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` |
 | every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 and 16 ports | `make test`, `dv/top/test_errors.py` |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
 
