@@ -165,7 +165,7 @@ at 16 ports on this build.
 | every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 and 16 ports | `make test`, `dv/top/test_errors.py` |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
 
-Proofs (`make formal`, every proof passes):
+Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` does not finish and is listed below the table):
 
 | proof | property | engine, depth | CPU s |
 |---|---|---|---|
@@ -175,15 +175,30 @@ Proofs (`make formal`, every proof passes):
 | `tn_fl` | no cell allocated twice, free count plus cells handed out equals `NUM_CELLS` (64 cells) | smtbmc bitwuzla, k-induction depth 2 | 273 |
 | `tn_mcr_ref` | reference counts never underflow, count plus finished copies equals admitted copies (64 cells) | smtbmc bitwuzla, k-induction depth 1 | 11 |
 
+`make formal-qm` checks descriptor conservation in `tn_qm` at 16 slots and 4
+queues (no slot lost or held twice, free list, append lanes and queue lengths
+adding up to the pool) by k-induction of depth 1 (smtbmc bitwuzla), split
+into six invariant groups. The free-list group (46 CPU-s) and the bank-queue
+group (50 CPU-s) pass, the head-cache group passed on an earlier version of
+the harness (418 CPU-s), and the slot-owner, pool-write and input-queue
+groups were undecided after 4 to 10 CPU-minutes each, so the target fails.
+The harness's count assertion `a_slots_conserved` runs in every `tn_qm` unit
+test.
+
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
-faults applied to a copy of the RTL): of the 89 drawn one-line
-faults, 75 are killed by the named testcases of their unit tests (rows 47,
-50, 54, 55 and 58 by the whole unit test at one size), 4 are
-proved equivalent with eqy (rows 1, 20, 26 and 36), 2 are waived as
-equivalent with the reason written in the table (rows 5 and 11), and 8 are
-open (see the known issues). Every unit has at least 5 rows, and `tn_adm`,
-`tn_mcr`, `tn_egr`, `tn_qm` and `tn_buf` have at least 10. Each row names the
-cocotb testcase that kills it, so a mutant runs that testcase only.
+faults applied to a copy of the RTL): of the 89 drawn one-line faults, 78
+are killed by the named testcases of their unit tests (rows 47, 50, 54, 55
+and 58 by the whole unit test at one size), 4 are proved equivalent with eqy
+(rows 1, 20, 26 and 36), 5 are proved equivalent by a miter of both copies in
+SymbiYosys (rows 60, 65 and 74 combinationally, rows 59 and 73 by k-induction
+from reset with a relation between the copies' registers), and 2 are waived
+as equivalent with the reason written in the table (rows 5 and 11). None is
+open. Every unit has at least 5 rows, and `tn_adm`, `tn_mcr`, `tn_egr`,
+`tn_qm` and `tn_buf` have at least 10. The last `make mutants` run (3 jobs,
+12 minutes, 41 CPU-minutes) killed or proved 86 of the 87 rows it ran. Row 13
+survived it, because the split of `tn_adm` had moved the registers it
+reaches into another block, and it is killed by the testcase its row now
+names (run alone after the change).
 
 Synthesis at full size (`make synth`, 16 ports, 32,768 cells, 8 classes,
 4,096 groups, each unit mapped on its own, ASAP7 WC corner, 2,353 ps clock,
@@ -194,18 +209,18 @@ largest structures of each unit and the connection check are in
 | unit | cells | flops | macros | worst setup slack (ps) | note |
 |---|---|---|---|---|---|
 | tn_arb | 715 | 16 | 0 | +304 | |
-| tn_wd | 46,930 | 4,624 | 0 | +1,430 | |
-| tn_fl | 20,975 | 1,477 | 64 regfile | -1,553 | +810 after buffering the write-mask net, before the RAM-collision change |
+| tn_wd | 5,265 | 679 | 1 regfile | +1,030 | timers in a RAM, was 46,930 cells |
+| tn_fl | 23,566 | 2,614 | 64 regfile | +1,051 | registered RAM writes |
 | tn_sch | 239,045 | 14,888 | 0 | +324 | `make synth-units UNITS=tn_sch TN_SIZE=full` |
-| tn_csr | 264,785 | 43,890 | 0 | +965 | |
+| tn_csr | 216,029 | 39,089 | 1 regfile | +981 | queue counters in a RAM, was 264,785 cells |
 | tn_ing_port | 16,803 | 3,322 | 0 | +972 | one of 16 |
 | tn_ing without its ports | 46,772 | 2,300 | 0 | +1,071 | |
 | tn_egr_port | 27,838 | 5,724 | 0 | +1,375 | one of 16, before the fairness change |
 | tn_egr without its ports | 88,156 | 3,798 | 0 | +826 | |
-| tn_mcr | 22,839 | 2,344 | 64 regfile | +99 | |
-| tn_qm | 517,601 | 34,518 | 576 regfile | -5,507 | -2,135 after buffering |
-| tn_buf | 527,220 | 27,678 | 512 ram, 192 regfile | -2,132 | write-mask fanout |
-| tn_adm | | | | | stopped after 60 minutes in abc |
+| tn_mcr | 28,661 | 5,058 | 64 regfile | +1,070 | registered RAM writes |
+| tn_qm | 531,389 | 42,802 | 576 regfile | -994 | `make synth-units UNITS=tn_qm TN_SIZE=full`, was -5,507 |
+| tn_buf | 535,164 | 31,326 | 512 ram, 192 regfile | -1,475 | packet bank address fanout, was -2,132 |
+| tn_adm | 700,551 | 28,219 | 0 | +189 | `make synth-units UNITS=tn_adm TN_SIZE=full`, split per port |
 
 Layout (`make pnr`, small size, through detailed route): two of the
 planned partitions are routed.
