@@ -303,3 +303,151 @@ or in the specification.
        fixed-size 16-port sweeps moved to ``make measure``, coverage and
        tests are one run, and mutants are checked for a build with slang.
      - ``make check`` (see the known issues for the time)
+
+Closure review
+--------------
+
+These faults were found while the first release was brought to full size and
+its verification was closed, by synthesis, by the mutants, by new tests and
+by a second look at earlier decisions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 11
+     - One gate drives the write mask of every macro of a ``tn_ram_1r1w``
+       (240 pins in ``tn_qm``, 120 in ``tn_buf``, 96 in ``tn_fl``, 64 in
+       ``tn_mcr``), so the four units fail setup at full size by up to
+       5,507 ps.
+     - high
+     - The wrapper registers its write one cycle late, one copy of the
+       registers per group of at most eight macros, and forwards the
+       delayed write to a read of the same entry in the next cycle.
+     - ``dv/unit/test_ram.py`` (macro build, latency 1);
+       ``make synth SYNTH_UNITS=tn_fl`` (+1,051 ps) and ``tn_mcr``
+       (+1,070 ps)
+   * - 12
+     - Once the mask is buffered, the read address of a ``tn_qm`` pool bank
+       drives every macro of the bank (-2,135 ps).
+     - high
+     - The pool banks read with a latency of two cycles, the address and row
+       enables registered per group of macros, and ``tn_qm`` has one more
+       read-return stage.
+     - ``dv/unit/test_ram.py`` (latency 2); ``dv/unit/test_qm.py``;
+       ``make synth-units UNITS=tn_qm TN_SIZE=full`` (-994 ps, listed in
+       the known issues)
+   * - 13
+     - Full-size synthesis of ``tn_adm`` never finishes. abc was killed
+       for memory after 45 minutes on ``tn_adm_ing`` (6.4 GB).
+     - high
+     - Per-port ingress and queue blocks with the port number as an input,
+       so the 16 instances are one module that abc maps once.
+     - ``make synth-units UNITS=tn_adm TN_SIZE=full`` (11 minutes,
+       3.5 GB, +189 ps); ``dv/unit/test_adm.py``
+   * - 14
+     - After that split, a broadcast to all 4 ports at the small size raises
+       ``ERR_ADM_COUNT``. The copy count is cast to its width straight from
+       ``$countones``, keeps its sign, and a count of 4 (16 at full size) is
+       added to the descriptor total as negative.
+     - high
+     - The count is held in an unsigned variable before it is added.
+     - ``dv/top/test_mcast_smoke.py``; ``dv/top/test_mcast.py``
+       (``test_mcast_small``)
+   * - 15
+     - ``tn_wd`` keeps a timer and a recovery count per queue in flops, each
+       with its own logic: 46,930 cells at 128 queues.
+     - medium
+     - One RAM entry per queue visited once per sweep, with a tick stamp and
+       a per-queue broken flag. The specification gives the resulting
+       window.
+     - ``dv/unit/test_wd.py`` (``storm_window``,
+       ``pause_clears_in_time``); ``dv/top/test_watchdog.py``;
+       ``make synth SYNTH_UNITS=tn_wd`` (5,265 cells)
+   * - 16
+     - Each queue drop and mark counter of ``tn_csr`` has its own 32-bit
+       saturating adder (8,192 flops).
+     - medium
+     - One RAM entry per queue, small waiting counts folded in by a sweep,
+       and a bus read that borrows the read port with a bypass.
+     - ``dv/unit/test_csr.py`` (``event_counters``,
+       ``queue_counter_phases``, ``counter_saturation``);
+       ``make synth SYNTH_UNITS=tn_csr`` (216,029 cells)
+   * - 17
+     - A partition layout stops in clock tree synthesis. Its inputs appear a
+       whole insertion delay early, 5,523 endpoints fail hold and the
+       buffer limit is reached.
+     - high
+     - ``syn/layout_io.tcl`` refers the port delays to the clock pin of a
+       flop before clock tree synthesis.
+     - ``make pnr PARTITIONS=tn_egr_port`` (no hold violation after clock
+       tree synthesis and global route)
+   * - 18
+     - The egress gate-level runs needed random X resolution, which could
+       hide an unknown control bit, and two testcases read registers that
+       the netlist no longer has.
+     - medium
+     - The testbench reads payload and lane fields only under their valid
+       bits and counts through ports.
+     - ``make gate`` (``tn_egr_port``, 13 testcases)
+   * - 19
+     - Mutant 91 (every max shaper charged) was recorded as equivalent, but
+       it charges every class of a port for one class's packet.
+     - medium
+     - The row names ``shapers_together``, which kills it.
+     - ``make mutants`` (row 91)
+   * - 20
+     - No testcase checks the refetch order of a pool bank or which release
+       lane leads on ``o_free`` after reset, and the unit notes do not state
+       either.
+     - low
+     - The unit notes state both orders, and two testcases check them.
+     - ``dv/unit/test_qm.py`` (``refetch_rotation``);
+       ``dv/unit/test_egr.py`` (``release_lane_order``)
+   * - 21
+     - eqy cannot prove a mutant that changes only a reset value, because its
+       engine starts both copies from any state, and its truncation proofs
+       did not finish.
+     - medium
+     - A miter of both copies in SymbiYosys, from reset where the copies'
+       registers need a relation.
+     - ``make mutants`` (rows 59, 60, 65, 73, 74)
+   * - 22
+     - No top-level test fills the pending queue, so the lossless limit of
+       the decision rules, the drop of a diverted unicast packet and
+       ``PENDING_FULL`` are unchecked at the top level.
+     - medium
+     - Three testcases fill it with lossy, lossless and guarded traffic.
+     - ``dv/top/test_pending_full.py`` (4 and 16 ports)
+   * - 23
+     - A run that loses lossless multicast and diverted lossless unicast to
+       ``DROP_PENDING_FULL`` credits neither cover point, because credit
+       needed every lost copy to share one class.
+     - low
+     - Credit is given when the counts force it, after expected drops are
+       subtracted.
+     - ``dv/top/test_cover_credit.py``
+   * - 24
+     - Each 16-port error case spends four fifths of its run draining a hot
+       port, the error tests compile two models of their own, and the
+       16-port environment spends 3.5 ms of Python per simulated cycle.
+     - medium
+     - The error tests share the top models and offer the hot port about
+       twice its rate, one loop drives and reads every port, and the long
+       tests flush their end backlogs with every discard counted.
+     - ``dv/top/test_errors.py``; ``dv/top/test_profiles.py``;
+       ``dv/top/test_shaping.py``; ``make check`` (time in the known
+       issues)
+   * - 25
+     - ``make synth-units ... TN_SIZE=full`` ran at the small size, because
+       the target passed its own size to the flow, so a full-size figure
+       named with it could not be repeated.
+     - low
+     - The target passes ``TN_SIZE`` through, small by default.
+     - ``make synth-units UNITS=tn_qm TN_SIZE=full`` and
+       ``UNITS=tn_adm`` (full-size work folders)
