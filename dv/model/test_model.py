@@ -862,8 +862,10 @@ def test_shaper_codes_and_bucket():
 def test_watchdog_window():
     from tn_model import watchdog_safe_length, watchdog_window
 
-    assert watchdog_window(1000, 0, 99) == (1001, 1001)
-    assert watchdog_window(1000, 1, 0) == (1002, 1002)
-    first, last = watchdog_window(1000, 4, 99)
-    assert (first, last) == (1302, 1401)
+    # windows of the specification's PFC watchdog section, queues visited one per cycle
+    assert watchdog_window(1000, 0, 99, 16) == (1001, 1016)
+    assert watchdog_window(1000, 1, 0, 16) == (1002, 1032)
+    first, last = watchdog_window(1000, 4, 99, 16)
+    assert (first, last) == (1302, 1431)
+    assert watchdog_window(1000, 4, 99, 128) == (1302, 1655)
     assert watchdog_safe_length(4, 99) + 1000 < first
