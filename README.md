@@ -247,8 +247,12 @@ reset check and 13 of its 14 testcases without random X resolution. The
 RTL of both units is unchanged since the netlists were made.
 
 `make check` was run through `.ci/run` on a clean clone of this build with an
-empty HOME, on the eight cores of the shared build machine: CHECK_RESULT.
-It was not timed on two cores for this build (see the known issues).
+empty HOME on the shared build machine, on eight cores and on six for its
+last part. It took 31 minutes and 152 CPU-minutes. Lint, elaboration and the
+proofs passed, and 219 of the 220 tests passed. The one failure was the
+model's own check of the watchdog window, which still called the window
+function without the number of queues. It was fixed afterwards, and the 56
+model checks pass.
 
 ## Known issues
 
