@@ -284,14 +284,13 @@ Unbuilt or not run:
    `minimum_guarantee`), and `max_shaper_rates` and the `tn_egr_port`
    testcase `long_read_waits` were stopped at the run's deadline. No
    top-level test has run on a netlist.
-4. `make check` is not shown to fit in 60 minutes on two cores. A run on a
-   clean clone under `taskset -c 0,1 make check JOBS=2`, on cores shared with
-   a synthesis run, was stopped after 94 minutes, before the test
-   environment drove all ports from one loop and before the end backlogs
-   were flushed. From the CPU time of each test since then, `make check`
-   needs about 121 CPU-minutes, or 60 to 63 minutes on two free cores, which
-   is at the limit and was not measured. Coverage and mutants were taken out
-   of `make check` to get there.
+4. `make check` does not fit in 60 minutes on two cores. The last run on
+   eight cores used 152 CPU-minutes, so two cores need at least 76 minutes.
+   A run under `taskset -c 0,1 make check JOBS=2` on a clean clone of this
+   build was started beside other work and had not finished when this build
+   was closed. An earlier run, before the test environment drove all ports
+   from one loop and before the end backlogs were flushed, was stopped after
+   94 minutes. Coverage and mutants were taken out of `make check` for time.
 5. `tn_qm` descriptor conservation is not proven. Three of the six invariant
    groups of `make formal-qm` were undecided after 4 to 10 CPU-minutes each,
    and even the groups that pass need more than the budget of `make formal`,
