@@ -100,7 +100,7 @@ Outside `make check`, each with the reason it was left out:
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
 | `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants to bring `make check` towards 60 minutes on two cores |
-| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 41 CPU-minutes |
+| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 34 CPU-minutes |
 | `make measure` | the fixed-size uniform sweeps at 4 and 16 ports (`make test` keeps the random mix at both ends) | measurement-length runs |
 | `make formal-qm` | the `tn_qm` conservation proof | it does not finish (see the known issues) |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
@@ -194,11 +194,10 @@ SymbiYosys (rows 60, 65 and 74 combinationally, rows 59 and 73 by k-induction
 from reset with a relation between the copies' registers), and 2 are waived
 as equivalent with the reason written in the table (rows 5 and 11). None is
 open. Every unit has at least 5 rows, and `tn_adm`, `tn_mcr`, `tn_egr`,
-`tn_qm` and `tn_buf` have at least 10. The last `make mutants` run (3 jobs,
-12 minutes, 41 CPU-minutes) killed or proved 86 of the 87 rows it ran. Row 13
-survived it, because the split of `tn_adm` had moved the registers it
-reaches into another block, and it is killed by the testcase its row now
-names (run alone after the change).
+`tn_qm` and `tn_buf` have at least 10. `make mutants` on the final RTL
+(5 jobs, 8 minutes, 34 CPU-minutes) killed or proved all 87 rows it runs.
+Row 13 names a new testcase, because the split of `tn_adm` moved the
+registers it reaches into another block.
 
 Synthesis at full size (`make synth`, 16 ports, 32,768 cells, 8 classes,
 4,096 groups, each unit mapped on its own, ASAP7 WC corner, 2,353 ps clock,
@@ -306,9 +305,9 @@ Unbuilt or not run:
    drop counters cannot be explained by the lost packets of other classes,
    and scheduler outcomes are inferred from the waiting classes and the
    active settings, not read from the scheduler.
-7. `make mutants` was last run on this build before the row of mutant 13
-   was given its new testcase, and that row was run alone afterwards. The
-   `tn_adm` fix to the descriptor total came after that run.
+7. The three waivers and proofs of item 36 aside, `make mutants` runs
+   outside `make check`, so a change that lets a mutant survive is found
+   only when it is run.
 
 Missed targets and failing checks:
 
