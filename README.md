@@ -305,9 +305,8 @@ Unbuilt or not run:
    drop counters cannot be explained by the lost packets of other classes,
    and scheduler outcomes are inferred from the waiting classes and the
    active settings, not read from the scheduler.
-7. The three waivers and proofs of item 36 aside, `make mutants` runs
-   outside `make check`, so a change that lets a mutant survive is found
-   only when it is run.
+7. `make mutants` runs outside `make check`, so a change that lets a
+   mutant survive is found only when the target is run.
 
 Missed targets and failing checks:
 
