@@ -232,7 +232,8 @@ routed, both before the port delays were referred to the clock tree
 
 `tn_egr_port` reached global route with no overflow, +696 ps of setup slack
 and no hold violation (4,408 um^2, 42% utilization, 209,683 um of wire), but
-detailed route did not finish within the time of this build. Its first
+detailed route did not finish. Its first pass left 8,542 violations after
+47 minutes on two threads, and the run was stopped. Its first
 attempt had stopped in clock tree synthesis on 5,523 hold violations, because
 the port delays counted from an ideal clock. The split of the units above
 50,000 cells into partitions is planned in `syn/README`.
