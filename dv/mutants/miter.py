@@ -7,6 +7,7 @@ from pathlib import Path
 
 TIME_LIMIT = 1800
 
+# one copy read and flattened with its registers and ram outputs named, as eqy reads it
 READ = """read_slang --ignore-assertions {boxes} {params} --top {top} {files}
 delete {box_defs}
 hierarchy -generate tn_ram_* o:o_rdata i:*
@@ -19,7 +20,9 @@ opt -noff -keepdc
 memory_map
 opt_clean
 rename -hide w:* x:* %d t:$*dff* %x:+[Q] %d t:tn_ram_* %x:+[o_rdata] %d
-setundef -undriven -zero
+"""
+
+MITER_READ = READ + """setundef -undriven -zero
 splitnets -driver
 expose -evert-dff
 expose -evert t:tn_ram_*
@@ -158,9 +161,9 @@ def prove(row, folders, files, params, boxes, box_defs, work):
     top = row["test"]
     for side, folder in folders.items():
         script = work / f"{side}.ys"
-        script.write_text(READ.format(boxes=boxes, box_defs=box_defs, params=params, top=top,
-                                      files=" ".join(str(folder / n) for n in files),
-                                      side=side))
+        script.write_text(MITER_READ.format(boxes=boxes, box_defs=box_defs, params=params,
+                                            top=top, files=" ".join(str(folder / n) for n in files),
+                                            side=side))
         try:
             result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", str(script)], cwd=work,
                                     capture_output=True, text=True, timeout=TIME_LIMIT)

@@ -19,19 +19,7 @@ TIME_LIMIT = 900
 EQY_TIME_LIMIT = 1800
 
 
-READ = """read_slang --ignore-assertions {boxes} {params} --top {top} {files}
-delete {box_defs}
-hierarchy -generate tn_ram_* o:o_rdata i:*
-hierarchy -top {top}
-proc
-flatten
-opt_expr -keepdc
-opt_clean
-opt -noff -keepdc
-memory_map
-opt_clean
-rename -hide w:* x:* %d t:$*dff* %x:+[Q] %d t:tn_ram_* %x:+[o_rdata] %d
-"""
+READ = miter.READ
 
 EQY_SCRIPT = """[options]
 splitnets on
