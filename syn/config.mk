@@ -86,3 +86,10 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 8 4
 endif
+
+# at 40% utilization the first pass of detailed route on tn_egr_port left 8,542
+# violations after 47 minutes, most of them in the congested middle of the block
+ifeq ($(TN_UNIT),tn_egr_port)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
