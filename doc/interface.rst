@@ -996,6 +996,15 @@ whole or discarded and counted, never both, and which one happens is not
 specified. Because a started packet completes, a port whose ``i_tx_tready``
 is held low keeps the flush from finishing.
 
+A port under flush discards its backlog at no less than one packet in every
+16 cycles and one cell in every 4 cycles, whichever is slower for its
+packets. This holds while every other port sends unicast packets at no more
+than line rate, no other port is flushed and admission drops no packet. A
+backlog of *P* packets in *C* cells is then discarded and ``FLUSH_DONE`` set
+within max(16 *P*, 4 *C*) + 2,000 cycles of the write to ``FLUSH``, counted
+from a port with no packet begun. Drops at admission share the release path
+with discarded packets, so they can lower this rate.
+
 The flush is done when every queue of port ``p`` and its egress pipeline are
 empty and no admitted packet for the port is still in flight between the
 decision and its queue. Bit ``p`` of ``FLUSH_DONE`` is then set, together with
