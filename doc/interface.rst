@@ -327,10 +327,10 @@ A copy that is discarded, and every copy of a multicast packet, ends with a
 record (a discard event, the rest of its chain or a reference update) that
 egress ports hand over to one service shared by all of them. The service
 takes two records per cycle in rotating priority over the ports. A record
-waits at most ``NUM_PORTS`` - 1 cycles in which the release path has room
-(see `Release`_), and a port can hold at most three records ahead of its
-next packet. One port's discards or multicast copies therefore never hold
-back another port's next packet by more than 3 x ``NUM_PORTS`` such cycles.
+waits at most ``NUM_PORTS`` - 1 cycles (15 at 16 ports), counting every
+cycle whatever the load, and a port can hold at most three records ahead of
+its next packet. One port's discards or multicast copies therefore never
+hold back another port's next packet by more than 3 x ``NUM_PORTS`` cycles.
 
 Cells and buffer
 ----------------
@@ -986,9 +986,10 @@ whole and counted as ``DROP_WATCHDOG``, and a packet that has begun is sent
 whole.
 
 Discarded packets are freed through the release path that also frees dropped
-packets (see `Release`_). They may fill at most the part of it that
-admission does not need, so a flush does not stop admission on the other
-ports by itself.
+packets (see `Release`_). Chains of packets dropped at admission are walked
+first, so a flush never holds back admission on another port. A port has at
+most two discarded packets waiting for the release path, and it waits for
+one of them to be taken up before it discards a third.
 
 A packet whose first beat has been presented is completed before the flush
 takes the port. A packet that was selected but has not begun is either sent
@@ -1042,14 +1043,13 @@ the no-gap rule of `Egress`_ holds. The line-rate read load of 16 ports is at
 most 1.58 cells per cycle (129-byte packets), below the slots left to sent
 cells.
 
-Discarded chains and the answers owed to finished multicast copies may fill
-at most 24 of the release path's 64 chain entries. The rest is left to the
-chains of packets dropped at admission, so a flush or a multicast storm on
-one port does not stall admission on another port by filling the release
-path. Note that the chains share the walkers and the free rate of the release
-path. A flush of long packets while every port reads at the bus rate can slow
-the release of admission's own drops, and admission stalls only when those
-drops arrive faster than they are released.
+Chains of packets dropped at admission and of multicast packets whose last
+copy has finished are walked ahead of discarded packets, on walkers of their
+own. Discarded packets take what they leave, and at least one in 8 of the
+steps of each release lane while they have work. A flush or a watchdog drop
+of long packets on one port therefore neither stalls admission nor delays
+another port's records, and admission stalls only when its drops arrive
+faster than the free slots left by the reads can carry them.
 
 PFC watchdog
 ------------

@@ -50,7 +50,10 @@ module tn_egr
   localparam int unsigned SKID_IDX_W = $clog2(SKID_DEPTH);
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
-  // cycles with room that a finished-copy record may wait
+  // discarded chains a port may have between its discard and a release walker
+  localparam int unsigned EGR_CREDITS = 2;
+
+  // cycles that a finished-copy record may wait
   localparam int unsigned FIN_BOUND = NUM_PORTS - 1;
   localparam int unsigned FIN_WAIT_W = $clog2(NUM_PORTS + 1);
 
@@ -73,6 +76,9 @@ module tn_egr
   logic [PORT_IDX_W-1:0] fin_first_nxt;
   logic egr_room;
   logic rel_orphan;
+  logic [1:0] egr_taken;
+  logic [1:0][PORT_IDX_W-1:0] egr_taken_port;
+  logic [NUM_PORTS-1:0][1:0] credit_ret;
   logic error_r;
   logic error_nxt;
 
@@ -102,6 +108,8 @@ module tn_egr
   tn_drop_evt_t [1:0] disc_nxt;
   tn_rel_t [1:0] egr_rel_r;
   tn_rel_t [1:0] egr_rel_nxt;
+  logic [1:0][PORT_IDX_W-1:0] egr_port_r;
+  logic [1:0][PORT_IDX_W-1:0] egr_port_nxt;
   tn_ref_upd_t [1:0] upd_r;
   tn_ref_upd_t [1:0] upd_nxt;
 
@@ -126,9 +134,18 @@ module tn_egr
     end
   end
 
+  // release credits back to the ports whose chains entered a walker
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      credit_ret[p] = 2'(egr_taken[0] && 32'(egr_taken_port[0]) == p)
+          + 2'(egr_taken[1] && 32'(egr_taken_port[1]) == p);
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     tn_egr_port #(
-        .NUM_CLASSES(NUM_CLASSES)
+        .NUM_CLASSES(NUM_CLASSES),
+        .EGR_CREDITS(EGR_CREDITS)
     ) u_port (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -154,6 +171,7 @@ module tn_egr
         .o_rel       (port_rel[p]),
         .o_upd       (port_upd[p]),
         .i_fin_ack   (fin_ack[p]),
+        .i_credit_ret(credit_ret[p]),
         .o_tx_tvalid (o_tx_tvalid[p]),
         .i_tx_tready (i_tx_tready[p]),
         .o_tx_tdata  (o_tx_tdata[p]),
@@ -163,15 +181,21 @@ module tn_egr
     );
   end
 
-  tn_egr_rel u_rel (
+  tn_egr_rel #(
+      .NUM_PORTS  (NUM_PORTS),
+      .EGR_CREDITS(EGR_CREDITS)
+  ) u_rel (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_rel      (i_rel),
       .o_rel_ready(o_rel_ready),
       .i_egr_rel  (egr_rel_r),
+      .i_egr_port (egr_port_r),
+      .o_egr_taken(egr_taken),
+      .o_egr_port (egr_taken_port),
       .i_upd      ({upd_r[1].valid, upd_r[0].valid}),
       .i_ref_ret  (i_ref_ret),
-      .o_egr_room (egr_room),
+      .o_upd_room (egr_room),
       .o_lnk_req  (o_lnk_req),
       .i_lnk_gnt  (i_lnk_gnt),
       .i_lnk_ret  (i_lnk_ret),
@@ -265,7 +289,7 @@ module tn_egr
   // finished copies, two per cycle in rotating priority
   // The second pick is the next request in ring order, and when its update shares a bank
   // with the first it is not replaced by a later port, so that it is first in the next cycle.
-  // Nothing is taken while the release engine shows no room, which keeps the order intact.
+  // Nothing is taken while the answers owed are at their limit, which keeps the order intact.
   function automatic logic [PORT_IDX_W-1:0] ring(input logic [PORT_IDX_W-1:0] base,
                                                  input int unsigned step);
     int unsigned sum;
@@ -307,6 +331,7 @@ module tn_egr
     fin_ack = '0;
     disc_nxt = '0;
     egr_rel_nxt = '0;
+    egr_port_nxt = {second, first};
     upd_nxt = '0;
     fin_first_nxt = fin_first_r;
     if (first_found) begin
@@ -360,7 +385,8 @@ module tn_egr
   end
 
   always_ff @(posedge i_clk) begin
-    skid_r <= skid_nxt;
+    skid_r     <= skid_nxt;
+    egr_port_r <= egr_port_nxt;
   end
 
   assign o_free     = free_r;
@@ -401,7 +427,7 @@ module tn_egr
   a_rel_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_due |-> rel_pop != '0);
 
-  // finished-copy wait, counted in cycles with room
+  // finished-copy wait, every cycle
   logic [NUM_PORTS-1:0][FIN_WAIT_W-1:0] fin_wait_r;
 
   always_ff @(posedge i_clk) begin
@@ -411,7 +437,7 @@ module tn_egr
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!(port_disc[p].valid || port_rel[p].valid || port_upd[p].valid) || fin_ack[p]) begin
           fin_wait_r[p] <= '0;
-        end else if (egr_room) begin
+        end else if (32'(fin_wait_r[p]) <= FIN_BOUND) begin
           fin_wait_r[p] <= fin_wait_r[p] + 1'b1;
         end
       end

@@ -1,7 +1,8 @@
 module tn_egr_port
   import tn_pkg::*;
 #(
-    parameter int unsigned NUM_CLASSES = 8
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned EGR_CREDITS = 2
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -27,6 +28,7 @@ module tn_egr_port
     output tn_rel_t                        o_rel,
     output tn_ref_upd_t                    o_upd,
     input  logic                           i_fin_ack,
+    input  logic         [            1:0] i_credit_ret,
     output logic                           o_tx_tvalid,
     input  logic                           i_tx_tready,
     output logic         [     DATA_W-1:0] o_tx_tdata,
@@ -46,6 +48,7 @@ module tn_egr_port
   localparam int unsigned BEAT_IDX_W = $clog2(BEATS_PER_CELL);
   localparam int unsigned TAG_COUNT_W = 2;
   localparam int unsigned BUSY_W = 2;
+  localparam int unsigned CREDIT_W = $clog2(EGR_CREDITS + 1);
 
   typedef enum logic [1:0] {
     CTX_FREE    = 2'd0,
@@ -124,6 +127,12 @@ module tn_egr_port
   logic tx_last_nxt;
   logic tx_user_r;
   logic tx_user_nxt;
+
+  // discarded chains of this port not yet in a release walker
+  logic [CREDIT_W-1:0] credit_r;
+  logic [CREDIT_W-1:0] credit_nxt;
+  logic discard_begin;
+  logic needs_credit;
 
   logic desc_taken_r;
   logic desc_taken_nxt;
@@ -248,7 +257,13 @@ module tn_egr_port
     end
 
     // discard under flush or watchdog drop
-    if (ctx_state_r[send_ctx] == CTX_LOADED && drop_now && !other_owe) begin
+    // A unicast copy with cells left to read leaves a chain, so it takes a release credit.
+    // The context issues no read from here on, so the chain is known now.
+    needs_credit = !shared[send_ctx] && ctx_rd_left_r[send_ctx] != '0;
+    discard_begin = ctx_state_r[send_ctx] == CTX_LOADED && drop_now && !other_owe
+        && (!needs_credit || credit_r != '0);
+    credit_nxt = credit_r + CREDIT_W'(i_credit_ret) - CREDIT_W'(discard_begin && needs_credit);
+    if (discard_begin) begin
       ctx_state_nxt[send_ctx]  = CTX_DISCARD;
       ctx_reason_nxt[send_ctx] = i_flush ? DROP_FLUSH : DROP_WATCHDOG;
       desc_taken_nxt           = 1'b1;
@@ -301,7 +316,8 @@ module tn_egr_port
         issue_ctx = c;
         issue = ctx_addr_ok_r[c] && ctx_busy_r[c] < BUSY_W'(2)
             && 32'(ctx_held_r[c]) + 32'(ctx_busy_r[c]) < CTX_CELLS
-            && !(i_hold_start && ctx_state_r[c] == CTX_LOADED);
+            && !(i_hold_start && ctx_state_r[c] == CTX_LOADED)
+            && !(drop_now && c == send_ctx && ctx_state_r[c] == CTX_LOADED);
       end
     end
     issue = issue && rd_load && slot_found && (tag_count_r < TAG_COUNT_W'(2) || ret_ok);
@@ -433,6 +449,7 @@ module tn_egr_port
       rd_req_r     <= 1'b0;
       tx_valid_r   <= 1'b0;
       desc_taken_r <= 1'b0;
+      credit_r     <= CREDIT_W'(EGR_CREDITS);
       idle_r       <= 1'b1;
       disc_r       <= '0;
       rel_r        <= '0;
@@ -450,6 +467,7 @@ module tn_egr_port
       rd_req_r     <= rd_req_nxt;
       tx_valid_r   <= tx_valid_nxt;
       desc_taken_r <= desc_taken_nxt;
+      credit_r     <= credit_nxt;
       idle_r       <= idle_nxt;
       disc_r       <= disc_nxt;
       rel_r        <= rel_nxt;
@@ -565,6 +583,12 @@ module tn_egr_port
   a_tkeep_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_tvalid && !o_tx_tlast |-> o_tx_tkeep == '1);
+
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(credit_r) <= EGR_CREDITS);
+
+  a_discard_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel.valid |-> o_rel.cells != '0);
 
   a_tkeep_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,38 +1,51 @@
 module tn_egr_rel
   import tn_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 64,
-    parameter int unsigned LANE_CHAINS = 8,
-    parameter int unsigned FREE_DEPTH  = 16
+    parameter  int unsigned NUM_PORTS   = 16,
+    parameter  int unsigned EGR_CREDITS = 2,
+    parameter  int unsigned QUEUE_DEPTH = 64,
+    parameter  int unsigned ADM_CHAINS  = 8,
+    parameter  int unsigned EGR_CHAINS  = 4,
+    parameter  int unsigned FREE_DEPTH  = 16,
+    localparam int unsigned PORT_IDX_W  = $clog2(NUM_PORTS)
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  tn_rel_t     [1:0] i_rel,
-    output logic              o_rel_ready,
-    input  tn_rel_t     [1:0] i_egr_rel,
-    input  logic        [1:0] i_upd,
-    input  tn_ref_ret_t [1:0] i_ref_ret,
-    output logic              o_egr_room,
-    output tn_lnk_req_t [1:0] o_lnk_req,
-    input  logic        [1:0] i_lnk_gnt,
-    input  tn_lnk_ret_t [1:0] i_lnk_ret,
-    output tn_free_t    [1:0] o_free,
-    input  logic        [1:0] i_free_pop,
-    output logic              o_orphan
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  tn_rel_t     [1:0]                 i_rel,
+    output logic                              o_rel_ready,
+    input  tn_rel_t     [1:0]                 i_egr_rel,
+    input  logic        [1:0][PORT_IDX_W-1:0] i_egr_port,
+    output logic        [1:0]                 o_egr_taken,
+    output logic        [1:0][PORT_IDX_W-1:0] o_egr_port,
+    input  logic        [1:0]                 i_upd,
+    input  tn_ref_ret_t [1:0]                 i_ref_ret,
+    output logic                              o_upd_room,
+    output tn_lnk_req_t [1:0]                 o_lnk_req,
+    input  logic        [1:0]                 i_lnk_gnt,
+    input  tn_lnk_ret_t [1:0]                 i_lnk_ret,
+    output tn_free_t    [1:0]                 o_free,
+    input  logic        [1:0]                 i_free_pop,
+    output logic                              o_orphan
 );
 
   localparam int unsigned QUEUE_IDX_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // two lanes may arrive in the cycle ready falls, then PKT_SKID more
-  localparam int unsigned READY_LIMIT = QUEUE_DEPTH - PKT_SKID - 4;
-
-  // egress chains and answers owed stop PKT_SKID entries short of the ready limit,
-  // so a flush never holds o_rel_ready low by itself
-  localparam int unsigned EGR_LIMIT = READY_LIMIT - PKT_SKID;
+  // updates whose answer has not come, at most; tn_mcr answers in a fixed time well below
+  // OWED_LIMIT / 2 - 2 cycles, so updates never wait for it
+  localparam int unsigned OWED_LIMIT = 16;
 
   // picks of the cycle the room is seen and of the one before it are not counted yet
-  localparam int unsigned EGR_SLACK = 4;
+  localparam int unsigned UPD_SLACK = 4;
+
+  // two lanes may arrive in the cycle ready falls, then PKT_SKID more, and the answers owed
+  // can grow to their limit meanwhile
+  localparam int unsigned READY_LIMIT = QUEUE_DEPTH - PKT_SKID - 4 - OWED_LIMIT;
+
+  // each port holds EGR_CREDITS discarded chains at most, from its discard to its walker
+  localparam int unsigned EGR_DEPTH = 2 ** $clog2(NUM_PORTS * EGR_CREDITS);
+  localparam int unsigned EGR_IDX_W = $clog2(EGR_DEPTH);
+  localparam int unsigned EGR_COUNT_W = $clog2(EGR_DEPTH + 1);
 
   tn_rel_t [QUEUE_DEPTH-1:0] queue_r;
   tn_rel_t [QUEUE_DEPTH-1:0] queue_nxt;
@@ -49,13 +62,27 @@ module tn_egr_rel
   logic ready_nxt;
   logic room_r;
   logic room_nxt;
-  tn_rel_t [5:0] arrival;
+  tn_rel_t [3:0] arrival;
   logic [1:0] answer_ok;
   logic [1:0] lane_orphan;
 
-  logic [1:0] lane_load;
-  tn_rel_t [1:0] lane_rel;
-  logic [1:0] lane_ready;
+  tn_rel_t [EGR_DEPTH-1:0] egr_queue_r;
+  tn_rel_t [EGR_DEPTH-1:0] egr_queue_nxt;
+  logic [EGR_DEPTH-1:0][PORT_IDX_W-1:0] egr_owner_r;
+  logic [EGR_DEPTH-1:0][PORT_IDX_W-1:0] egr_owner_nxt;
+  logic [EGR_IDX_W-1:0] egr_wr_r;
+  logic [EGR_IDX_W-1:0] egr_wr_nxt;
+  logic [EGR_IDX_W-1:0] egr_rd_r;
+  logic [EGR_IDX_W-1:0] egr_rd_nxt;
+  logic [EGR_COUNT_W-1:0] egr_count_r;
+  logic [EGR_COUNT_W-1:0] egr_count_nxt;
+
+  logic [1:0] adm_load;
+  tn_rel_t [1:0] adm_rel;
+  logic [1:0] adm_ready;
+  logic [1:0] egr_load;
+  tn_rel_t [1:0] egr_rel;
+  logic [1:0] egr_ready;
 
   always_comb begin
     queue_nxt       = queue_r;
@@ -64,15 +91,32 @@ module tn_egr_rel
     queue_count_nxt = queue_count_r;
     owed_nxt        = owed_r;
 
-    // dispatch up to two chains to lanes with a free walker
-    lane_load[0]    = queue_count_r != '0 && lane_ready[0];
-    lane_rel[0]     = queue_r[queue_rd_r];
-    lane_load[1]    = lane_ready[1] && queue_count_r > QUEUE_COUNT_W'(lane_load[0]);
-    lane_rel[1]     = queue_r[queue_rd_r+QUEUE_IDX_W'(lane_load[0])];
+    egr_queue_nxt   = egr_queue_r;
+    egr_owner_nxt   = egr_owner_r;
+    egr_wr_nxt      = egr_wr_r;
+    egr_rd_nxt      = egr_rd_r;
+    egr_count_nxt   = egr_count_r;
+
+    // dispatch up to two chains of each queue to lanes with a free walker of its kind
+    adm_load[0]     = queue_count_r != '0 && adm_ready[0];
+    adm_rel[0]      = queue_r[queue_rd_r];
+    adm_load[1]     = adm_ready[1] && queue_count_r > QUEUE_COUNT_W'(adm_load[0]);
+    adm_rel[1]      = queue_r[queue_rd_r+QUEUE_IDX_W'(adm_load[0])];
+    egr_load[0]     = egr_count_r != '0 && egr_ready[0];
+    egr_rel[0]      = egr_queue_r[egr_rd_r];
+    o_egr_port[0]   = egr_owner_r[egr_rd_r];
+    egr_load[1]     = egr_ready[1] && egr_count_r > EGR_COUNT_W'(egr_load[0]);
+    egr_rel[1]      = egr_queue_r[egr_rd_r+EGR_IDX_W'(egr_load[0])];
+    o_egr_port[1]   = egr_owner_r[egr_rd_r+EGR_IDX_W'(egr_load[0])];
+    o_egr_taken     = egr_load;
     for (int l = 0; l < 2; l++) begin
-      if (lane_load[l]) begin
+      if (adm_load[l]) begin
         queue_rd_nxt    = queue_rd_nxt + 1'b1;
         queue_count_nxt = queue_count_nxt - 1'b1;
+      end
+      if (egr_load[l]) begin
+        egr_rd_nxt    = egr_rd_nxt + 1'b1;
+        egr_count_nxt = egr_count_nxt - 1'b1;
       end
     end
 
@@ -80,20 +124,28 @@ module tn_egr_rel
     answer_ok[0] = i_ref_ret[0].valid && owed_r != '0;
     answer_ok[1] = i_ref_ret[1].valid && owed_r > QUEUE_COUNT_W'(answer_ok[0]);
 
-    // dropped packets, discarded copies and last copies of shared packets
+    // dropped packets and last copies of shared packets
     arrival[0]   = i_rel[0];
     arrival[1]   = i_rel[1];
-    arrival[2]   = i_egr_rel[0];
-    arrival[3]   = i_egr_rel[1];
     for (int l = 0; l < 2; l++) begin
-      arrival[4+l]       = i_ref_ret[l].rel;
-      arrival[4+l].valid = answer_ok[l] && i_ref_ret[l].last;
+      arrival[2+l]       = i_ref_ret[l].rel;
+      arrival[2+l].valid = answer_ok[l] && i_ref_ret[l].last;
     end
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 4; k++) begin
       if (arrival[k].valid) begin
         queue_nxt[queue_wr_nxt] = arrival[k];
         queue_wr_nxt            = queue_wr_nxt + 1'b1;
         queue_count_nxt         = queue_count_nxt + 1'b1;
+      end
+    end
+
+    // discarded chains
+    for (int l = 0; l < 2; l++) begin
+      if (i_egr_rel[l].valid) begin
+        egr_queue_nxt[egr_wr_nxt] = i_egr_rel[l];
+        egr_owner_nxt[egr_wr_nxt] = i_egr_port[l];
+        egr_wr_nxt                = egr_wr_nxt + 1'b1;
+        egr_count_nxt             = egr_count_nxt + 1'b1;
       end
     end
 
@@ -105,7 +157,7 @@ module tn_egr_rel
 
     total_nxt = (QUEUE_COUNT_W + 1)'(queue_count_nxt) + (QUEUE_COUNT_W + 1)'(owed_nxt);
     ready_nxt = total_nxt <= (QUEUE_COUNT_W + 1)'(READY_LIMIT);
-    room_nxt  = total_nxt + (QUEUE_COUNT_W + 1)'(EGR_SLACK) <= (QUEUE_COUNT_W + 1)'(EGR_LIMIT);
+    room_nxt  = 32'(owed_nxt) + UPD_SLACK <= OWED_LIMIT;
   end
 
   always_ff @(posedge i_clk) begin
@@ -116,6 +168,9 @@ module tn_egr_rel
       owed_r        <= '0;
       ready_r       <= 1'b0;
       room_r        <= 1'b0;
+      egr_wr_r      <= '0;
+      egr_rd_r      <= '0;
+      egr_count_r   <= '0;
     end else begin
       queue_wr_r    <= queue_wr_nxt;
       queue_rd_r    <= queue_rd_nxt;
@@ -123,29 +178,38 @@ module tn_egr_rel
       owed_r        <= owed_nxt;
       ready_r       <= ready_nxt;
       room_r        <= room_nxt;
+      egr_wr_r      <= egr_wr_nxt;
+      egr_rd_r      <= egr_rd_nxt;
+      egr_count_r   <= egr_count_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    queue_r <= queue_nxt;
+    queue_r     <= queue_nxt;
+    egr_queue_r <= egr_queue_nxt;
+    egr_owner_r <= egr_owner_nxt;
   end
 
   for (genvar l = 0; l < 2; l++) begin : g_lane
     tn_egr_rel_lane #(
-        .CHAINS    (LANE_CHAINS),
+        .ADM_CHAINS(ADM_CHAINS),
+        .EGR_CHAINS(EGR_CHAINS),
         .FREE_DEPTH(FREE_DEPTH)
     ) u_lane (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_load      (lane_load[l]),
-        .i_load_rel  (lane_rel[l]),
-        .o_load_ready(lane_ready[l]),
-        .o_lnk_req   (o_lnk_req[l]),
-        .i_lnk_gnt   (i_lnk_gnt[l]),
-        .i_lnk_ret   (i_lnk_ret[l]),
-        .o_free      (o_free[l]),
-        .i_free_pop  (i_free_pop[l]),
-        .o_orphan    (lane_orphan[l])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_adm_load (adm_load[l]),
+        .i_adm_rel  (adm_rel[l]),
+        .o_adm_ready(adm_ready[l]),
+        .i_egr_load (egr_load[l]),
+        .i_egr_rel  (egr_rel[l]),
+        .o_egr_ready(egr_ready[l]),
+        .o_lnk_req  (o_lnk_req[l]),
+        .i_lnk_gnt  (i_lnk_gnt[l]),
+        .i_lnk_ret  (i_lnk_ret[l]),
+        .o_free     (o_free[l]),
+        .i_free_pop (i_free_pop[l]),
+        .o_orphan   (lane_orphan[l])
     );
   end
 
@@ -153,16 +217,22 @@ module tn_egr_rel
       || (i_ref_ret[1].valid && !answer_ok[1]);
 
   assign o_rel_ready = ready_r;
-  assign o_egr_room = room_r;
+  assign o_upd_room = room_r;
 
   // checks
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(queue_count_r) + 32'(owed_r) + 32'(i_rel[0].valid) + 32'(i_rel[1].valid)
-    + 32'(i_egr_rel[0].valid) + 32'(i_egr_rel[1].valid) + 32'(i_upd[0]) + 32'(i_upd[1])
-    <= QUEUE_DEPTH);
+    + 32'(i_upd[0]) + 32'(i_upd[1]) <= QUEUE_DEPTH);
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH);
+
+  a_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(owed_r) <= OWED_LIMIT);
+
+  a_egr_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(egr_count_r) + 32'(i_egr_rel[0].valid) + 32'(i_egr_rel[1].valid) <= EGR_DEPTH);
 
 endmodule

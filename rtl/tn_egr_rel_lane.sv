@@ -1,14 +1,19 @@
 module tn_egr_rel_lane
   import tn_pkg::*;
 #(
-    parameter int unsigned CHAINS     = 4,
-    parameter int unsigned FREE_DEPTH = 8
+    parameter int unsigned ADM_CHAINS = 8,
+    parameter int unsigned EGR_CHAINS = 4,
+    parameter int unsigned FREE_DEPTH = 16,
+    parameter int unsigned EGR_PERIOD = 8
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
-    input  logic        i_load,
-    input  tn_rel_t     i_load_rel,
-    output logic        o_load_ready,
+    input  logic        i_adm_load,
+    input  tn_rel_t     i_adm_rel,
+    output logic        o_adm_ready,
+    input  logic        i_egr_load,
+    input  tn_rel_t     i_egr_rel,
+    output logic        o_egr_ready,
     output tn_lnk_req_t o_lnk_req,
     input  logic        i_lnk_gnt,
     input  tn_lnk_ret_t i_lnk_ret,
@@ -17,7 +22,12 @@ module tn_egr_rel_lane
     output logic        o_orphan
 );
 
+  localparam int unsigned CHAINS = ADM_CHAINS + EGR_CHAINS;
   localparam int unsigned CHAIN_IDX_W = $clog2(CHAINS);
+  localparam int unsigned EGR_WAIT_W = $clog2(EGR_PERIOD);
+
+  // walkers below ADM_CHAINS take admission chains, the rest discarded chains
+  localparam logic [CHAINS-1:0] EGR_MASK = {{EGR_CHAINS{1'b1}}, {ADM_CHAINS{1'b0}}};
   localparam int unsigned FREE_IDX_W = $clog2(FREE_DEPTH);
   localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(CHAINS + 1);
@@ -62,14 +72,24 @@ module tn_egr_rel_lane
   logic [CHAINS-1:0] link_want;
   logic [CHAINS-1:0] last_want;
   logic [CHAINS-1:0] idle;
+  logic [CHAINS-1:0] link_pool;
+  logic [CHAINS-1:0] last_pool;
   logic [CHAIN_IDX_W-1:0] ret_idx;
   logic [CHAIN_IDX_W-1:0] link_idx;
   logic [CHAIN_IDX_W-1:0] last_idx;
-  logic [CHAIN_IDX_W-1:0] load_idx;
+  logic [CHAIN_IDX_W-1:0] adm_idx;
+  logic [CHAIN_IDX_W-1:0] egr_idx;
   logic ret_ok;
   logic link_found;
   logic last_found;
-  logic load_found;
+  logic adm_found;
+  logic egr_found;
+  logic egr_wants;
+  logic egr_served;
+  logic [1:0] adm_steps;
+  logic egr_due;
+  logic [EGR_WAIT_W-1:0] egr_wait_r;
+  logic [EGR_WAIT_W-1:0] egr_wait_nxt;
   logic [FREE_COUNT_W:0] room_used;
   logic push;
   tn_free_t push_free;
@@ -84,10 +104,15 @@ module tn_egr_rel_lane
     logic [CHAIN_IDX_W-1:0] idx;
     found = '0;
     for (int k = CHAINS - 1; k >= 0; k--) begin
-      idx = start + CHAIN_IDX_W'(k);
+      idx = 32'(start) + k >= CHAINS ? CHAIN_IDX_W'(32'(start) + k - CHAINS)
+          : CHAIN_IDX_W'(32'(start) + k);
       if (want[idx]) found = {1'b1, idx};
     end
     return found;
+  endfunction
+
+  function automatic logic [CHAIN_IDX_W-1:0] step(input logic [CHAIN_IDX_W-1:0] idx);
+    return 32'(idx) == CHAINS - 1 ? '0 : idx + 1'b1;
   endfunction
 
   always_comb begin
@@ -103,9 +128,18 @@ module tn_egr_rel_lane
     for (int c = CHAINS - 1; c >= 0; c--) begin
       if (ret_match[c]) ret_idx = CHAIN_IDX_W'(c);
     end
-    {link_found, link_idx} = pick(link_want, link_ptr_r);
-    {last_found, last_idx} = pick(last_want, last_ptr_r);
-    {load_found, load_idx} = pick(idle, '0);
+
+    // admission chains first, and discarded chains after EGR_PERIOD - 1 admission steps
+    egr_due = egr_wait_r == EGR_WAIT_W'(EGR_PERIOD - 1);
+    egr_wants = |((link_want | last_want) & EGR_MASK);
+    link_pool = egr_due || (link_want & ~EGR_MASK) == '0 ? link_want & EGR_MASK
+        : link_want & ~EGR_MASK;
+    last_pool = egr_due || (last_want & ~EGR_MASK) == '0 ? last_want & EGR_MASK
+        : last_want & ~EGR_MASK;
+    {link_found, link_idx} = pick(link_pool, link_ptr_r);
+    {last_found, last_idx} = pick(last_pool, last_ptr_r);
+    {adm_found, adm_idx} = pick(idle & ~EGR_MASK, '0);
+    {egr_found, egr_idx} = pick(idle & EGR_MASK, CHAIN_IDX_W'(ADM_CHAINS));
   end
 
   always_comb begin
@@ -151,7 +185,7 @@ module tn_egr_rel_lane
       push_free.port            = chain_port_r[last_idx];
       push_free.pg              = chain_pg_r[last_idx];
       chain_state_nxt[last_idx] = CHAIN_IDLE;
-      last_ptr_nxt              = last_idx + 1'b1;
+      last_ptr_nxt              = step(last_idx);
     end
 
     // link read
@@ -163,17 +197,32 @@ module tn_egr_rel_lane
     if (issue) begin
       req_nxt.addr              = chain_addr_r[link_idx];
       chain_state_nxt[link_idx] = CHAIN_WAIT;
-      link_ptr_nxt              = link_idx + 1'b1;
+      link_ptr_nxt              = step(link_idx);
       flight_nxt                = flight_nxt + 1'b1;
     end
 
-    // new chain
-    if (i_load) begin
-      chain_state_nxt[load_idx] = i_load_rel.cells == NCELL_W'(1) ? CHAIN_LAST : CHAIN_LINK;
-      chain_addr_nxt[load_idx]  = i_load_rel.head;
-      chain_left_nxt[load_idx]  = i_load_rel.cells;
-      chain_port_nxt[load_idx]  = i_load_rel.port;
-      chain_pg_nxt[load_idx]    = i_load_rel.pg;
+    // admission steps taken while discarded chains wait
+    egr_served = (issue && EGR_MASK[link_idx]) || (last_push && EGR_MASK[last_idx]);
+    adm_steps  = 2'(issue && !EGR_MASK[link_idx]) + 2'(last_push && !EGR_MASK[last_idx]);
+    if (!egr_wants || egr_served) egr_wait_nxt = '0;
+    else if (32'(egr_wait_r) + 32'(adm_steps) >= EGR_PERIOD - 1)
+      egr_wait_nxt = EGR_WAIT_W'(EGR_PERIOD - 1);
+    else egr_wait_nxt = egr_wait_r + EGR_WAIT_W'(adm_steps);
+
+    // new chains
+    if (i_adm_load) begin
+      chain_state_nxt[adm_idx] = i_adm_rel.cells == NCELL_W'(1) ? CHAIN_LAST : CHAIN_LINK;
+      chain_addr_nxt[adm_idx]  = i_adm_rel.head;
+      chain_left_nxt[adm_idx]  = i_adm_rel.cells;
+      chain_port_nxt[adm_idx]  = i_adm_rel.port;
+      chain_pg_nxt[adm_idx]    = i_adm_rel.pg;
+    end
+    if (i_egr_load) begin
+      chain_state_nxt[egr_idx] = i_egr_rel.cells == NCELL_W'(1) ? CHAIN_LAST : CHAIN_LINK;
+      chain_addr_nxt[egr_idx]  = i_egr_rel.head;
+      chain_left_nxt[egr_idx]  = i_egr_rel.cells;
+      chain_port_nxt[egr_idx]  = i_egr_rel.port;
+      chain_pg_nxt[egr_idx]    = i_egr_rel.pg;
     end
 
     // free fifo
@@ -193,6 +242,7 @@ module tn_egr_rel_lane
       chain_state_r <= {CHAINS{CHAIN_IDLE}};
       link_ptr_r    <= '0;
       last_ptr_r    <= '0;
+      egr_wait_r    <= '0;
       req_r         <= '0;
       flight_r      <= '0;
       free_wr_r     <= '0;
@@ -202,6 +252,7 @@ module tn_egr_rel_lane
       chain_state_r <= chain_state_nxt;
       link_ptr_r    <= link_ptr_nxt;
       last_ptr_r    <= last_ptr_nxt;
+      egr_wait_r    <= egr_wait_nxt;
       req_r         <= req_nxt;
       flight_r      <= flight_nxt;
       free_wr_r     <= free_wr_nxt;
@@ -218,9 +269,10 @@ module tn_egr_rel_lane
     free_r       <= free_nxt;
   end
 
-  assign o_load_ready = |idle;
-  assign o_orphan     = i_lnk_ret.valid && !ret_ok;
-  assign o_lnk_req    = req_r;
+  assign o_adm_ready = |(idle & ~EGR_MASK);
+  assign o_egr_ready = |(idle & EGR_MASK);
+  assign o_orphan    = i_lnk_ret.valid && !ret_ok;
+  assign o_lnk_req   = req_r;
 
   always_comb begin
     o_free       = free_r[free_rd_r];
@@ -232,7 +284,12 @@ module tn_egr_rel_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ret_match));
 
   a_load_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> load_found);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_adm_load || adm_found) && (!i_egr_load || egr_found));
+
+  a_egr_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    egr_due |-> !(issue && !EGR_MASK[link_idx]) && !(last_push && !EGR_MASK[last_idx]));
 
   a_free_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -246,6 +303,7 @@ module tn_egr_rel_lane
 
   a_chain_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load |-> i_load_rel.valid && i_load_rel.cells != '0);
+    (!i_adm_load || (i_adm_rel.valid && i_adm_rel.cells != '0))
+    && (!i_egr_load || (i_egr_rel.valid && i_egr_rel.cells != '0)));
 
 endmodule

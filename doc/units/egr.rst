@@ -169,19 +169,23 @@ carry updates whose tails lie in one bank, the second grant is not given,
 and that port is first in the next cycle. No later port is taken in its
 place, because that would move the priority past it.
 
-Records are taken only while the release engine shows room (below). While it
-shows none, no record is taken and the priority does not move, so a record
-that is only an event waits with the others.
-
-In every cycle with room in which a record loses, the priority moves at
-least one place towards its port. A record therefore waits at most
-``NUM_PORTS`` - 1 cycles with room (15 at 16 ports) before it is taken. A
+A record is taken in any cycle in which it wins, and the priority moves at
+least one place towards a record that loses. A record therefore waits at
+most ``NUM_PORTS`` - 1 cycles (15 at 16 ports) before it is taken
+(``a_fin_wait``, from a wait counter per port that counts every cycle). A
 port holds one record at a time, and at most three of its contexts can owe
 one, so a finished copy reaches the record outputs within 3 x ``NUM_PORTS``
-cycles with room.
+cycles.
 
-Each answer on ``i_ref_ret`` with ``last`` set enters the release queue as a
-chain. Answers come a fixed number of cycles after their update, without
+Records never wait for the release queues. A discarded chain has its entry
+reserved by the release credit taken when its discard began (see Flush), and
+an update has its entry in the answers owed. Records are held back, all
+together and without moving the priority, only while the answers owed are
+at their limit of 16. tn_mcr answers in a fixed 3 cycles, so far fewer are
+ever owed and the limit is never reached.
+
+Each answer on ``i_ref_ret`` with ``last`` set enters the admission queue of
+the release engine as a chain. Answers come a fixed number of cycles after their update, without
 backpressure, so the room for the chain is taken when the update is issued.
 
 Flush
@@ -200,58 +204,80 @@ next address to read and the cells not yet read) for the release engine,
 and a shared copy adds its reference update unless it was already sent. A
 packet whose first beat has been presented is completed normally.
 
+Each port holds two release credits. A unicast copy that still has cells to
+read takes one when its discard begins and waits at the send pointer while
+the port has none. The credit comes back when the chain is loaded into a
+release walker. A context at the send pointer that is due to be discarded
+issues no read, so the chain named in the record is the one counted when the
+credit was taken. A port therefore never has more than two discarded chains
+between its discard and a walker, and a slow release holds back only the
+discards of that port.
+
 ``o_port_idle[p]`` is registered and set when port *p* has no context in use,
 no beat in its output register and no record waiting.
 
 Release engine
 --------------
 
-Chains enter a 64-entry queue in flops, up to six per cycle: two from
-``i_rel``, two discarded chains and two answers with ``last`` set. The
-engine counts the queue entries plus the updates whose answer has not come
-(the total below).
+The engine has two queues in flops. The admission queue takes up to four
+chains per cycle: two from ``i_rel`` and two answers with ``last`` set. The
+discard queue takes the two discarded chains of the record service, each
+with the egress port whose credit it holds. It has 2 x ``NUM_PORTS``
+entries, rounded up to a power of two, which is the most that the credits
+allow. The engine also counts the updates whose answer has not come.
 
 ================ ========== ====================================================
-limit            total      effect
+limit            value      effect
 ================ ========== ====================================================
-ready            44         ``o_rel_ready`` (registered) is high while the total
-                            is at most 44, which leaves room for the two entries
-                            of the cycle it falls and ``PKT_SKID`` after, with
-                            two to spare
-egress room      24         records with a chain or an update are taken while
-                            the total is at most 24, which allows for the picks
-                            of two cycles that the registered room has not seen
+ready            28         ``o_rel_ready`` (registered) is high while the
+                            admission queue plus the answers owed hold at most
+                            28, which leaves room in the 64 entries for the two
+                            chains of the cycle it falls, ``PKT_SKID`` after,
+                            and the answers owed rising to their limit
+answers owed     16         records are taken while the answers owed are at
+                            most 12, which allows for the picks of two cycles
+                            that the registered count has not seen
 ================ ========== ====================================================
 
-Discarded packets therefore never use the 16 entries between the egress
-limit and the ready limit, and a flush cannot hold ``o_rel_ready`` low while
-the engine drains faster than admission drops.
+Each lane has twelve walkers: eight for admission chains and four for
+discarded chains. In every cycle each queue can load one chain into each lane
+that has a free walker of its kind, so discarded chains never keep a walker
+from admission's chains. A walker holds the current cell of its chain, the
+cells left, and the ingress port and group. A walker whose current cell is
+not the last one requests a link read on its lane's ``o_lnk_req``, which is
+registered and held until ``i_lnk_gnt``. When the link returns, the walker is
+found by address, the cell is pushed into the lane's free FIFO, and the
+walker moves to the next cell. The last cell of a chain needs no link read
+and is pushed directly when no link return uses the FIFO in that cycle. No
+cell is freed before its link has been read, so a freed cell can be
+reallocated and its link rewritten without harm.
 
-Up to two chains per cycle leave the queue for the two lanes, each lane with
-eight walkers. A walker holds the current cell of its chain, the cells left,
-and the ingress port and group. A walker whose current cell is not the last
-one requests a link read on its lane's ``o_lnk_req``, which is registered and
-held until ``i_lnk_gnt``. When the link returns, the walker is found by
-address, the cell is pushed into the lane's free FIFO, and the walker moves to
-the next cell. The last cell of a chain needs no link read and is pushed
-directly when no link return uses the FIFO in that cycle. No cell is freed
-before its link has been read, so a freed cell can be reallocated and its link
-rewritten without harm.
+The link read and the push of a last cell of each cycle go to admission's
+walkers first, in rotating order among them. A discarded chain's walker is
+served when no admission walker asks for the same step, or once admission's
+walkers have taken ``EGR_PERIOD`` - 1 = 7 steps while discarded chains
+asked. From then until a discarded chain is served the admission walkers are
+held, so that the FIFO gains the room a link read needs. Discarded packets therefore take at
+least one in 8 of a lane's steps while they have work and no more than
+admission leaves.
 
 =========================== ============================================
 sizing                      value
 =========================== ============================================
-queue                       64 chains
-walkers                     8 per lane
+admission queue             64 chains
+discard queue               2 x ``NUM_PORTS`` chains, power of two
+walkers                     8 admission and 4 discard per lane
 free FIFO                   16 cells per lane
 link reads per walker       one per *L* + 2 cycles
+``EGR_PERIOD``              8 cycles
 =========================== ============================================
 
 A link read is issued only while the lane's free FIFO has room for every link
 read in flight and one last cell, so a return always finds room. With *L* = 5
-the eight walkers of a lane issue up to 8/7 link reads per cycle, which
-exceeds the lane's share of the free slots. The unit testbench measured 1.88
-frees per cycle for chains of one to 20 cells with every free slot available.
+the eight admission walkers of a lane issue up to 8/7 link reads per cycle,
+which exceeds the lane's share of the free slots. The unit testbench measured
+1.88 frees per cycle for chains of one to 20 cells with every free slot
+available.
 
 Release time
 ~~~~~~~~~~~~
@@ -276,9 +302,9 @@ The sum is within 3 x ``NUM_PORTS`` + 7 *c* + 16 cycles (568 for a 9,216-byte
 packet at 16 ports). With other chains in the engine, each cell of the
 chains ahead of it adds at most 7 cycles, because a walker that holds a
 chain frees at least one cell per *L* + 2 cycles and each ready cell finds a
-lane within ``REL_PERIOD`` cycles. The record waits only in cycles with
-room, so the bound assumes that admission keeps the queue below the egress
-room limit.
+lane within ``REL_PERIOD`` cycles. Discarded chains count among the other
+chains only for the steps they take, at most one in 8 per lane while
+admission's chains wait.
 
 Detected errors
 ---------------
@@ -311,7 +337,9 @@ Assertions
   flight of its contexts add up to its tags.
 * A port's record is held until it is taken, and the two update lanes of a
   cycle name tails in distinct banks.
-* The release queue never overflows counting the answers owed.
+* The admission queue never overflows counting the answers owed, the
+  answers owed stay within their limit, and the discard queue never
+  overflows.
 * Read and link requests are held until granted.
 * Every descriptor finds a free context that owes no record.
 * The slots in use equal the cells held plus the reads in flight.
@@ -321,8 +349,12 @@ Assertions
   byte 0 on it.
 * The release queue and the free FIFOs never overflow, and no link return
   matches two walkers.
-* A finished-copy record waits at most ``NUM_PORTS`` - 1 cycles with room
-  (``a_fin_wait``, from a wait counter per port).
+* A finished-copy record waits at most ``NUM_PORTS`` - 1 cycles
+  (``a_fin_wait``, from a wait counter per port that counts every cycle).
+* A port never holds more than two release credits, and every discarded
+  chain it names has at least one cell.
+* While a lane's discarded chains are due, no admission walker of the lane
+  takes a link read or a push.
 * A release cell that has waited ``REL_PERIOD`` - 1 cycles takes a lane, and
   the skid never overflows.
 * The two free lanes never carry the same cell, every freed cell is within
@@ -403,11 +435,8 @@ Known limitations
 * A port whose record (discard event, chain or update) waits holds back the
   start of its next packet, so a multicast copy can start a few cycles later
   than a unicast packet would.
-* Records wait while the release engine shows no room, and admission's own
-  chains can keep it without room. The record bound counts only cycles with
-  room.
-* The release queue is one FIFO and its 16 walkers are shared. While long
-  discarded chains hold the walkers and the reads take all but the reserved
-  free slots, chains dropped at admission are released at the chain rate of
-  the long ones, and ``o_rel_ready`` can fall when admission drops packets
-  faster than that.
+* A port whose two release credits are out stops discarding until one of its
+  chains is loaded into a walker. Discarded packets get only what admission
+  leaves of the free slots, with at least one in 8 of each lane's steps, so
+  a flush of long packets can take long while admission drops at a high rate
+  and the reads take all but the reserved slots.

@@ -810,9 +810,47 @@ async def release_share(dut):
 
 
 @cocotb.test()
+async def flush_long_chains(dut):
+    """Port 0 discards 9,216-byte packets while every other port reads one-beat packets at the
+    bus rate and admission drops a chain of one or two cells every 5 cycles; release keeps up
+    with admission and o_rel_ready never falls."""
+    env = await start(dut, 26, 61000)
+    env.rr_mode = True
+    env.select_prob = 1.0
+    n = env.num_ports
+    for _ in range(24 if n > 4 else 10):
+        env.add_packet(0, 9216)
+    count = 4000 // n if n > 4 else 500
+    for p in range(1, n):
+        for _ in range(count):
+            env.add_packet(p, 8)
+    env.flush = 1
+    await env.run(20)
+    window = 0
+    stalls = env.rel_stalls
+    adm_cells = []
+    while sum(len(r) for r in env.received) < count * (n - 1):
+        if window % 5 == 0:
+            env.add_chain(env.rng.choice([1, 2]))
+            adm_cells.append(env.rel_pending[-1]["head"])
+        await FallingEdge(dut.i_clk)
+        env.step()
+        window += 1
+    stalls = env.rel_stalls - stalls
+    discarded = len(env.discards)
+    env.flush = 0
+    await env.run(60000)
+    env.check()
+    dut._log.info("%d cycles at the bus rate, %d packets discarded, o_rel_ready low for %d "
+                  "cycles (longest run %d)", window, discarded, stalls, env.rel_low_max)
+    assert discarded >= 2, f"only {discarded} long packets discarded"
+    assert stalls == 0, f"o_rel_ready low for {stalls} cycles"
+
+
+@cocotb.test()
 async def record_rotation(dut):
     """The lowest, a middle and the highest port discard single-cell packets together, and
-    every port's records wait at most NUM_PORTS - 1 cycles with room."""
+    every port's records wait at most NUM_PORTS - 1 cycles."""
     env = await start(dut, 24, 61000)
     n = env.num_ports
     flushed = (0, n // 2, n - 1)
@@ -828,8 +866,6 @@ async def record_rotation(dut):
     for _ in range(60000):
         await FallingEdge(dut.i_clk)
         env.step()
-        if not int(dut.egr_room.value):
-            continue
         ready = int(dut.fin_ready.value)
         ack = int(dut.fin_ack.value)
         for p in range(n):
