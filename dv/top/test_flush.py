@@ -17,11 +17,32 @@ MIN_WINDOW = 10000
 # backlog of the flushed port before the flush, in cells, by build
 BACKLOG = {4: 2000, 16: 4000}
 
+# the share sent to the victim stops this many cycles before the flush, so that admission
+# drops nothing while the specification's discard rate is measured
+VICTIM_STOP = 500
+
+# discard rate of the specification (Egress port flush): a packet in every 16 cycles and a
+# cell in every 4, whichever is slower, plus 2,000 cycles
+PACKET_CYCLES = 16
+CELL_CYCLES = 4
+FLUSH_SLACK = 2000
+
+# a packet taken this long before the flush has been decided before it
+DECISION_MARGIN = 100
+
+
+async def queued_packets(env, port):
+    total = 0
+    for cls in range(env.num_classes):
+        total += await env.regs.read("Q_DESC", port=port, entry=cls)
+    return total
+
 
 @cocotb.test()
 async def flush_isolation(dut):
     """A flush discards a large backlog as fast as the block allows while every other port runs
-    at line rate; each of them delivers at least 99% of its offered load meanwhile."""
+    at line rate; each of them delivers at least 99% of its offered load meanwhile, and the
+    flush ends within the time of the specification's discard rate."""
     env, model, _ = make_env(dut, seed=73)
     env.watchdog(400000)
     await env.start()
@@ -34,15 +55,15 @@ async def flush_isolation(dut):
     # backlog on the paused port
     held = await build_backlog(env, VICTIM, backlog, traffic.SizeDist(fixed=FILL_SIZE))
 
-    # line-rate traffic between the other ports, with a share still sent to the victim
-    # the specification gives no discard rate, so the traffic outlasts a slow flush
+    # line-rate traffic between the other ports, with a share sent to the victim until
+    # shortly before the flush
     length = 8 * backlog + WARMUP
     begin = env.cycle + 10
     steady = []
     for port in others:
         for start, size in traffic.bernoulli_schedule(env.rng, begin, begin + length, 1.0,
                                                       traffic.SizeDist(mix=traffic.IMIX)):
-            if env.rng.random() < 0.05:
+            if env.rng.random() < 0.05 and start < begin + WARMUP - VICTIM_STOP:
                 dest = VICTIM
             else:
                 dest = env.rng.choice([other for other in others if other != port])
@@ -51,6 +72,10 @@ async def flush_isolation(dut):
             steady.append(pkt)
     await ClockCycles(dut.clk, begin + WARMUP - env.cycle)
 
+    # the paused victim begins no packet, and nothing more arrives for it
+    packets = await queued_packets(env, VICTIM)
+    cells = await queued_cells(env, VICTIM)
+    bound = max(PACKET_CYCLES * packets, CELL_CYCLES * cells) + FLUSH_SLACK
     flush_start = env.cycle
     env.open_window(flush_start, length)
     await env.regs.write("FLUSH", 1 << VICTIM)
@@ -102,18 +127,31 @@ async def flush_isolation(dut):
         left = [await env.regs.read("Q_CELLS", port=VICTIM, entry=cls) for cls in classes]
         env.log.warning(f"FLUSH_DONE in cycle {late}, victim queues hold {left} cells")
 
+    # the specification's rate holds only while admission drops no packet
+    after = [pkt for pkt in steady if pkt.dest == VICTIM
+             and (pkt.accept_cycle is None or pkt.accept_cycle >= flush_start - DECISION_MARGIN)]
+    if after:
+        env.scoreboard.error(f"{len(after)} packets for the victim arrived as the flush "
+                             f"began, first {after[0].key}")
+    if done_cycle is not None and done_cycle - flush_start > bound:
+        env.scoreboard.error(f"FLUSH_DONE set {done_cycle - flush_start} cycles after the "
+                             f"write, the specification allows {bound} for {packets} packets "
+                             f"in {cells} cells")
+
     # the flushed port's packets left whole or were counted as flushed
     count = await end_flush(env, VICTIM)
     await env.check_drops()
     await env.check_idle_counters()
 
     worst = min(row["egress_ratio"] for row in rows.values())
-    env.log.info(f"flush of {held} cells took {stop - flush_start} cycles ({rate:.3f} cells "
-                 f"per cycle), slowest other "
+    env.log.info(f"flush of {packets} packets in {cells} cells took {stop - flush_start} "
+                 f"cycles, bound {bound}; {held} cells before the warm-up "
+                 f"({rate:.3f} cells per cycle), slowest other "
                  f"port {worst:.4f} of the ideal, ingress ratios "
                  f"{[round(row['ingress_ratio'], 4) for row in rows.values()]}")
     record_result(f"flush_isolation_{env.num_ports}ports", {
         "backlog_cells": held, "flush_cycles": stop - flush_start, "flushed_packets": count,
+        "flush_packets": packets, "flush_cells": cells, "flush_bound_cycles": bound,
         "window_cycles": window_end - flush_start,
         "discard_cells_per_cycle": rate, "progress": progress,
         "per_port": rows, "worst_egress_ratio": worst})
