@@ -11,7 +11,10 @@ from model.tn_model import QCfg
 VICTIM = 0
 TARGET = 0.99
 WARMUP = 2000
-FILL_SIZE = 1518
+
+# single-cell and 12-cell packets at four cells a packet on average, so that both terms of
+# the specification's discard rate count alike
+FILL_SIZES = traffic.SizeDist(mix=((64, 8), (1518, 3)))
 MIN_WINDOW = 10000
 
 # backlog of the flushed port before the flush, in cells, by build
@@ -53,7 +56,7 @@ async def flush_isolation(dut):
                   * env.num_classes)
 
     # backlog on the paused port
-    held = await build_backlog(env, VICTIM, backlog, traffic.SizeDist(fixed=FILL_SIZE))
+    held = await build_backlog(env, VICTIM, backlog, FILL_SIZES)
 
     # line-rate traffic between the other ports, with a share sent to the victim until
     # shortly before the flush
