@@ -415,11 +415,18 @@ classes.
        tn_buf's rotating grant
      - pass, 1.51 inline and 0.48 release frees per cycle, skid at most 6
        entries (4 ports: 0.89 and 1.09, read-bound)
+   * - ``flush_long_chains``
+     - port 0 flushed with 9,216-byte packets, one-beat packets at the bus
+       rate on every other port, tn_buf's rotating grant, an admission chain
+       of one or two cells every 5 cycles
+     - pass, ``o_rel_ready`` never low in 2,423 cycles, 15 packets
+       discarded (low in 2,134 of 2,436 cycles before admission's chains had
+       walkers of their own)
    * - ``record_rotation``
      - ports 0, ``NUM_PORTS`` / 2 and ``NUM_PORTS`` - 1 flushed with 64-byte
        packets, broadcast copies on every port
-     - pass, longest record wait 9 cycles with room (bound 15), 1 cycle at
-       4 ports
+     - pass, longest record wait 10 cycles counting every cycle (bound 15),
+       2 cycles at 4 ports
    * - ``orphan_returns``
      - a read return for a port with no read out, a link return for a cell
        no walker holds, an answer with none owed, among normal traffic
