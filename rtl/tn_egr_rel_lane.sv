@@ -25,12 +25,12 @@ module tn_egr_rel_lane
   localparam int unsigned CHAINS = ADM_CHAINS + EGR_CHAINS;
   localparam int unsigned CHAIN_IDX_W = $clog2(CHAINS);
   localparam int unsigned EGR_WAIT_W = $clog2(EGR_PERIOD);
-
-  // walkers below ADM_CHAINS take admission chains, the rest discarded chains
-  localparam logic [CHAINS-1:0] EGR_MASK = {{EGR_CHAINS{1'b1}}, {ADM_CHAINS{1'b0}}};
   localparam int unsigned FREE_IDX_W = $clog2(FREE_DEPTH);
   localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(CHAINS + 1);
+
+  // walkers below ADM_CHAINS take admission chains, the rest discarded chains
+  localparam logic [CHAINS-1:0] EGR_MASK = {{EGR_CHAINS{1'b1}}, {ADM_CHAINS{1'b0}}};
 
   typedef enum logic [1:0] {
     CHAIN_IDLE = 2'd0,
