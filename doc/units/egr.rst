@@ -5,8 +5,8 @@ tn_egr turns selected descriptors into egress streams, frees the cells it has
 read, reports finished copies of multicast packets to tn_mcr and walks the
 chains of dropped and discarded packets. It is built from four modules.
 ``tn_egr_port`` is the engine of one egress port and is instantiated
-``NUM_PORTS`` times. ``tn_egr_rel`` is the release engine with its input
-queue, and ``tn_egr_rel_lane`` is one of its two walker lanes. ``tn_egr``
+``NUM_PORTS`` times. ``tn_egr_rel`` is the release engine with its two
+input queues, and ``tn_egr_rel_lane`` is one of its two walker lanes. ``tn_egr``
 steers descriptors and read returns to the ports and arbitrates the two free
 lanes and the finished-copy lanes (discard events, reference updates and
 discarded chains).
@@ -161,7 +161,7 @@ Record service
 ~~~~~~~~~~~~~~
 
 tn_egr takes up to two records per cycle onto ``o_disc_evt``, ``o_ref_upd``
-and the release queue, all registered. The ports are served in rotating
+and the release engine, all registered. The ports are served in rotating
 priority. Priority starts at the port after the last one taken
 (``fin_first_r``), the first grant goes to the first waiting port in ring
 order from there, and the second grant to the next one. When both records
@@ -347,8 +347,7 @@ Assertions
   ``i_tx_tready`` is low.
 * ``o_tx_tkeep`` is all ones before the last beat and a contiguous run from
   byte 0 on it.
-* The release queue and the free FIFOs never overflow, and no link return
-  matches two walkers.
+* The free FIFOs never overflow, and no link return matches two walkers.
 * A finished-copy record waits at most ``NUM_PORTS`` - 1 cycles
   (``a_fin_wait``, from a wait counter per port that counts every cycle).
 * A port never holds more than two release credits, and every discarded
