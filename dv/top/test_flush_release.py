@@ -301,8 +301,6 @@ async def flush_release(dut):
     env.assert_clean()
 
 
-@pytest.mark.xfail(reason="admission's drops wait behind the discarded chains in the release "
-                   "path, so o_pkt_ready falls and every ingress port stalls", strict=False)
 @pytest.mark.parametrize("build", ("small", "full"))
 def test_flush_release(monkeypatch, build):
     run_top_module(monkeypatch, "test_flush_release", build, "flush_release")
