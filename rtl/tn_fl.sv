@@ -8,6 +8,7 @@ module tn_fl
     output logic                                 o_init_done,
     input  logic     [NUM_BANKS-1:0]             i_bank_free,
     input  logic     [NUM_BANKS-1:0]             i_bank_free_next,
+    output logic     [          1:0]             o_alloc_sure,
     output logic     [          1:0]             o_alloc_ok,
     output logic     [          1:0][CELL_W-1:0] o_alloc_cell,
     input  logic     [          1:0]             i_alloc_take,
@@ -46,6 +47,8 @@ module tn_fl
   logic [NUM_BANKS-1:0] bank_pop;
   logic [NUM_BANKS-1:0] head_valid;
   logic [NUM_BANKS-1:0][1:0] head_next;
+  logic [NUM_BANKS-1:0] two_next;
+  logic [NUM_BANKS-1:0] two_now;
   logic [NUM_BANKS-1:0][ROW_BITS-1:0] head_row;
   logic [NUM_BANKS-1:0][COUNT_BITS-1:0] bank_count;
 
@@ -89,6 +92,8 @@ module tn_fl
         .i_pop       (bank_pop[b]),
         .o_head_valid(head_valid[b]),
         .o_head_next (head_next[b]),
+        .o_two_next  (two_next[b]),
+        .o_two_now   (two_now[b]),
         .o_head_row  (head_row[b]),
         .o_count     (bank_count[b]),
         .o_full      (bank_full[b]),
@@ -170,6 +175,44 @@ module tn_fl
         | ({NUM_BANKS{i_alloc_take[1]}} & offer_r[1]);
   end
 
+  // offers promised a cycle ahead
+  // A lane is promised for cycle t+2 in cycle t when enough banks will hold two
+  // rows in t+1, so one can be popped in t+1 and still leave a head. Up to two
+  // of those banks can be read in t+1, so three banks promise lane 0 and four
+  // promise both. The promise goes to tn_arb, which grants in t+1 a take that
+  // pops in t+2 whatever the read grants of t+1 turn out to be.
+  localparam int unsigned BANK_CNT_W = $clog2(NUM_BANKS + 1);
+
+  logic [BANK_CNT_W-1:0] two_next_count;
+  logic [BANK_CNT_W-1:0] two_now_count;
+  logic [1:0] sure_r;
+  logic [1:0] sure_nxt;
+
+  always_comb begin
+    two_next_count = BANK_CNT_W'($countones(two_next));
+    two_now_count  = BANK_CNT_W'($countones(two_now));
+    sure_nxt[0]    = init_done_r && two_next_count >= BANK_CNT_W'(3);
+    sure_nxt[1]    = init_done_r && two_next_count >= BANK_CNT_W'(4);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sure_r <= '0;
+    else sure_r <= sure_nxt;
+  end
+
+  assign o_alloc_sure = sure_r;
+
+  // a promise holds when at most two banks are read, as tn_buf guarantees
+  logic busy_legal;
+  logic [1:0] promised_r;
+
+  assign busy_legal = $countones(~i_bank_free_next) <= 2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) promised_r <= '0;
+    else promised_r <= sure_r & {2{busy_legal}};
+  end
+
   // free count
   // The takes arrive at the end of the write cycle, so the counts for zero,
   // one and two takes are formed first and the takes only pick one.
@@ -213,6 +256,14 @@ module tn_fl
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ok[0] || !o_alloc_ok[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !sure_r[0] || (init_done_r && two_now_count >= BANK_CNT_W'(3)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !sure_r[1] || two_now_count >= BANK_CNT_W'(4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sure_r[0] || !sure_r[1]);
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_promise_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !promised_r[lane] || o_alloc_ok[lane]);
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (offer_r[0] & (offer_r[0] - 1'b1)) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,6 +15,8 @@ module tn_fl_bank #(
     input  logic                                 i_pop,
     output logic                                 o_head_valid,
     output logic [            1:0]               o_head_next,
+    output logic                                 o_two_next,
+    output logic                                 o_two_now,
     output logic [   ROW_BITS-1:0]               o_head_row,
     output logic [ COUNT_BITS-1:0]               o_count,
     output logic                                 o_full,
@@ -83,6 +85,7 @@ module tn_fl_bank #(
   logic [1:0][CACHE_DEPTH-1:0][ROW_BITS-1:0] cache_row_after;
   logic [1:0][CACHE_W-1:0] cache_count_after;
   logic [ROW_BITS-1:0] fetch_first;
+  logic [1:0][CACHE_W:0] rows_ahead;
   logic [ROW_BITS-1:0] fetch_second;
 
   // pushes behind the held entry
@@ -184,6 +187,14 @@ module tn_fl_bank #(
     cache_count_nxt = cache_count_after[i_pop];
   end
 
+  // rows the cache holds in the next cycle plus the rows fetched into it then
+  always_comb begin
+    for (int pop = 0; pop < 2; pop++) begin
+      rows_ahead[pop] = (CACHE_W + 1)'(cache_count_after[pop]) + (CACHE_W + 1)'(read_valid_r)
+          + (CACHE_W + 1)'(read_valid_r & read_two_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_r <= '0;
@@ -243,6 +254,9 @@ module tn_fl_bank #(
   assign o_head_valid = (cache_count_r != '0);
   assign o_head_next[0] = (cache_count_after[0] != '0);
   assign o_head_next[1] = (cache_count_after[1] != '0);
+  assign o_two_next = rows_ahead[i_pop] >= (CACHE_W + 1)'(2);
+  assign o_two_now = (CACHE_W + 1)'(cache_count_r) + (CACHE_W + 1)'(fetch_valid_r)
+      + (CACHE_W + 1)'(fetch_valid_r & fetch_two_r) >= (CACHE_W + 1)'(2);
   assign o_head_row = cache_row_r[0];
   assign o_count = count_r;
 

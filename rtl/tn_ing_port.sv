@@ -16,12 +16,12 @@ module tn_ing_port
     input  logic                                      i_meta_valid,
     output logic                                      o_meta_ready,
     input  tn_meta_t                                  i_meta,
-    output logic        [            1:0]             o_req,
+    output logic                                      o_req,
+    output logic                                      o_req_cell,
+    output logic                                      o_req_last,
     input  logic        [            1:0]             i_gnt,
-    input  logic        [            1:0]             i_alloc_ok,
+    output logic                                      o_gnt_cell,
     input  logic        [            1:0][CELL_W-1:0] i_alloc_cell,
-    output logic                                      o_needs_cell,
-    input  logic                                      i_pkt_ready,
     input  logic        [NUM_CLASSES-1:0]             i_doom,
     output tn_cell_wr_t                               o_wr,
     output logic        [CELL_DATA_W-1:0]             o_wr_data,
@@ -96,11 +96,27 @@ module tn_ing_port
   // request side
   slot_info_t                                   head;
   logic                                         head_valid;
-  logic                                         head_doomed;
-  logic                                         skip;
-  logic                                         req_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_info_t                                   next_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         next_valid;
+  logic                                         next_doomed;
+  logic                                         doom_kept;
   logic                                         granted;
+  logic                                         write_cell;
   logic       [    CELL_W-1:0]                  gnt_cell;
+  logic                                         req_r;
+  logic                                         req_nxt;
+  logic                                         req_cell_r;
+  logic                                         req_cell_nxt;
+  logic                                         req_last_r;
+  logic                                         req_last_nxt;
+  logic                                         req_doomed_r;
+  logic                                         req_doomed_nxt;
+  logic                                         skip_r;
+  logic                                         skip_nxt;
+  logic                                         gnt_cell_r;
+  logic                                         gnt_doomed_r;
   logic                                         doom_r;
   logic                                         doom_nxt;
   logic       [  PKT_ID_W-1:0]                  doom_id_r;
@@ -207,73 +223,84 @@ module tn_ing_port
   end
 
   // request side
+  // The request of a head is registered, so it is decided in the cycle before
+  // from the head left after that cycle's pop and push. A grant arrives a cycle
+  // after the request and is carried out with the flags of that request, even
+  // when a doom seen in between has changed the registered request.
   assign head_valid = count_r != '0;
   assign head       = slot_info_r[rd_ptr_r];
+  assign granted    = i_gnt != '0;
+  assign write_cell = granted && gnt_cell_r;
+  assign gnt_cell   = i_gnt[1] ? i_alloc_cell[1] : i_alloc_cell[0];
+  assign pop        = granted || skip_r;
 
   always_comb begin
-    head_doomed = head_valid && doom_r && doom_id_r == head.id;
+    next_valid = count_nxt != '0;
+    next_head  = (push && count_r == SLOT_IDX_W'(pop)) ? push_info : slot_info_r[rd_ptr_nxt];
+    doom_kept  = doom_r && !(pop && head.last);
+
+    next_doomed = next_valid && doom_kept && doom_id_r == next_head.id;
     // an oversize marker keeps its reason, which was known before any later doom
-    if (head_valid && !(head.marker && head.reason == DROP_OVERSIZE)
-        && 32'(head.meta.pg) < NUM_CLASSES) begin
-      head_doomed = head_doomed || i_doom[head.meta.pg[$clog2(NUM_CLASSES)-1:0]];
+    if (next_valid && !(next_head.marker && next_head.reason == DROP_OVERSIZE)
+        && 32'(next_head.meta.pg) < NUM_CLASSES) begin
+      next_doomed = next_doomed || i_doom[next_head.meta.pg[$clog2(NUM_CLASSES)-1:0]];
     end
-    skip         = head_doomed && !head.last;
-    req_any      = head_valid && !skip;
-    o_needs_cell = !head.marker && !head_doomed;
-    for (int g = 0; g < 2; g++) begin
-      o_req[g] = req_any && (!o_needs_cell || i_alloc_ok[g]) && (!head.last || i_pkt_ready);
-    end
-    granted  = i_gnt != '0;
-    gnt_cell = i_gnt[1] ? i_alloc_cell[1] : i_alloc_cell[0];
-    pop      = skip || granted;
+
+    skip_nxt       = next_doomed && !next_head.last;
+    req_nxt        = next_valid && !skip_nxt;
+    req_cell_nxt   = req_nxt && !next_head.marker && !next_doomed;
+    req_last_nxt   = req_nxt && next_head.last;
+    req_doomed_nxt = next_doomed;
   end
 
   always_comb begin
-    doom_nxt      = doom_r;
+    doom_nxt      = doom_kept;
     doom_id_nxt   = doom_id_r;
     cells_nxt     = cells_r;
     head_cell_nxt = head_cell_r;
     prev_cell_nxt = prev_cell_r;
 
     // a doomed packet stays doomed to its end, so the marker request is kept
-    if (head_doomed) begin
+    if (next_doomed) begin
       doom_nxt    = 1'b1;
-      doom_id_nxt = head.id;
+      doom_id_nxt = next_head.id;
     end
 
-    if (granted && o_needs_cell) begin
+    if (write_cell) begin
       if (cells_r == '0) head_cell_nxt = gnt_cell;
       prev_cell_nxt = gnt_cell;
       cells_nxt     = cells_r + 1'b1;
     end
 
-    if (pop && head.last) begin
-      doom_nxt  = 1'b0;
-      cells_nxt = '0;
-    end
+    if (pop && head.last) cells_nxt = '0;
   end
+
+  assign o_req      = req_r;
+  assign o_req_cell = req_cell_r;
+  assign o_req_last = req_last_r;
+  assign o_gnt_cell = gnt_cell_r;
 
   // lane entry, taken by the parent for the granted column
   always_comb begin
-    o_wr.valid      = o_needs_cell;
+    o_wr.valid      = gnt_cell_r;
     o_wr.port       = PORT_W'(PORT);
     o_wr.addr       = gnt_cell;
     o_wr.link_valid = cells_r != '0;
     o_wr.link_prev  = prev_cell_r;
     o_wr_data       = slot_data_r[rd_ptr_r];
 
-    o_charge.valid  = o_needs_cell;
+    o_charge.valid  = gnt_cell_r;
     o_charge.port   = PORT_W'(PORT);
     o_charge.pg     = head.meta.pg;
 
     o_pkt.valid     = head.last;
     o_pkt.port      = PORT_W'(PORT);
     o_pkt.meta      = head.meta;
-    o_pkt.head      = (cells_r != '0) ? head_cell_r : (o_needs_cell ? gnt_cell : '0);
-    o_pkt.tail      = o_needs_cell ? gnt_cell : ((cells_r != '0) ? prev_cell_r : '0);
+    o_pkt.head      = (cells_r != '0) ? head_cell_r : (gnt_cell_r ? gnt_cell : '0);
+    o_pkt.tail      = gnt_cell_r ? gnt_cell : ((cells_r != '0) ? prev_cell_r : '0);
     o_pkt.bytes     = head.bytes;
-    o_pkt.cells     = cells_r + NCELL_W'(o_needs_cell);
-    o_pkt.reason    = head_doomed ? DROP_INGRESS : head.reason;
+    o_pkt.cells     = cells_r + NCELL_W'(gnt_cell_r);
+    o_pkt.reason    = gnt_doomed_r ? DROP_INGRESS : head.reason;
   end
 
   // ring pointers
@@ -304,6 +331,13 @@ module tn_ing_port
       cells_r          <= '0;
       head_cell_r      <= '0;
       prev_cell_r      <= '0;
+      req_r            <= 1'b0;
+      req_cell_r       <= 1'b0;
+      req_last_r       <= 1'b0;
+      req_doomed_r     <= 1'b0;
+      skip_r           <= 1'b0;
+      gnt_cell_r       <= 1'b0;
+      gnt_doomed_r     <= 1'b0;
     end else begin
       wr_ptr_r <= wr_ptr_nxt;
       rd_ptr_r <= rd_ptr_nxt;
@@ -324,6 +358,13 @@ module tn_ing_port
       cells_r          <= cells_nxt;
       head_cell_r      <= head_cell_nxt;
       prev_cell_r      <= prev_cell_nxt;
+      req_r            <= req_nxt;
+      req_cell_r       <= req_cell_nxt;
+      req_last_r       <= req_last_nxt;
+      req_doomed_r     <= req_doomed_nxt;
+      skip_r           <= skip_nxt;
+      gnt_cell_r       <= req_cell_r;
+      gnt_doomed_r     <= req_doomed_r;
     end
   end
 
@@ -341,8 +382,20 @@ module tn_ing_port
   grant_one_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_gnt[0] && i_gnt[1]));
 
-  grant_needs_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_gnt & ~o_req) == '0);
+  grant_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !granted || $past(req_r));
+
+  grant_not_with_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(granted && $past(skip_r)));
+
+  skip_of_doomed_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_r || (doom_r && doom_id_r == head.id));
+
+  marker_writes_no_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_cell || !head.marker);
+
+  request_of_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_r || skip_r) || head_valid);
 
   meta_held_at_first_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat_fire && !in_pkt_r) || meta_valid_r);

@@ -55,11 +55,15 @@ module tn_top
 
   // cell write path
   logic         [           1:0][  NUM_PORTS-1:0]              arb_req;
+  logic         [ NUM_PORTS-1:0]                               arb_cell;
+  logic         [ NUM_PORTS-1:0]                               arb_last;
+  logic         [ NUM_PORTS-1:0]                               gnt_cell;
   logic         [           1:0][  NUM_PORTS-1:0]              arb_gnt;
   logic         [           1:0]                               arb_gnt_valid;
   logic         [           1:0][ PORT_IDX_W-1:0]              arb_gnt_idx;
   logic         [ NUM_BANKS-1:0]                               wr_bank_free;
   logic         [ NUM_BANKS-1:0]                               wr_bank_free_next;
+  logic         [           1:0]                               alloc_sure;
   logic         [           1:0]                               alloc_ok;
   logic         [           1:0][     CELL_W-1:0]              alloc_cell;
   logic         [           1:0]                               alloc_take;
@@ -154,10 +158,11 @@ module tn_top
       .o_meta_ready(o_meta_ready),
       .i_meta      (i_meta),
       .o_arb_req   (arb_req),
+      .o_arb_cell  (arb_cell),
+      .o_arb_last  (arb_last),
       .i_gnt       (arb_gnt),
-      .i_alloc_ok  (alloc_ok),
+      .o_gnt_cell  (gnt_cell),
       .i_alloc_cell(alloc_cell),
-      .o_alloc_take(alloc_take),
       .i_pkt_ready (pkt_ready),
       .i_doom      (doom),
       .o_wr        (cell_wr),
@@ -168,15 +173,25 @@ module tn_top
 
   tn_arb #(
       .NUM_REQ(NUM_PORTS),
-      .NUM_GNT(2)
+      .NUM_GNT(2),
+      .GNT_REG(1'b1)
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (arb_req),
+      .i_req_cell (arb_cell),
+      .i_req_last (arb_last),
+      .i_cell_ok  (alloc_sure),
+      .i_last_ok  (pkt_ready),
       .o_gnt      (arb_gnt),
       .o_gnt_valid(arb_gnt_valid),
       .o_gnt_idx  (arb_gnt_idx)
   );
+
+  // a granted lane takes its cell when the port's granted request writes one
+  always_comb begin
+    for (int g = 0; g < 2; g++) alloc_take[g] = |(arb_gnt[g] & gnt_cell);
+  end
 
   tn_fl #(
       .NUM_CELLS(NUM_CELLS)
@@ -186,6 +201,7 @@ module tn_top
       .o_init_done     (fl_init_done),
       .i_bank_free     (wr_bank_free),
       .i_bank_free_next(wr_bank_free_next),
+      .o_alloc_sure    (alloc_sure),
       .o_alloc_ok      (alloc_ok),
       .o_alloc_cell    (alloc_cell),
       .i_alloc_take    (alloc_take),
@@ -471,8 +487,13 @@ module tn_top
       .o_grp_rd_req    (grp_rd_req)
   );
 
+  // at most two banks read per cycle, which the promises of tn_fl rely on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(~wr_bank_free_next) <= 2);
+
   // write grants agree with their summaries
   for (genvar g = 0; g < 2; g++) begin : g_gnt_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc_take[g] || alloc_ok[g]);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arb_gnt_valid[g] == (arb_gnt[g] != '0));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
