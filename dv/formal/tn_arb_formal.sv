@@ -5,7 +5,11 @@ module tn_arb_formal #(
 ) (
     input logic                            i_clk,
     input logic                            i_rst_n,
-    input logic [NUM_GNT-1:0][NUM_REQ-1:0] i_req
+    input logic [NUM_GNT-1:0][NUM_REQ-1:0] i_req,
+    input logic [NUM_REQ-1:0]              i_req_cell,
+    input logic [NUM_REQ-1:0]              i_req_last,
+    input logic [NUM_GNT-1:0]              i_cell_ok,
+    input logic                            i_last_ok
 );
 
   logic [NUM_GNT-1:0][NUM_REQ-1:0] gnt;
@@ -14,11 +18,16 @@ module tn_arb_formal #(
 
   tn_arb #(
       .NUM_REQ(NUM_REQ),
-      .NUM_GNT(NUM_GNT)
+      .NUM_GNT(NUM_GNT),
+      .GNT_REG(1'b1)
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (i_req),
+      .i_req_cell (i_req_cell),
+      .i_req_last (i_req_last),
+      .i_cell_ok  (i_cell_ok),
+      .i_last_ok  (i_last_ok),
       .o_gnt      (gnt),
       .o_gnt_valid(gnt_valid),
       .o_gnt_idx  (gnt_idx)

@@ -42,6 +42,7 @@ class Bench:
         self.count = self.num_cells
         self.free_now = ALL_BANKS
         self.cycle = 0
+        self.promise = 0
 
     async def reset(self, budget, watch=None):
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
@@ -77,10 +78,11 @@ class Bench:
             word |= lane_word << (lane * FREE_W)
         return word
 
-    async def step(self, bank_free=ALL_BANKS, frees=(), want=2):
+    async def step(self, bank_free=ALL_BANKS, frees=(), want=2, promised=False):
         """One cycle: present frees, announce the next cycle's free banks, take up to `want` cells.
 
-        The free banks of this cycle are the ones announced in the step before.
+        The free banks of this cycle are the ones announced in the step before. With `promised`
+        a lane is taken only when it was promised in the cycle before, as tn_arb grants.
         """
         dut = self.dut
         for cell in frees:
@@ -110,11 +112,19 @@ class Bench:
             assert bank_of(cells[0]) != bank_of(cells[1]), "two cells from one bank"
         if eligible_banks == 1:
             assert not oks[1]
+        for lane in range(2):
+            if self.promise >> lane & 1:
+                assert oks[lane], f"cycle {self.cycle}: lane {lane} promised but not offered"
+        sure = int(dut.o_alloc_sure.value)
+        assert sure in (0, 1, 3), f"promise {sure:#b}"
+        legal = bin(ALL_BANKS & ~self.free_now).count("1") <= 2
+        lanes = self.promise if promised else 3
+        self.promise = sure if legal else 0
 
         take = 0
         taken = []
         for lane in range(2):
-            if oks[lane] and lane < want:
+            if oks[lane] and lane < want and lanes >> lane & 1:
                 take |= 1 << lane
                 taken.append(cells[lane])
         dut.i_alloc_take.value = take
@@ -212,6 +222,40 @@ async def random_traffic(dut):
     seen = await bench.allocate_all()
     assert seen == set(range(bench.num_cells))
     await bench.free_all()
+
+
+
+@cocotb.test()
+async def promised_takes(dut):
+    """Takes only on promised lanes with up to two busy banks, down to an empty pool and back."""
+    bench = Bench(dut)
+    await bench.reset(4 * bench.num_cells + 8000)
+    both = above = 0
+    for phase in ("drain", "refill"):
+        for _ in range(bench.num_cells + 2000):
+            busy = random.sample(range(NUM_BANKS), random.choice([0, 1, 2, 2]))
+            bank_free = ALL_BANKS & ~sum(1 << b for b in busy)
+            frees = []
+            if bench.out and random.random() < (0.3 if phase == "drain" else 0.95):
+                frees = random.sample(sorted(bench.out), min(len(bench.out), random.choice([1, 2])))
+            if bench.count > bench.num_cells // 4 and phase == "drain":
+                above += 1
+                both += bench.promise == 3
+            await bench.step(bank_free=bank_free, frees=frees,
+                             want=2 if phase == "drain" else 0, promised=True)
+            if phase == "refill" and not bench.out:
+                break
+        if phase == "drain":
+            dut._log.info("drain: both lanes promised in %d of %d cycles above a quarter free, "
+                          "%d cells never promised at the end", both, above, bench.count)
+            assert both >= 0.95 * above, "two cells per cycle not promised with a full pool"
+            assert bench.count <= NUM_BANKS + 16, f"{bench.count} free cells left unpromised"
+    left = bench.count
+    await bench.free_all()
+    seen = await bench.allocate_all()
+    assert seen == set(range(bench.num_cells))
+    await bench.free_all()
+    assert left == bench.num_cells
 
 
 @cocotb.test()

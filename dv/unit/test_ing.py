@@ -78,6 +78,10 @@ class Bench:
             rng.shuffle(bank)
         self.used = set()
         self.arb_ptr = [0, 0]
+        self.gnt = [0, 0]
+        self.gnt_cells = [0, 0]
+        self.gnt_take = [False, False]
+        self.ready_last = 0
         self.reasons = {}
         self.cycle = 0
         self.pkt_ready = None
@@ -91,7 +95,7 @@ class Bench:
         dut.i_rst_n.value = 0
         dut.i_init_done.value = 0
         for name in ("i_rx_tvalid", "i_rx_tdata", "i_rx_tkeep", "i_rx_tlast", "i_rx_tuser",
-                     "i_meta_valid", "i_meta", "i_gnt", "i_alloc_ok", "i_alloc_cell",
+                     "i_meta_valid", "i_meta", "i_gnt", "i_alloc_cell",
                      "i_pkt_ready", "i_doom"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.i_clk, 4)
@@ -163,27 +167,30 @@ class Bench:
         dut.i_meta_valid.value = mvalid
         dut.i_meta.value = meta
 
-    def alloc_offer(self):
-        """Two cells in distinct banks, the second only with the first."""
-        banks = [b for b in range(NUM_BANKS) if self.free[b]]
-        self.rng.shuffle(banks)
-        offer = []
-        for bank in banks[:2]:
-            if self.rng.random() < 0.85:
-                offer.append(self.free[bank][-1])
-        return offer
+    def promise(self):
+        """Lanes the free lists promise, the second only with the first, each from its own bank."""
+        banks = sum(1 for b in range(NUM_BANKS) if self.free[b])
+        sure = [banks >= 1 and self.rng.random() < 0.9, banks >= 2 and self.rng.random() < 0.85]
+        sure[1] = sure[1] and sure[0]
+        return sure
 
-    def arbitrate(self, req):
+    def arbitrate(self, req, cell, last, sure, ready):
+        """Registered arbiter: qualified requests, the ports granted last cycle sit out."""
+        held = self.gnt[0] | self.gnt[1]
         gnt = [0, 0]
         taken = 0
         for col in range(2):
             for step in range(self.num_ports):
                 port = (self.arb_ptr[col] + step) % self.num_ports
-                if req[col] >> port & 1 and not taken >> port & 1:
-                    gnt[col] = 1 << port
-                    taken |= 1 << port
-                    self.arb_ptr[col] = (port + 1) % self.num_ports
-                    break
+                bit = 1 << port
+                if not req & bit or held & bit or taken & bit:
+                    continue
+                if (cell & bit and not sure[col]) or (last & bit and not ready):
+                    continue
+                gnt[col] = bit
+                taken |= bit
+                self.arb_ptr[col] = (port + 1) % self.num_ports
+                break
         return gnt
 
     def collect(self):
@@ -212,6 +219,7 @@ class Bench:
             fields = unpack(field(pkt, lane * PKT_W, PKT_W),
                             [1, PORT_W, META_W, CELL_W, CELL_W, 14, 7, 4])
             if fields[0]:
+                assert self.ready_last, "descriptor after a cycle with the handshake low"
                 self.check_packet(*fields[1:])
 
     def check_packet(self, port, meta, head, tail, length, cells, reason):
@@ -244,13 +252,7 @@ class Bench:
         self.cycle += 1
         self.collect()
         self.drive_streams()
-        offer = self.alloc_offer()
-        ok = (1 << len(offer)) - 1
-        cells = sum(c << (CELL_W * i) for i, c in enumerate(offer))
-        dut.i_alloc_ok.value = ok
-        dut.i_alloc_cell.value = cells
         ready = self.rng.random() < 0.8 if self.pkt_ready is None else self.pkt_ready
-        dut.i_pkt_ready.value = int(ready)
         if self.rng.random() < 0.05:
             port = self.rng.randrange(self.num_ports)
             self.flaky_doom[port] = not self.flaky_doom[port]
@@ -259,20 +261,37 @@ class Bench:
             bits = (1 << self.doomed_pg) | (int(self.flaky_doom[port]) << self.flaky_pg)
             doom |= bits << (port * self.num_classes)
         dut.i_doom.value = doom | self.extra_doom
-        dut.i_gnt.value = 0
+
+        # grants and cells of the decision made in the cycle before
+        dut.i_gnt.value = self.gnt[0] | (self.gnt[1] << self.num_ports)
+        dut.i_alloc_cell.value = self.gnt_cells[0] | (self.gnt_cells[1] << CELL_W)
         await Timer(1, unit="ps")
-        req_word = value(dut.o_arb_req)
-        req = [field(req_word, 0, self.num_ports),
-               field(req_word, self.num_ports, self.num_ports)]
-        gnt = self.arbitrate(req)
-        dut.i_gnt.value = gnt[0] | (gnt[1] << self.num_ports)
-        await Timer(1, unit="ps")
-        take = value(dut.o_alloc_take)
+        gnt_cell = value(dut.o_gnt_cell)
         for col in range(2):
-            if take >> col & 1:
-                assert ok >> col & 1, "cell taken from a column without a cell"
-                bank = offer[col] % NUM_BANKS
-                self.free[bank].pop()
+            if self.gnt[col]:
+                assert bool(self.gnt[col] & gnt_cell) == self.gnt_take[col], \
+                    f"column {col}: write flag differs from the granted request"
+
+        # this cycle's decision from the registered requests
+        req_word = value(dut.o_arb_req)
+        req = field(req_word, 0, self.num_ports)
+        assert field(req_word, self.num_ports, self.num_ports) == req
+        cell = value(dut.o_arb_cell)
+        last = value(dut.o_arb_last)
+        sure = self.promise()
+        gnt = self.arbitrate(req, cell, last, sure, ready)
+        used_banks = set()
+        cells = [0, 0]
+        for col in range(2):
+            if gnt[col] & cell:
+                bank = next(b for b in sorted(range(NUM_BANKS), key=lambda b: self.rng.random())
+                            if self.free[b] and b not in used_banks)
+                used_banks.add(bank)
+                cells[col] = self.free[bank].pop()
+        self.gnt, self.gnt_cells = gnt, cells
+        self.gnt_take = [bool(gnt[col] & cell) for col in range(2)]
+        self.ready_last = int(ready)
+        dut.i_pkt_ready.value = int(ready)
 
     def busy(self):
         return any(self.beats) or any(self.queue)
