@@ -25,31 +25,57 @@ The queue of egress port ``p`` and class ``c`` is ``qid = p * NUM_CLASSES + c``.
 Cell write path
 ---------------
 
-Writes are decided in one cycle, called *s* below.
+A write is granted in cycle *s-1* and carried out in cycle *s*, the cycle in
+which the grant is seen at the output of tn_arb. Every signal that crosses a
+unit boundary on the way is registered, so no combinational path runs through
+more than one boundary.
 
-1. In cycle *s*, tn_fl presents ``o_alloc_ok[1:0]`` and ``o_alloc_cell[1:0]``.
-   Both are formed from tn_fl's own flops only, the banks having been picked
-   in *s-1* from ``i_bank_free_next``, and never depend on ``i_alloc_take``.
-   When both bits are set the two cells lie in distinct banks, each marked
-   free in ``i_bank_free``. ``o_alloc_ok[1]`` is never set without
-   ``o_alloc_ok[0]``.
-2. tn_ing presents ``o_arb_req[g][p]``, the request of port ``p`` for grant
-   column ``g``. A port whose next request needs a cell requests column ``g``
-   only while ``i_alloc_ok[g]`` is set. A request that ends a packet (its last
-   cell, or an end-of-packet marker without a cell) is raised only while
-   ``i_pkt_ready`` is set.
-3. tn_arb grants at most one port per column and at most one column per port
-   (``o_gnt``, one-hot per column), combinationally.
-4. tn_ing raises ``o_alloc_take[g]`` for each granted column whose request
-   writes a cell. tn_fl pops ``o_alloc_cell[g]`` at the end of *s*.
+1. In cycle *s-1*, tn_fl presents ``o_alloc_sure[1:0]`` (registered). A set
+   ``o_alloc_sure[g]`` promises ``o_alloc_ok[g]`` in *s*, whatever is taken in
+   *s-1*, provided that ``i_bank_free_next`` of *s-1* has at most two bits
+   clear. ``o_alloc_sure[1]`` is never set without ``o_alloc_sure[0]``.
+2. In cycle *s-1*, tn_ing presents for each port ``p`` (registered)
+   ``o_arb_req[g][p]``, the same request on both columns, ``o_arb_cell[p]``,
+   set when the request writes a cell, and ``o_arb_last[p]``, set when it ends
+   a packet (its last cell, or an end-of-packet marker without a cell). The
+   request was decided in *s-2* for the port's head cell as it stands after
+   that cycle's pop and push, with the ``i_doom`` of *s-2*.
+3. In cycle *s-1*, tn_arb drops from column ``g`` every request that writes a
+   cell while ``i_cell_ok[g]`` (``o_alloc_sure[g]``) is low, every request that
+   ends a packet while ``i_last_ok`` (``o_pkt_ready`` of tn_adm) is low, and
+   the request of every port granted in *s-2*, whose request register still
+   shows the cell being popped. It grants at most one port per column and at
+   most one column per port, and registers the grants.
+4. In cycle *s*, tn_arb presents ``o_gnt`` (one-hot per column, registered)
+   and tn_ing presents ``o_gnt_cell[p]``, the value of ``o_arb_cell[p]`` in
+   *s-1* (registered). tn_top raises ``i_alloc_take[g]`` of tn_fl when the
+   port granted on column ``g`` has ``o_gnt_cell`` set. tn_fl presents
+   ``o_alloc_ok[1:0]`` and ``o_alloc_cell[1:0]`` from its own flops, the banks
+   having been picked in *s-1* from ``i_bank_free_next``. When both bits are
+   set the two cells lie in distinct banks, each marked free in
+   ``i_bank_free``. tn_fl pops ``o_alloc_cell[g]`` at the end of *s*, and the
+   granted port pops its cell and takes the address of its column.
 5. In *s+1* tn_ing presents the write lane ``o_wr[g]`` with ``o_wr_data[g]``
    (registered), holding the address taken in *s* and, unless the cell is the
    first of its packet, ``link_prev``, the address of the packet's previous
    cell. In the same cycle it presents ``o_charge[g]`` for every written cell
-   and ``o_pkt[g]`` for every packet that ended in *s*. Lane 0 comes before
-   lane 1 in admission order.
+   and ``o_pkt[g]`` for every packet that ended in *s*, when ``i_pkt_ready``
+   was set in *s*. Lane 0 comes before lane 1 in admission order.
 6. tn_buf registers the lane and writes the data bank and, when
    ``link_valid`` is set, ``link[link_prev] = addr`` in cycle *s+2*.
+
+A packet end is granted in *s-1* only with ``o_pkt_ready`` set, but
+``o_pkt_ready`` may fall in *s*. The descriptor then waits in its lane
+register of tn_ing and is presented in the cycle after the first cycle with
+``o_pkt_ready`` set. The next packet end can only be granted in such a cycle,
+so it is popped in the cycle in which the held descriptor leaves, and the
+register is free for it.
+
+A port is granted at most every other cycle, which is far above the one cell
+per 16 cycles that a port can fill. Because a head's request is decided a
+cycle ahead, a doom seen in *s-1* can change the request while the old one is
+being granted. The grant is then carried out with the flags it was given, and
+the new doom takes effect from the next cell.
 
 ``o_wr_bank_free`` of tn_buf is registered, and ``o_wr_bank_free_next``
 (combinational) is the value it takes in the next cycle. A bank shown free

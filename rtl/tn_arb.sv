@@ -9,8 +9,8 @@ module tn_arb #(
     input  logic [NUM_GNT-1:0][NUM_REQ-1:0] i_req,
     input  logic [NUM_REQ-1:0]              i_req_cell = '0,
     input  logic [NUM_REQ-1:0]              i_req_last = '0,
-    input  logic [NUM_GNT-1:0]              i_cell_ok  = '1,
-    input  logic                            i_last_ok  = 1'b1,
+    input  logic [NUM_GNT-1:0]              i_cell_ok = '1,
+    input  logic                            i_last_ok = 1'b1,
     output logic [NUM_GNT-1:0][NUM_REQ-1:0] o_gnt,
     output logic [NUM_GNT-1:0]              o_gnt_valid,
     output logic [NUM_GNT-1:0][  IDX_W-1:0] o_gnt_idx

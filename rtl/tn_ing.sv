@@ -86,17 +86,17 @@ module tn_ing
 
   // grant muxes, and-or over the one-hot grant of each column
   always_comb begin
-    wr_nxt       = '0;
-    wr_data_nxt  = '0;
-    charge_nxt   = '0;
-    pkt_nxt      = '0;
+    wr_nxt      = '0;
+    wr_data_nxt = '0;
+    charge_nxt  = '0;
+    pkt_nxt     = '0;
     for (int g = 0; g < 2; g++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_gnt[g][p]) begin
-          wr_nxt[g]       = wr_nxt[g] | port_wr[p];
-          wr_data_nxt[g]  = wr_data_nxt[g] | port_wr_data[p];
-          charge_nxt[g]   = charge_nxt[g] | port_charge[p];
-          pkt_nxt[g]      = pkt_nxt[g] | port_pkt[p];
+          wr_nxt[g]      = wr_nxt[g] | port_wr[p];
+          wr_data_nxt[g] = wr_data_nxt[g] | port_wr_data[p];
+          charge_nxt[g]  = charge_nxt[g] | port_charge[p];
+          pkt_nxt[g]     = pkt_nxt[g] | port_pkt[p];
         end
       end
     end

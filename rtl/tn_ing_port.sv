@@ -235,9 +235,9 @@ module tn_ing_port
   assign pop        = granted || skip_r;
 
   always_comb begin
-    next_valid = count_nxt != '0;
-    next_head  = (push && count_r == SLOT_IDX_W'(pop)) ? push_info : slot_info_r[rd_ptr_nxt];
-    doom_kept  = doom_r && !(pop && head.last);
+    next_valid  = count_nxt != '0;
+    next_head   = (push && count_r == SLOT_IDX_W'(pop)) ? push_info : slot_info_r[rd_ptr_nxt];
+    doom_kept   = doom_r && !(pop && head.last);
 
     next_doomed = next_valid && doom_kept && doom_id_r == next_head.id;
     // an oversize marker keeps its reason, which was known before any later doom

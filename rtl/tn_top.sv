@@ -488,8 +488,7 @@ module tn_top
   );
 
   // at most two banks read per cycle, which the promises of tn_fl rely on
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(~wr_bank_free_next) <= 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(~wr_bank_free_next) <= 2);
 
   // write grants agree with their summaries
   for (genvar g = 0; g < 2; g++) begin : g_gnt_check

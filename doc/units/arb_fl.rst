@@ -25,6 +25,20 @@ The priority register ``first_r`` is reset to row 0. In a cycle with at
 least one grant it moves to the row after the last granted row in priority
 order. In a cycle without a grant it holds.
 
+Two instances are used. tn_sch takes the grants combinationally
+(``GNT_REG`` = 0) and leaves the qualifying inputs at their defaults. The
+cell write path in tn_top sets ``GNT_REG`` = 1, so the grant outputs are
+registered and every input comes from a flop of another unit. In front of
+the board, column ``g`` drops the request of row ``r`` in these cases:
+
+* ``i_req_cell[r]`` is set and ``i_cell_ok[g]`` is low;
+* ``i_req_last[r]`` is set and ``i_last_ok`` is low;
+* with registered grants, row ``r`` was granted in the cycle before, because
+  its request register still shows the cell that the grant is popping.
+
+The decision rules and the grant bound below apply to the requests left
+after this step.
+
 .. list-table:: tn_arb parameters
    :header-rows: 1
 
@@ -37,6 +51,10 @@ order. In a cycle without a grant it holds.
    * - ``NUM_GNT``
      - 2
      - grant columns
+   * - ``GNT_REG``
+     - 0
+     - register the grant outputs and leave out the rows granted in the cycle
+       before
 
 Decision rules
 ~~~~~~~~~~~~~~
@@ -49,7 +67,9 @@ module and by the testbench:
 * a column that grants nothing leaves no requester of that column that was
   not granted a column to its left (work conservation);
 * ``o_gnt_valid[g]`` is set exactly when column ``g`` grants, and
-  ``o_gnt_idx[g]`` is the granted row.
+  ``o_gnt_idx[g]`` is the granted row;
+* a granted request that writes a cell or ends a packet was allowed by
+  ``i_cell_ok`` or ``i_last_ok``.
 
 Grant bound
 ~~~~~~~~~~~
@@ -143,16 +163,33 @@ per-bank counts, with ties going to the lower bank. With no eligible bank
 ``o_alloc_ok`` is zero, and with one eligible bank only lane 0 is offered.
 ``i_alloc_take[g]`` pops the bank offered on lane ``g``.
 
+Allocations are also promised a cycle ahead on ``o_alloc_sure``, for
+tn_arb, which grants a take in one cycle that pops in the next. Each bank
+reports whether its cache will hold at least two rows in the next cycle,
+counting the word fetched into it then and this cycle's pop. Such a bank
+keeps a head even when it is popped in the next cycle, so it is eligible for
+the pick of that cycle unless it is read. ``i_bank_free_next`` has at most
+two bits clear, because tn_buf grants two reads per cycle. Three such banks
+therefore promise lane 0 (``o_alloc_sure[0]``) and four promise both lanes.
+The promise is registered. It does not depend on the takes of the cycle in
+which it is presented, so it holds whatever the arbiter grants then.
+
+The promise leaves cells unused when fewer than three banks hold two rows
+each. They are offered again once frees bring a third bank to two rows.
+``test_fl.py`` (``promised_takes``) drains the pool with promised takes only
+and finds 9 cells never promised at 4,096 cells and 10 at 32 cells. With
+more than a quarter of the cells free, both lanes were promised in 1,975 of
+the drain's cycles above that level at 4,096 cells.
+
 ``i_bank_free_next`` comes from ``tn_buf`` (``o_wr_bank_free_next``) and is
 the set of banks that no read uses in the next cycle, which ``tn_buf``
 registers as ``o_wr_bank_free``. ``tn_fl`` uses ``i_bank_free`` only in an
 assertion that every offered cell lies in a free bank, which checks this
 relation in every test that contains both units.
 
-The pick register removes the bank choice from the path that runs from the
-offer through the request of ``tn_ing``, the grant of ``tn_arb`` and back to
-the pop. It starts a new path from the read grant of ``tn_buf`` through the
-bank choice into ``offer_r``. Neither path has been timed after the change.
+The pick register removes the bank choice from the path from the grant to
+the pop. It starts a path from the read grant of ``tn_buf`` through the bank
+choice into ``offer_r``.
 
 ``o_free_count`` is registered. It is reset to ``NUM_CELLS`` and follows
 every kept free and every take of an offered cell, one cycle later.
@@ -189,12 +226,18 @@ Verification
 The cocotb testbenches run each unit against a Python model.
 ``test_arb.py`` compares every grant with a model of the board and checks
 the decision rules and the grant bound under random, full-load and
-adversarial requests at 16 by 2, 4 by 2 and 7 by 3.
+adversarial requests at 16 by 2, 4 by 2 and 7 by 3, with registered grants,
+random qualifying inputs and a check that no row is granted in two
+consecutive cycles. ``test_arb_comb`` runs the same testcases at 16 by 2
+with combinational grants, as tn_sch uses them.
 ``test_fl.py`` runs at full rate at 32, 64, 4,096 and 32,768 cells. It checks
 the init time, that no cell is offered twice, that every cell comes back,
 the exact free count, one allocation per cycle with a single free bank,
 two frees per cycle into one bank, reuse of freed cells in nearly
 empty lists, and that the ownership checker counts an injected double free.
+In every cycle after a promise on ``o_alloc_sure`` with at most two busy
+banks, it checks that the promised lanes are offered, and
+``promised_takes`` takes only promised lanes.
 It checks ``o_error`` in every cycle. The test ``free_into_full_bank`` frees
 a cell into a full bank and frees one allocated cell on both lanes, and
 expects one error pulse in the cycle after each, an unchanged free count,
@@ -210,16 +253,18 @@ the default depth for tn_arb and a depth of 2 with bitwuzla for tn_fl.
      - Size
      - Property
    * - ``tn_arb_n4.sby``
-     - 4 requesters, 2 columns
+     - 4 requesters, 2 columns, registered grants
      - grant bound and decision rules
    * - ``tn_arb_n16.sby``
-     - 16 requesters, 2 columns
+     - 16 requesters, 2 columns, registered grants
      - grant bound and decision rules
    * - ``tn_fl.sby``
      - 64 cells
-     - no cell is allocated twice before it is freed
+     - no cell is allocated twice before it is freed, and a promised lane is
+       offered in the next cycle
 
-The free-list proof watches one symbolic cell (``i_watch``). The
+The arbiter proofs leave every request and qualifying input free. The
+free-list proof watches one symbolic cell (``i_watch``). The
 environment takes only offered cells, frees the watched cell only while it
 is allocated, frees no more cells to a bank than it has taken from it, and
 presents as ``i_bank_free`` the value of ``i_bank_free_next`` from the cycle
@@ -230,7 +275,10 @@ asserts that these copies plus the allocated flag always number exactly
 one. Because the pick is registered, the induction also needs two facts
 that the wrapper asserts: the bank order ``before_r`` is a strict total
 order, and every bank in ``offer_r`` was set in ``i_bank_free_next`` in the
-cycle before. The same wrapper is the toplevel of ``test_fl.py``, so its
+cycle before. The promise is asserted in ``tn_fl`` for the cycles after
+``i_bank_free_next`` had at most two bits clear, together with the invariant
+that a promise stands on three (or four) banks whose cache and fetched word
+hold two rows. The same wrapper is the toplevel of ``test_fl.py``, so its
 assertion also runs in Verilator. ``tn_fl_bank`` adds, under ``FORMAL``
 only, that its full flags agree with its count. Simulation leaves this out,
 because a top-level test writes ``full_r`` to raise ``ERR_FL``.

@@ -20,16 +20,27 @@ packet lands at bits ``[8*(i mod 128) +: 8]`` of its cell. Bytes of the last
 beat that ``tkeep`` does not cover are written as zero. The byte count takes
 ``tkeep`` of the last beat as a run from byte 0.
 
-The oldest complete cell of a port requests a grant column. A request that
-needs a cell is raised on column *g* only while ``i_alloc_ok[g]`` is set, and
-a request that ends a packet only while ``i_pkt_ready`` is set. A marker
-request writes no cell and may take either column. The granted port pops its
-cell in the grant cycle *s*, takes the address of its column and remembers it
-as the previous cell of the packet.
+The oldest complete cell of a port requests a write. The request is held in
+flops (``o_arb_req``, ``o_arb_cell``, ``o_arb_last``) and decided in the
+cycle before it is presented, for the head cell that remains after that
+cycle's pop and push. A cell that completes in one cycle therefore requests
+in the next, as does the cell behind a popped one. tn_arb qualifies the
+request per column with the free lists' promise and the packet handshake,
+so a marker request, which writes no cell, may take either column, and a
+request that ends a packet waits for ``o_pkt_ready``.
+
+A grant seen in cycle *s* pops the head and is carried out with the flags
+the request had when it was granted, held in ``gnt_cell_r`` and
+``gnt_doomed_r``. A doomed head that does not end its packet is skipped
+without a grant, from a registered skip decision. The granted port takes the
+address of its column from ``i_alloc_cell`` and remembers it as the previous
+cell of the packet.
 
 The grant mux is an AND-OR over the one-hot grant of each column, placed in
 cycle *s* and followed by the lane registers. Every lane output in *s+1* is a
-flop output.
+flop output. An end-of-packet descriptor waits in its lane register while
+``o_pkt_ready`` was low in the cycle before, because the handshake may fall
+between the grant and the pop.
 
 Drops found while a packet arrives
 ----------------------------------
