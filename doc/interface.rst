@@ -583,12 +583,15 @@ the doom condition:
 The condition is checked for each cell of the packet before the cell is
 written, at or after the acceptance of the cell's last beat. The check sees
 every charge and free made at least 8 cycles before it. A cell is charged no
-later than 4 cycles after its write is granted. The write arbiter grants two
-cells per cycle in rotating priority over the ports, so the cell at the head
-of a port's slots is granted within 8 cycles. A port holds at most two
-complete cells, so a cell is granted at most 16 cycles after its last beat is
-accepted. The check therefore always sees the cells completed at least 28
-cycles earlier, and a change inside that window may or may not be seen.
+later than 5 cycles after its write is granted, because the grant is
+registered before the cell is taken. The write arbiter grants two cells per
+cycle in rotating priority over the ports, so the cell at the head of a
+port's slots is granted within 8 cycles of its first request. A port holds
+at most two complete cells, and the cell behind a granted one requests two
+cycles after that grant, so a cell is granted at most 17 cycles after its
+last beat is accepted. The check therefore always sees the cells completed
+at least 30 cycles earlier, and a change inside that window may or may not be
+seen.
 Once a packet is doomed, it writes no further cell, and its remaining beats
 are accepted and discarded at the port's rate up to ``i_rx_tlast``. A doomed packet is dropped at its decision as
 ``DROP_INGRESS`` in a lossy group or ``DROP_HEADROOM`` in a lossless group,
@@ -626,11 +629,14 @@ a lossless group whose minimum is full enters XOFF when the shared pool is
 used up.
 
 ``o_xoff`` changes at most 8 cycles after the counter update that crosses the
-threshold. The counter update happens no later than 20 cycles after the last
+threshold. The counter update happens no later than 22 cycles after the last
 beat of the cell is accepted (see `Doom`_), so seen from the ports ``o_xoff``
-rises at most 28 cycles after the beat that completes the crossing cell is
+rises at most 30 cycles after the beat that completes the crossing cell is
 accepted. The grant wait is only that long when every port completes cells
-at once. With the write arbiter idle, ``o_xoff`` rises within 12 cycles.
+at once. With the write arbiter idle, ``o_xoff`` rises within 13 cycles.
+Each bound is two cycles longer than a combinational write grant would give,
+one cycle for the registered grant and one for the cycle in which a port sits
+out after a grant.
 
 Decision
 ~~~~~~~~
