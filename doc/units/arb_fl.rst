@@ -177,9 +177,10 @@ which it is presented, so it holds whatever the arbiter grants then.
 The promise leaves cells unused when fewer than three banks hold two rows
 each. They are offered again once frees bring a third bank to two rows.
 ``test_fl.py`` (``promised_takes``) drains the pool with promised takes only
-and finds 9 cells never promised at 4,096 cells and 10 at 32 cells. With
-more than a quarter of the cells free, both lanes were promised in 1,975 of
-the drain's cycles above that level at 4,096 cells.
+and leaves 10 cells never promised at 32 cells, 9 at 4,096 and 12 at 32,768.
+While more than a quarter of the cells (and at least 64) were free, both
+lanes were promised in every cycle but one (1,975 of 1,976 cycles at 4,096
+cells, 15,814 of 15,815 at 32,768).
 
 ``i_bank_free_next`` comes from ``tn_buf`` (``o_wr_bank_free_next``) and is
 the set of banks that no read uses in the next cycle, which ``tn_buf``

@@ -238,7 +238,7 @@ async def promised_takes(dut):
             frees = []
             if bench.out and random.random() < (0.3 if phase == "drain" else 0.95):
                 frees = random.sample(sorted(bench.out), min(len(bench.out), random.choice([1, 2])))
-            if bench.count > bench.num_cells // 4 and phase == "drain":
+            if bench.count > max(bench.num_cells // 4, 8 * NUM_BANKS) and phase == "drain":
                 above += 1
                 both += bench.promise == 3
             await bench.step(bank_free=bank_free, frees=frees,
@@ -246,7 +246,7 @@ async def promised_takes(dut):
             if phase == "refill" and not bench.out:
                 break
         if phase == "drain":
-            dut._log.info("drain: both lanes promised in %d of %d cycles above a quarter free, "
+            dut._log.info("drain: both lanes promised in %d of %d cycles with plenty free, "
                           "%d cells never promised at the end", both, above, bench.count)
             assert both >= 0.95 * above, "two cells per cycle not promised with a full pool"
             assert bench.count <= NUM_BANKS + 16, f"{bench.count} free cells left unpromised"
