@@ -126,6 +126,12 @@ descriptor, with its queue, a fixed number of cycles later, in dequeue
 order. ``o_port_empty[p]`` is registered and set when every queue of port
 ``p`` is empty and no enqueue for it is held inside tn_qm.
 
+After a dequeue, ``o_q_ready[q]`` stays low until the next head of the
+queue has been read from the descriptor pool, which takes seven cycles. One
+queue can therefore be dequeued at most once every seven cycles. The
+requirement is at least once every eight cycles, which carries 64-byte
+packets of one queue at the bus rate.
+
 Scheduling
 ----------
 

@@ -92,8 +92,11 @@ module tn_qm
   logic                                       bank_room_nxt;
 
   // head refetch
-  logic     [ NUM_BANKS-1:0]                  issue;
-  logic     [ NUM_BANKS-1:0][        Q_W-1:0] issue_queue;
+  logic     [NUM_QUEUES-1:0]                  picked;
+  logic     [ NUM_BANKS-1:0]                  pick_valid_r;
+  logic     [ NUM_BANKS-1:0]                  pick_valid_nxt;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_queue_r;
+  logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_queue_nxt;
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_ptr_r;
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_ptr_nxt;
   logic     [ NUM_BANKS-1:0]                  read_valid_r;
@@ -133,6 +136,14 @@ module tn_qm
   logic     [ NUM_PORTS-1:0]                  port_empty_nxt;
   tn_enq_t  [           1:0]                  deq_desc_r;
   tn_enq_t  [           1:0]                  deq_desc_nxt;
+
+  // lowest set bit, from a log-depth prefix or
+  function automatic logic [NUM_QUEUES-1:0] first_set(input logic [NUM_QUEUES-1:0] bits);
+    logic [NUM_QUEUES-1:0] below;
+    below = bits << 1;
+    for (int s = 1; s < NUM_QUEUES; s = s * 2) below = below | (below << s);
+    return bits & ~below;
+  endfunction
 
   // input queue absorbs the skid after o_enq_ready drops
   always_comb begin
@@ -251,24 +262,31 @@ module tn_qm
 
   // refetch picks, one per bank, rotating over the queues
   always_comb begin
+    logic [NUM_QUEUES-1:0] want;
+    logic [NUM_QUEUES-1:0] ahead;
+    logic [NUM_QUEUES-1:0] pick;
+    picked = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      issue[b] = 1'b0;
-      issue_queue[b] = '0;
-      for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
-        if (fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b))) begin
-          issue[b] = 1'b1;
-          issue_queue[b] = Q_W'(q);
-        end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        want[q]  = fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b));
+        ahead[q] = want[q] && (Q_W'(q) >= pick_ptr_r[b]);
       end
-      for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
-        if (fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b))
-            && (Q_W'(q) >= pick_ptr_r[b])) begin
-          issue_queue[b] = Q_W'(q);
-        end
+      pick = (ahead != '0) ? first_set(ahead) : first_set(want);
+      picked = picked | pick;
+      pick_valid_nxt[b] = (want != '0);
+      pick_queue_nxt[b] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (pick[q]) pick_queue_nxt[b] = pick_queue_nxt[b] | Q_W'(q);
       end
-      bank_re[b] = issue[b];
-      bank_raddr[b] = head_r[issue_queue[b]][SLOT_W-1:BANK_W];
-      pick_ptr_nxt[b] = issue[b] ? issue_queue[b] + Q_W'(1) : pick_ptr_r[b];
+      pick_ptr_nxt[b] = pick_valid_nxt[b] ? pick_queue_nxt[b] + Q_W'(1) : pick_ptr_r[b];
+    end
+  end
+
+  // head reads, one stage after the pick
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_re[b] = pick_valid_r[b];
+      bank_raddr[b] = head_r[pick_queue_r[b]][SLOT_W-1:BANK_W];
     end
   end
 
@@ -328,8 +346,8 @@ module tn_qm
       lag = bank_write_seq[head_r[q][BANK_W-1:0]] - wait_seq_r[q];
       if (fetch_r[q] && !written_r[q] && !lag[SEQ_W-1]) written_nxt[q] = 1'b1;
 
+      if (picked[q]) fetch_nxt[q] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (issue[b] && (issue_queue[b] == Q_W'(q))) fetch_nxt[q] = 1'b0;
         if (return_valid_r[b] && (return_queue_r[b] == Q_W'(q))) begin
           cached_nxt[q] = 1'b1;
           cache_desc_nxt[q] = return_entry_r[b].desc;
@@ -392,7 +410,8 @@ module tn_qm
     cache_desc_r   <= cache_desc_nxt;
     cache_next_r   <= cache_next_nxt;
     wait_seq_r     <= wait_seq_nxt;
-    read_queue_r   <= issue_queue;
+    pick_queue_r   <= pick_queue_nxt;
+    read_queue_r   <= pick_queue_r;
     ram_queue_r    <= read_queue_r;
     return_queue_r <= ram_queue_r;
     return_entry_r <= bank_rdata;
@@ -405,6 +424,7 @@ module tn_qm
       append_valid_r <= '0;
       write_valid_r  <= '0;
       pick_ptr_r     <= '0;
+      pick_valid_r   <= '0;
       read_valid_r   <= '0;
       ram_valid_r    <= '0;
       return_valid_r <= '0;
@@ -427,7 +447,8 @@ module tn_qm
       append_valid_r <= append_valid_nxt;
       write_valid_r  <= write_valid_nxt;
       pick_ptr_r     <= pick_ptr_nxt;
-      read_valid_r   <= issue;
+      pick_valid_r   <= pick_valid_nxt;
+      read_valid_r   <= pick_valid_r;
       ram_valid_r    <= read_valid_r;
       return_valid_r <= ram_valid_r;
       cached_r       <= cached_nxt;

@@ -85,11 +85,18 @@ bank is read before any of them is read a second time.
 
 A head read must not pass the pool write of the same entry, which may still
 wait in a bank write queue. Each bank counts the writes pushed and the writes
-done. The dequeue records the push count of the new head's bank, and the read
-is issued only when the done count has reached it. Each bank issues one read
-per cycle, with rotating priority over the waiting queues. The pool RAMs have
-a read latency of two cycles, because each bank spans 64 macros at full size
-and its read address is registered inside the RAM wrapper before it reaches
+done. The dequeue records the push count of the new head's bank, and the
+queue asks for a read only when the done count has reached it.
+
+The read takes two stages. In the first, each bank picks one of its waiting
+queues with rotating priority, from the queues' registered fetch and written
+flags and the bank bits of their registered head index, and registers the
+queue number. In the second, the head index of the registered queue is read
+and sent to the bank. The register keeps the pick over all queues and the
+head multiplexer on separate paths, at the cost of one cycle of dequeue
+rate. The pool RAMs have a read
+latency of two cycles, because each bank spans 64 macros at full size and
+its read address is registered inside the RAM wrapper before it reaches
 them. The read data is registered and then loaded into the head cache.
 
 ============================================== ===========================
@@ -97,11 +104,13 @@ path                                           latency
 ============================================== ===========================
 ``i_enq`` to ``o_q_ready``, empty queue, idle  3 cycles
 ``i_deq`` to ``o_deq_desc``                    1 cycle
-``i_deq`` to ``o_q_ready``, head read needed   6 cycles or more
+``i_deq`` to ``o_q_ready``, head read needed   7 cycles or more
 ============================================== ===========================
 
-One queue can therefore be dequeued at most once every six cycles, which is
-well above the packet rate of one port.
+One queue can therefore be dequeued at most once every seven cycles. The
+microarchitecture manual asks for at least once every eight cycles under
+"Queues", which covers 64-byte packets of one queue at the bus rate, and
+``one_queue_rate`` checks it.
 
 Free list
 ~~~~~~~~~
@@ -301,6 +310,12 @@ test                             check
                                  skid of 16 entries on four lanes
 ``sparse_lanes``                 every subset of lanes, copy lanes 2 and 3
                                  alone for 200-cycle spans, order per queue
+``refetch_rotation``             eight queues waiting for head reads from one
+                                 bank are served in rotating order
+``one_queue_rate``               one backlogged queue, dequeued whenever it is
+                                 ready, first from a full backlog and then
+                                 with enqueues arriving, is dequeued at least
+                                 once in every 8 cycles
 ``fifo_random``                  ``tn_qm_fifo`` alone against a deque at 16,
                                  32 and 8 entries with one, four and two
                                  pops, random push masks, full and empty

@@ -184,28 +184,28 @@ module tn_qm_formal
   end
 
   // shadow model of every slot
-  logic [NUM_CELLS-1:0][            1:0]                   owner_r;
-  logic [NUM_CELLS-1:0][            1:0]                   owner_nxt;
-  logic [NUM_CELLS-1:0][        Q_W-1:0]                   queue_r;
-  logic [NUM_CELLS-1:0][        Q_W-1:0]                   queue_nxt;
-  logic [NUM_CELLS-1:0][      LEN_W-1:0]                   place_r;
-  logic [NUM_CELLS-1:0][      LEN_W-1:0]                   place_nxt;
-  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                   link_r;
-  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                   link_nxt;
-  logic [NUM_CELLS-1:0][            1:0]                   write_r;
-  logic [NUM_CELLS-1:0][            1:0]                   write_nxt;
-  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                   seq_r;
-  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                   seq_nxt;
+  logic [NUM_CELLS-1:0][            1:0]                                      owner_r;
+  logic [NUM_CELLS-1:0][            1:0]                                      owner_nxt;
+  logic [NUM_CELLS-1:0][        Q_W-1:0]                                      queue_r;
+  logic [NUM_CELLS-1:0][        Q_W-1:0]                                      queue_nxt;
+  logic [NUM_CELLS-1:0][      LEN_W-1:0]                                      place_r;
+  logic [NUM_CELLS-1:0][      LEN_W-1:0]                                      place_nxt;
+  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                                      link_r;
+  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                                      link_nxt;
+  logic [NUM_CELLS-1:0][            1:0]                                      write_r;
+  logic [NUM_CELLS-1:0][            1:0]                                      write_nxt;
+  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                                      seq_r;
+  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                                      seq_nxt;
 
   // views of the memories and queues inside the unit
-  logic [  STRIPES-1:0][      LINES-1:0][      SLOT_W-1:0] stripe_mem;
-  logic [NUM_BANKS-1:0][  POOL_ROWS-1:0][      SLOT_W-1:0] pool_next;
-  logic [NUM_BANKS-1:0][WRITE_DEPTH-1:0][WRITE_ITEM_W-1:0] pending;
-  logic [ IN_DEPTH-1:0][  IN_ITEM_W-1:0]                   waiting;
-  logic [NUM_BANKS-1:0][      SEQ_W-1:0]                   push_seq;
-  logic [NUM_BANKS-1:0][3:0][WRITE_DEPTH/4-1:0][WRITE_ITEM_W-1:0] bank_ring;
-  logic [NUM_BANKS-1:0][3:0][1:0] bank_ring_rd;
-  logic [NUM_BANKS-1:0][1:0] bank_rd_lane;
+  logic [  STRIPES-1:0][      LINES-1:0][       SLOT_W-1:0]                   stripe_mem;
+  logic [NUM_BANKS-1:0][  POOL_ROWS-1:0][       SLOT_W-1:0]                   pool_next;
+  logic [NUM_BANKS-1:0][WRITE_DEPTH-1:0][ WRITE_ITEM_W-1:0]                   pending;
+  logic [ IN_DEPTH-1:0][  IN_ITEM_W-1:0]                                      waiting;
+  logic [NUM_BANKS-1:0][      SEQ_W-1:0]                                      push_seq;
+  logic [NUM_BANKS-1:0][            3:0][WRITE_DEPTH/4-1:0][WRITE_ITEM_W-1:0] bank_ring;
+  logic [NUM_BANKS-1:0][            3:0][              1:0]                   bank_ring_rd;
+  logic [NUM_BANKS-1:0][            1:0]                                      bank_rd_lane;
   for (genvar s = 0; s < STRIPES; s++) begin : g_stripe_view
     for (genvar r = 0; r < LINES; r++) begin : g_line
       assign stripe_mem[s][r] = u_qm.u_free.g_stripe[s].u_ram.mem[r];
@@ -536,7 +536,9 @@ module tn_qm_formal
         bank   = head[BANK_W-1:0];
         states = 3'(u_qm.cached_r[q]) + 3'(u_qm.fetch_r[q]);
         for (int b = 0; b < NUM_BANKS; b++) begin
+          states = states + 3'(u_qm.pick_valid_r[b] && u_qm.pick_queue_r[b] == Q_W'(q));
           states = states + 3'(u_qm.read_valid_r[b] && u_qm.read_queue_r[b] == Q_W'(q));
+          states = states + 3'(u_qm.ram_valid_r[b] && u_qm.ram_queue_r[b] == Q_W'(q));
           states = states + 3'(u_qm.return_valid_r[b] && u_qm.return_queue_r[b] == Q_W'(q));
         end
         `TN_QM_HOLDS(ok_heads, 4, states == 3'(u_qm.len_r[q] != '0))
@@ -553,10 +555,19 @@ module tn_qm_formal
         end
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
+        if (u_qm.pick_valid_r[b]) begin
+          head = u_qm.head_r[u_qm.pick_queue_r[b]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
+          `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+        end
         if (u_qm.read_valid_r[b]) begin
           head = u_qm.head_r[u_qm.read_queue_r[b]];
           `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+        end
+        if (u_qm.ram_valid_r[b]) begin
+          head = u_qm.head_r[u_qm.ram_queue_r[b]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
           `TN_QM_HOLDS(ok_heads, 4, u_qm.bank_rdata[b][SLOT_W-1:0] == link_r[head])
         end
         if (u_qm.return_valid_r[b]) begin

@@ -17,6 +17,7 @@ QUEUE_W = 7
 ENQ_W = 1 + QUEUE_W + DESC_W
 PKT_SKID = 16
 ENQ_TO_READY = 3
+DEQ_PERIOD = 8
 
 
 def value(handle):
@@ -289,7 +290,8 @@ async def sparse_lanes(dut):
 
 
 QM_TESTS = ["all_lanes_one_queue", "enqueue_and_dequeue_together", "empty_queue_then_dequeue",
-            "pool_full", "random_traffic", "bank_conflicts", "sparse_lanes", "refetch_rotation"]
+            "pool_full", "random_traffic", "bank_conflicts", "sparse_lanes", "refetch_rotation",
+            "one_queue_rate"]
 SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8}
 
@@ -430,4 +432,35 @@ async def refetch_rotation(dut):
     expected = rotating_order(pairs, seen[0])
     dut._log.info("head reads of bank 0 in the order %s", seen)
     assert seen == expected, f"head reads in the order {seen}, expected {expected}"
+    await bench.drain()
+
+
+@cocotb.test()
+async def one_queue_rate(dut):
+    """One backlogged queue, dequeued whenever it shows ready, is dequeued at least once in
+    every DEQ_PERIOD cycles, first from a full backlog and then while enqueues keep arriving."""
+    bench = await start(dut, 20, 12000)
+    qid = random.randrange(bench.num_queues)
+    for _ in range(100):
+        await bench.step([(qid, bench.desc()) for _ in range(4)], lambda ready: [])
+    for _ in range(20):
+        await bench.step([], lambda ready: [])
+
+    times = []
+    for cycle in range(1600):
+        enq = [(qid, bench.desc())] if cycle % 6 == 0 else []
+
+        def pick(ready, cycle=cycle):
+            if qid in ready:
+                times.append(cycle)
+                return [qid]
+            return []
+        await bench.step(enq, pick)
+        assert bench.model[qid], "the queue ran empty, so the rate was not measured"
+    gaps = [later - earlier for earlier, later in zip(times, times[1:])]
+    dut._log.info("%d dequeues of queue %d in 1600 cycles, longest gap %d cycles",
+                  len(times), qid, max(gaps))
+    assert times[0] < DEQ_PERIOD, f"first dequeue in cycle {times[0]}"
+    assert max(gaps) <= DEQ_PERIOD, f"a gap of {max(gaps)} cycles between dequeues"
+    assert len(times) >= 1600 // DEQ_PERIOD
     await bench.drain()
