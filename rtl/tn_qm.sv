@@ -33,6 +33,7 @@ module tn_qm
   localparam int unsigned WRITE_CNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned SEQ_W = 6;
   localparam int unsigned HELD_W = $clog2(IN_DEPTH + 4 + 1);
+  localparam int unsigned READ_LANES = 2;
 
   // bank write queues keep room for the rows already past the pop decision
   localparam int unsigned WRITE_ROOM = WRITE_DEPTH - 12;
@@ -99,13 +100,35 @@ module tn_qm
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_queue_nxt;
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_ptr_r;
   logic     [ NUM_BANKS-1:0][        Q_W-1:0] pick_ptr_nxt;
-  logic     [ NUM_BANKS-1:0]                  read_valid_r;
-  logic     [ NUM_BANKS-1:0][        Q_W-1:0] read_queue_r;
-  logic     [ NUM_BANKS-1:0]                  ram_valid_r;
-  logic     [ NUM_BANKS-1:0][        Q_W-1:0] ram_queue_r;
-  logic     [ NUM_BANKS-1:0]                  return_valid_r;
-  logic     [ NUM_BANKS-1:0][        Q_W-1:0] return_queue_r;
-  entry_t   [ NUM_BANKS-1:0]                  return_entry_r;
+  logic     [ NUM_BANKS-1:0]                  grant;
+  logic     [    BANK_W-1:0]                  grant_ptr_r;
+  logic     [    BANK_W-1:0]                  grant_ptr_nxt;
+  logic     [READ_LANES-1:0]                  lane_valid;
+  logic     [READ_LANES-1:0][     BANK_W-1:0] lane_bank;
+  logic     [READ_LANES-1:0][        Q_W-1:0] lane_queue;
+  logic     [READ_LANES-1:0][ POOL_ROW_W-1:0] lane_row;
+  logic     [READ_LANES-1:0]                  read_valid_r;
+  logic     [READ_LANES-1:0][        Q_W-1:0] read_queue_r;
+  logic     [READ_LANES-1:0][     BANK_W-1:0] read_bank_r;
+  logic     [READ_LANES-1:0]                  ram_valid_r;
+  logic     [READ_LANES-1:0][        Q_W-1:0] ram_queue_r;
+  logic     [READ_LANES-1:0][     BANK_W-1:0] ram_bank_r;
+  logic     [READ_LANES-1:0]                  return_valid_r;
+  logic     [READ_LANES-1:0][        Q_W-1:0] return_queue_r;
+  entry_t   [READ_LANES-1:0]                  return_entry_r;
+  entry_t   [READ_LANES-1:0]                  return_entry_nxt;
+
+  // lane matches, decoded once per lane
+  logic     [           3:0]                  append_first;
+  logic     [           3:0]                  append_last;
+  logic     [           3:0][            2:0] append_run;
+  logic     [           3:0][ NUM_QUEUES-1:0] append_hit;
+  logic     [           3:0][ NUM_QUEUES-1:0] arrive_hit;
+  logic     [           1:0][ NUM_QUEUES-1:0] deq_hit;
+  logic     [READ_LANES-1:0][ NUM_QUEUES-1:0] return_hit;
+  logic     [           1:0][      SEQ_W-1:0] deq_wait_seq;
+  logic     [NUM_QUEUES-1:0][            2:0] enq_count;
+  logic     [NUM_QUEUES-1:0]                  len_zero;
 
   // queue state
   logic     [NUM_QUEUES-1:0][     SLOT_W-1:0] tail_r;
@@ -260,43 +283,119 @@ module tn_qm
     );
   end
 
-  // refetch picks, one per bank, rotating over the queues
+  // lane matches
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      append_first[k] = append_valid_r[k];
+      append_last[k]  = append_valid_r[k];
+      append_run[k]   = 3'(append_valid_r[k]);
+      for (int j = 0; j < 4; j++) begin
+        if (append_valid_r[j] && (append_qid_r[j] == append_qid_r[k])) begin
+          if (j < k) append_first[k] = 1'b0;
+          if (j > k) begin
+            append_last[k] = 1'b0;
+            append_run[k]  = append_run[k] + 3'd1;
+          end
+        end
+      end
+    end
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int k = 0; k < 4; k++) begin
+        append_hit[k][q] = append_valid_r[k] && (append_qid_r[k] == Q_W'(q));
+        arrive_hit[k][q] = i_enq[k].valid && (i_enq[k].qid[Q_W-1:0] == Q_W'(q));
+      end
+      for (int k = 0; k < 2; k++) begin
+        deq_hit[k][q] = i_deq[k].valid && (i_deq[k].qid[Q_W-1:0] == Q_W'(q));
+      end
+      for (int l = 0; l < READ_LANES; l++) begin
+        return_hit[l][q] = return_valid_r[l] && (return_queue_r[l] == Q_W'(q));
+      end
+    end
+
+    // a refetch waits for the push count of the new head's bank, read once per dequeue lane
+    for (int k = 0; k < 2; k++) begin
+      deq_wait_seq[k] = bank_push_seq[cache_next_r[i_deq[k].qid[Q_W-1:0]][BANK_W-1:0]];
+    end
+  end
+
+  // refetch picks, one per bank, rotating over the queues and held until a lane reads them
   always_comb begin
     logic [NUM_QUEUES-1:0] want;
     logic [NUM_QUEUES-1:0] ahead;
     logic [NUM_QUEUES-1:0] pick;
+    logic [       Q_W-1:0] pick_queue;
     picked = '0;
+    pick_valid_nxt = pick_valid_r;
+    pick_queue_nxt = pick_queue_r;
+    pick_ptr_nxt = pick_ptr_r;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         want[q]  = fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b));
         ahead[q] = want[q] && (Q_W'(q) >= pick_ptr_r[b]);
       end
       pick = (ahead != '0) ? first_set(ahead) : first_set(want);
-      picked = picked | pick;
-      pick_valid_nxt[b] = (want != '0);
-      pick_queue_nxt[b] = '0;
+      pick_queue = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (pick[q]) pick_queue_nxt[b] = pick_queue_nxt[b] | Q_W'(q);
+        if (pick[q]) pick_queue = pick_queue | Q_W'(q);
       end
-      pick_ptr_nxt[b] = pick_valid_nxt[b] ? pick_queue_nxt[b] + Q_W'(1) : pick_ptr_r[b];
+      if (!pick_valid_r[b] || grant[b]) begin
+        picked = picked | pick;
+        pick_valid_nxt[b] = (want != '0);
+        pick_queue_nxt[b] = pick_queue;
+        if (want != '0) pick_ptr_nxt[b] = pick_queue + Q_W'(1);
+      end
     end
   end
 
-  // head reads, one stage after the pick
+  // read lanes, taking the held picks of two banks a cycle in rotating order
   always_comb begin
+    logic [NUM_BANKS-1:0] waiting;
+    logic [NUM_BANKS-1:0] ahead;
+    logic [NUM_BANKS-1:0] first;
+    waiting = pick_valid_r;
+    grant = '0;
+    grant_ptr_nxt = grant_ptr_r;
+    for (int l = 0; l < READ_LANES; l++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        ahead[b] = waiting[b] && (BANK_W'(b) >= grant_ptr_r);
+      end
+      first = (ahead != '0) ? (ahead & ~(ahead - 1'b1)) : (waiting & ~(waiting - 1'b1));
+      lane_valid[l] = (waiting != '0);
+      lane_bank[l] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (first[b]) lane_bank[l] = lane_bank[l] | BANK_W'(b);
+      end
+      grant   = grant | first;
+      waiting = waiting & ~first;
+      if (lane_valid[l]) grant_ptr_nxt = lane_bank[l] + BANK_W'(1);
+    end
+
+    for (int l = 0; l < READ_LANES; l++) begin
+      lane_queue[l] = pick_queue_r[lane_bank[l]];
+      lane_row[l]   = head_r[lane_queue[l]][SLOT_W-1:BANK_W];
+    end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_re[b] = pick_valid_r[b];
-      bank_raddr[b] = head_r[pick_queue_r[b]][SLOT_W-1:BANK_W];
+      bank_re[b] = grant[b];
+      bank_raddr[b] = lane_row[0];
+      for (int l = 1; l < READ_LANES; l++) begin
+        if (lane_valid[l] && (lane_bank[l] == BANK_W'(b))) bank_raddr[b] = lane_row[l];
+      end
+    end
+
+    for (int l = 0; l < READ_LANES; l++) begin
+      return_entry_nxt[l] = bank_rdata[ram_bank_r[l]];
     end
   end
 
   // queue state
+  // Every update is an and-or over lanes that match the queue, because at most one lane of
+  // each kind writes a queue in a cycle.
   always_comb begin
-    logic [      2:0] enq_n;
-    logic [SEQ_W-1:0] lag;
-    logic [      1:0] first;
-    logic [      1:0] last;
     logic             deq;
+    logic             fill;
+    logic             fill_append;
+    logic [SEQ_W-1:0] lag;
 
     tail_nxt = tail_r;
     head_nxt = head_r;
@@ -309,21 +408,20 @@ module tn_qm
     wait_seq_nxt = wait_seq_r;
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      enq_n = '0;
-      first = '0;
-      last  = '0;
-      for (int k = 3; k >= 0; k--) begin
-        if (append_valid_r[k] && (append_qid_r[k] == Q_W'(q))) begin
-          if (enq_n == '0) last = 2'(k);
-          first = 2'(k);
-          enq_n = enq_n + 3'd1;
+      len_zero[q]  = (len_r[q] == '0);
+      enq_count[q] = '0;
+      for (int k = 0; k < 4; k++) begin
+        if (append_hit[k][q] && append_first[k]) enq_count[q] = enq_count[q] | append_run[k];
+      end
+      deq = deq_hit[0][q] || deq_hit[1][q];
+
+      if (enq_count[q] != '0) begin
+        tail_nxt[q] = '0;
+        for (int k = 0; k < 4; k++) begin
+          if (append_hit[k][q] && append_last[k]) tail_nxt[q] = tail_nxt[q] | append_slot_r[k];
         end
       end
-      deq = (i_deq[0].valid && (i_deq[0].qid[Q_W-1:0] == Q_W'(q)))
-          || (i_deq[1].valid && (i_deq[1].qid[Q_W-1:0] == Q_W'(q)));
-
-      if (enq_n != '0) tail_nxt[q] = append_slot_r[last];
-      len_nxt[q] = len_r[q] + LEN_W'(enq_n) - LEN_W'(deq);
+      len_nxt[q] = len_r[q] + LEN_W'(enq_count[q]) - LEN_W'(deq);
 
       if (deq) begin
         head_nxt[q]   = cache_next_r[q];
@@ -331,15 +429,30 @@ module tn_qm
         if (len_r[q] > LEN_W'(1)) begin
           fetch_nxt[q] = 1'b1;
           written_nxt[q] = 1'b0;
-          wait_seq_nxt[q] = bank_push_seq[cache_next_r[q][BANK_W-1:0]];
+          wait_seq_nxt[q] = deq_hit[0][q] ? deq_wait_seq[0] : deq_wait_seq[1];
         end
       end
 
       // the new head is being appended in this cycle, so it is taken from the lane
-      if ((enq_n != '0) && ((len_r[q] == '0) || (deq && (len_r[q] == LEN_W'(1))))) begin
+      fill_append = (enq_count[q] != '0) && (len_zero[q] || (deq && (len_r[q] == LEN_W'(1))));
+      fill = fill_append;
+      for (int l = 0; l < READ_LANES; l++) fill = fill || return_hit[l][q];
+      if (fill) begin
         cached_nxt[q] = 1'b1;
-        cache_desc_nxt[q] = append_desc_r[first];
-        cache_next_nxt[q] = append_slot_r[first];
+        cache_desc_nxt[q] = '0;
+        cache_next_nxt[q] = '0;
+        for (int k = 0; k < 4; k++) begin
+          if (fill_append && append_hit[k][q] && append_first[k]) begin
+            cache_desc_nxt[q] = cache_desc_nxt[q] | append_desc_r[k];
+            cache_next_nxt[q] = cache_next_nxt[q] | append_slot_r[k];
+          end
+        end
+        for (int l = 0; l < READ_LANES; l++) begin
+          if (return_hit[l][q]) begin
+            cache_desc_nxt[q] = cache_desc_nxt[q] | return_entry_r[l].desc;
+            cache_next_nxt[q] = cache_next_nxt[q] | return_entry_r[l].next;
+          end
+        end
       end
 
       // a refetch waits until the head's own pool write has left its bank queue
@@ -347,13 +460,6 @@ module tn_qm
       if (fetch_r[q] && !written_r[q] && !lag[SEQ_W-1]) written_nxt[q] = 1'b1;
 
       if (picked[q]) fetch_nxt[q] = 1'b0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (return_valid_r[b] && (return_queue_r[b] == Q_W'(q))) begin
-          cached_nxt[q] = 1'b1;
-          cache_desc_nxt[q] = return_entry_r[b].desc;
-          cache_next_nxt[q] = return_entry_r[b].next;
-        end
-      end
     end
   end
 
@@ -369,8 +475,6 @@ module tn_qm
   end
 
   // occupancy, counted from the enqueue lanes so that nothing held inside is missed
-  // Each queue counts its own lane matches, because a chain of eight indexed
-  // updates through one array was the longest path of the unit.
   always_comb begin
     desc_count_nxt = desc_count_r;
     for (int k = 0; k < 4; k++) begin
@@ -382,14 +486,9 @@ module tn_qm
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [2:0] arrived;
-      logic [2:0] appended;
-      arrived  = '0;
-      appended = '0;
-      for (int k = 0; k < 4; k++) begin
-        arrived  = arrived + 3'(i_enq[k].valid && i_enq[k].qid[Q_W-1:0] == Q_W'(q));
-        appended = appended + 3'(append_valid_r[k] && append_qid_r[k] == Q_W'(q));
-      end
-      held_nxt[q] = held_r[q] + HELD_W'(arrived) - HELD_W'(appended);
+      arrived = '0;
+      for (int k = 0; k < 4; k++) arrived = arrived + 3'(arrive_hit[k][q]);
+      held_nxt[q] = held_r[q] + HELD_W'(arrived) - HELD_W'(enq_count[q]);
     end
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -411,10 +510,12 @@ module tn_qm
     cache_next_r   <= cache_next_nxt;
     wait_seq_r     <= wait_seq_nxt;
     pick_queue_r   <= pick_queue_nxt;
-    read_queue_r   <= pick_queue_r;
+    read_queue_r   <= lane_queue;
+    read_bank_r    <= lane_bank;
     ram_queue_r    <= read_queue_r;
+    ram_bank_r     <= read_bank_r;
     return_queue_r <= ram_queue_r;
-    return_entry_r <= bank_rdata;
+    return_entry_r <= return_entry_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -424,6 +525,7 @@ module tn_qm
       append_valid_r <= '0;
       write_valid_r  <= '0;
       pick_ptr_r     <= '0;
+      grant_ptr_r    <= '0;
       pick_valid_r   <= '0;
       read_valid_r   <= '0;
       ram_valid_r    <= '0;
@@ -447,8 +549,9 @@ module tn_qm
       append_valid_r <= append_valid_nxt;
       write_valid_r  <= write_valid_nxt;
       pick_ptr_r     <= pick_ptr_nxt;
+      grant_ptr_r    <= grant_ptr_nxt;
       pick_valid_r   <= pick_valid_nxt;
-      read_valid_r   <= pick_valid_r;
+      read_valid_r   <= lane_valid;
       ram_valid_r    <= read_valid_r;
       return_valid_r <= ram_valid_r;
       cached_r       <= cached_nxt;
@@ -480,7 +583,7 @@ module tn_qm
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      deq_empty[k] = i_deq[k].valid && len_r[i_deq[k].qid[Q_W-1:0]] == '0;
+      deq_empty[k] = (deq_hit[k] & len_zero) != '0;
     end
     count_error = (deq_empty != '0) || 32'(desc_count_nxt) > DESC_CAP;
   end
@@ -504,6 +607,17 @@ module tn_qm
     a_deq_not_repeated_1 :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_deq[k].valid && deq_desc_r[1].valid) || (i_deq[k].qid != deq_desc_r[1].qid));
+  end
+
+  a_read_lanes_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(lane_valid[0] && lane_valid[1]) || (lane_bank[0] != lane_bank[1]));
+
+  // a returned head fills a queue that no append can fill in the same cycle
+  for (genvar l = 0; l < READ_LANES; l++) begin : g_return_check
+    a_return_uncached :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !return_valid_r[l] || (!cached_r[return_queue_r[l]] && !len_zero[return_queue_r[l]]));
   end
 
   a_deq_lanes_differ :

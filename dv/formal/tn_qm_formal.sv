@@ -35,6 +35,7 @@ module tn_qm_formal
   localparam int unsigned WRITE_ITEM_W = ROW_W + ENTRY_W;
   localparam int unsigned SEQ_W = 6;
   localparam int unsigned SUM_W = SLOT_W + 4;
+  localparam int unsigned READ_LANES = 2;
 
   // slot owners and pool write states of the shadow model
   localparam logic [1:0] OWN_FREE = 2'd0;
@@ -537,9 +538,11 @@ module tn_qm_formal
         states = 3'(u_qm.cached_r[q]) + 3'(u_qm.fetch_r[q]);
         for (int b = 0; b < NUM_BANKS; b++) begin
           states = states + 3'(u_qm.pick_valid_r[b] && u_qm.pick_queue_r[b] == Q_W'(q));
-          states = states + 3'(u_qm.read_valid_r[b] && u_qm.read_queue_r[b] == Q_W'(q));
-          states = states + 3'(u_qm.ram_valid_r[b] && u_qm.ram_queue_r[b] == Q_W'(q));
-          states = states + 3'(u_qm.return_valid_r[b] && u_qm.return_queue_r[b] == Q_W'(q));
+        end
+        for (int l = 0; l < READ_LANES; l++) begin
+          states = states + 3'(u_qm.read_valid_r[l] && u_qm.read_queue_r[l] == Q_W'(q));
+          states = states + 3'(u_qm.ram_valid_r[l] && u_qm.ram_queue_r[l] == Q_W'(q));
+          states = states + 3'(u_qm.return_valid_r[l] && u_qm.return_queue_r[l] == Q_W'(q));
         end
         `TN_QM_HOLDS(ok_heads, 4, states == 3'(u_qm.len_r[q] != '0))
         if (u_qm.cached_r[q]) `TN_QM_HOLDS(ok_heads, 4, u_qm.cache_next_r[q] == link_r[head])
@@ -560,20 +563,21 @@ module tn_qm_formal
           `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
         end
-        if (u_qm.read_valid_r[b]) begin
-          head = u_qm.head_r[u_qm.read_queue_r[b]];
-          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
+      end
+      for (int l = 0; l < READ_LANES; l++) begin
+        if (u_qm.read_valid_r[l]) begin
+          head = u_qm.head_r[u_qm.read_queue_r[l]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.read_bank_r[l])
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
         end
-        if (u_qm.ram_valid_r[b]) begin
-          head = u_qm.head_r[u_qm.ram_queue_r[b]];
-          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
-          `TN_QM_HOLDS(ok_heads, 4, u_qm.bank_rdata[b][SLOT_W-1:0] == link_r[head])
+        if (u_qm.ram_valid_r[l]) begin
+          head = u_qm.head_r[u_qm.ram_queue_r[l]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.ram_bank_r[l])
+          `TN_QM_HOLDS(ok_heads, 4, u_qm.bank_rdata[u_qm.ram_bank_r[l]][SLOT_W-1:0] == link_r[head])
         end
-        if (u_qm.return_valid_r[b]) begin
-          head = u_qm.head_r[u_qm.return_queue_r[b]];
-          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
-          `TN_QM_HOLDS(ok_heads, 4, u_qm.return_entry_r[b][SLOT_W-1:0] == link_r[head])
+        if (u_qm.return_valid_r[l]) begin
+          head = u_qm.head_r[u_qm.return_queue_r[l]];
+          `TN_QM_HOLDS(ok_heads, 4, u_qm.return_entry_r[l][SLOT_W-1:0] == link_r[head])
         end
       end
     end
