@@ -32,7 +32,18 @@ register         contents
 ``cache_next_r`` index of the entry after the head
 ``fetch_r``      the head entry must be read from the pool
 ``written_r``    the pool write of the head entry has completed
+``wait_seq_r``   push count of the head entry's bank that the write must
+                 reach before the head is read
 ================ ========================================================
+
+Every update of these registers is an and-or over the lanes that match the
+queue, because at most one append lane, one dequeue lane and one read lane
+write a queue's head cache, tail or wait count in a cycle. Lane matches are
+decoded once per lane: whether an append lane is the first or the last of
+its queue in the cycle, and how many lanes of its queue it leads. The first
+lane gives the head cache and the count, and the last lane gives the tail.
+A dequeue lane reads the push count of the new head's bank once for the
+queue it names.
 
 Enqueue pipeline
 ~~~~~~~~~~~~~~~~
@@ -90,14 +101,18 @@ queue asks for a read only when the done count has reached it.
 
 The read takes two stages. In the first, each bank picks one of its waiting
 queues with rotating priority, from the queues' registered fetch and written
-flags and the bank bits of their registered head index, and registers the
-queue number. In the second, the head index of the registered queue is read
-and sent to the bank. The register keeps the pick over all queues and the
-head multiplexer on separate paths, at the cost of one cycle of dequeue
-rate. The pool RAMs have a read
-latency of two cycles, because each bank spans 64 macros at full size and
-its read address is registered inside the RAM wrapper before it reaches
-them. The read data is registered and then loaded into the head cache.
+flags and the bank bits of their registered head index. The queue number is
+held in a register until a read lane takes it, and the bank picks again in
+the cycle it is taken. In the second, two read lanes take the held picks of
+up to two banks, in rotating order over the banks, read the head index of
+each queue and send its row to the bank. Two lanes match the two dequeues of
+a cycle, and a held pick is taken within four cycles. The register between
+the stages keeps the pick over all queues and the head multiplexer on
+separate paths, at the cost of one cycle of dequeue rate. The pool RAMs have
+a read latency of two cycles, because each bank spans 64 macros at full size
+and its read address is registered inside the RAM wrapper before it reaches
+them. Each lane's read data is selected from its bank, registered, and then
+loaded into the head cache.
 
 ============================================== ===========================
 path                                           latency
