@@ -165,6 +165,35 @@ path                                           latency
 The unit test compares ``o_q_backlog`` and ``o_port_empty`` with the
 reference FIFOs of the testbench in every cycle.
 
+Size and timing
+~~~~~~~~~~~~~~~
+
+Most of the unit's own logic is per-queue state. The head cache holds 79
+bits per queue, written from the four append lanes and the two read lanes,
+and the tail, length, wait count and held count are updated from the same
+lane matches. The bank picks search all queues once per bank. The figures
+below were measured with ``make synth-units UNITS=tn_qm TN_SIZE=full`` on
+the two read lanes, before the bank pick searched in groups of eight. With
+a read lane per bank, each queue's head cache was written from twelve lanes
+and each bank read the head index of its own pick, and the own logic was
+366,099 cells.
+
+========================================== ==================================
+quantity                                   result
+========================================== ==================================
+cells of ``tn_qm``                         355,225
+own logic                                  189,684 (target 183,000)
+nine ``tn_qm_fifo`` instances              91,910
+twelve ``tn_ram_1r1w`` wrappers            68,869
+flops                                      42,263
+setup slack, slow corner, before placement +746 ps (target +300 ps)
+========================================== ==================================
+
+The worst path runs from ``i_deq`` through the length update into
+``o_port_empty``, 29 cells. The worst path between registers, +752 ps and
+39 cells, runs from the read lanes' bank pointer through the lane's head
+index into a row enable of a pool bank.
+
 Scheduler
 ---------
 
