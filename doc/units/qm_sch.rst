@@ -172,8 +172,7 @@ Most of the unit's own logic is per-queue state. The head cache holds 79
 bits per queue, written from the four append lanes and the two read lanes,
 and the tail, length, wait count and held count are updated from the same
 lane matches. The bank picks search all queues once per bank. The figures
-below were measured with ``make synth-units UNITS=tn_qm TN_SIZE=full`` on
-the two read lanes, before the bank pick searched in groups of eight. With
+below were measured with ``make synth-units UNITS=tn_qm TN_SIZE=full``. With
 a read lane per bank, each queue's head cache was written from twelve lanes
 and each bank read the head index of its own pick, and the own logic was
 366,099 cells.
