@@ -160,25 +160,11 @@ module tn_qm
   tn_enq_t  [           1:0]                  deq_desc_r;
   tn_enq_t  [           1:0]                  deq_desc_nxt;
 
-  // lowest set bit, found within groups of eight and then across the groups
-  localparam int unsigned GROUP = (NUM_QUEUES < 8) ? NUM_QUEUES : 8;
-  localparam int unsigned GROUPS = NUM_QUEUES / GROUP;
-
+  // lowest set bit, from a log-depth prefix or
   function automatic logic [NUM_QUEUES-1:0] first_set(input logic [NUM_QUEUES-1:0] bits);
-    logic [    GROUPS-1:0] group_any;
-    logic [    GROUPS-1:0] group_below;
     logic [NUM_QUEUES-1:0] below;
-    logic                  lower;
-    for (int g = 0; g < GROUPS; g++) group_any[g] = (bits[g*GROUP+:GROUP] != '0);
-    group_below = group_any << 1;
-    for (int s = 1; s < GROUPS; s = s * 2) group_below = group_below | (group_below << s);
-    for (int g = 0; g < GROUPS; g++) begin
-      lower = 1'b0;
-      for (int i = 0; i < GROUP; i++) begin
-        below[g*GROUP+i] = group_below[g] || lower;
-        lower = lower || bits[g*GROUP+i];
-      end
-    end
+    below = bits << 1;
+    for (int s = 1; s < NUM_QUEUES; s = s * 2) below = below | (below << s);
     return bits & ~below;
   endfunction
 
@@ -488,7 +474,7 @@ module tn_qm
     end
   end
 
-  // occupancy, counted from the enqueue lanes so that nothing held lower is missed
+  // occupancy, counted from the enqueue lanes so that nothing held inside is missed
   always_comb begin
     desc_count_nxt = desc_count_r;
     for (int k = 0; k < 4; k++) begin
