@@ -32,7 +32,18 @@ register         contents
 ``cache_next_r`` index of the entry after the head
 ``fetch_r``      the head entry must be read from the pool
 ``written_r``    the pool write of the head entry has completed
+``wait_seq_r``   push count of the head entry's bank that the write must
+                 reach before the head is read
 ================ ========================================================
+
+Every update of these registers is an and-or over the lanes that match the
+queue, because at most one append lane, one dequeue lane and one read lane
+write a queue's head cache, tail or wait count in a cycle. Lane matches are
+decoded once per lane: whether an append lane is the first or the last of
+its queue in the cycle, and how many lanes of its queue it leads. The first
+lane gives the head cache and the count, and the last lane gives the tail.
+A dequeue lane reads the push count of the new head's bank once for the
+queue it names.
 
 Enqueue pipeline
 ~~~~~~~~~~~~~~~~
@@ -85,23 +96,36 @@ bank is read before any of them is read a second time.
 
 A head read must not pass the pool write of the same entry, which may still
 wait in a bank write queue. Each bank counts the writes pushed and the writes
-done. The dequeue records the push count of the new head's bank, and the read
-is issued only when the done count has reached it. Each bank issues one read
-per cycle, with rotating priority over the waiting queues. The pool RAMs have
+done. The dequeue records the push count of the new head's bank, and the
+queue asks for a read only when the done count has reached it.
+
+The read takes two stages. In the first, each bank picks one of its waiting
+queues with rotating priority, from the queues' registered fetch and written
+flags and the bank bits of their registered head index. The queue number is
+held in a register until a read lane takes it, and the bank picks again in
+the cycle it is taken. In the second, two read lanes take the held picks of
+up to two banks, in rotating order over the banks, read the head index of
+each queue and send its row to the bank. Two lanes match the two dequeues of
+a cycle, and a held pick is taken within four cycles. The register between
+the stages keeps the pick over all queues and the head multiplexer on
+separate paths, at the cost of one cycle of dequeue rate. The pool RAMs have
 a read latency of two cycles, because each bank spans 64 macros at full size
 and its read address is registered inside the RAM wrapper before it reaches
-them. The read data is registered and then loaded into the head cache.
+them. Each lane's read data is selected from its bank, registered, and then
+loaded into the head cache.
 
 ============================================== ===========================
 path                                           latency
 ============================================== ===========================
 ``i_enq`` to ``o_q_ready``, empty queue, idle  3 cycles
 ``i_deq`` to ``o_deq_desc``                    1 cycle
-``i_deq`` to ``o_q_ready``, head read needed   6 cycles or more
+``i_deq`` to ``o_q_ready``, head read needed   7 cycles or more
 ============================================== ===========================
 
-One queue can therefore be dequeued at most once every six cycles, which is
-well above the packet rate of one port.
+One queue can therefore be dequeued at most once every seven cycles. The
+microarchitecture manual asks for at least once every eight cycles under
+"Queues", which covers 64-byte packets of one queue at the bus rate, and
+``one_queue_rate`` checks it.
 
 Free list
 ~~~~~~~~~
@@ -140,6 +164,34 @@ path                                           latency
 
 The unit test compares ``o_q_backlog`` and ``o_port_empty`` with the
 reference FIFOs of the testbench in every cycle.
+
+Size and timing
+~~~~~~~~~~~~~~~
+
+Most of the unit's own logic is per-queue state. The head cache holds 79
+bits per queue, written from the four append lanes and the two read lanes,
+and the tail, length, wait count and held count are updated from the same
+lane matches. The bank picks search all queues once per bank. The figures
+below were measured with ``make synth-units UNITS=tn_qm TN_SIZE=full``. With
+a read lane per bank, each queue's head cache was written from twelve lanes
+and each bank read the head index of its own pick, and the own logic was
+366,099 cells.
+
+========================================== ==================================
+quantity                                   result
+========================================== ==================================
+cells of ``tn_qm``                         355,225
+own logic                                  189,684 (target 183,000)
+nine ``tn_qm_fifo`` instances              91,910
+twelve ``tn_ram_1r1w`` wrappers            68,869
+flops                                      42,263
+setup slack, slow corner, before placement +746 ps (target +300 ps)
+========================================== ==================================
+
+The worst path runs from ``i_deq`` through the length update into
+``o_port_empty``, 29 cells. The worst path between registers, +752 ps and
+39 cells, runs from the read lanes' bank pointer through the lane's head
+index into a row enable of a pool bank.
 
 Scheduler
 ---------
@@ -301,6 +353,12 @@ test                             check
                                  skid of 16 entries on four lanes
 ``sparse_lanes``                 every subset of lanes, copy lanes 2 and 3
                                  alone for 200-cycle spans, order per queue
+``refetch_rotation``             eight queues waiting for head reads from one
+                                 bank are served in rotating order
+``one_queue_rate``               one backlogged queue, dequeued whenever it is
+                                 ready, first from a full backlog and then
+                                 with enqueues arriving, is dequeued at least
+                                 once in every 8 cycles
 ``fifo_random``                  ``tn_qm_fifo`` alone against a deque at 16,
                                  32 and 8 entries with one, four and two
                                  pops, random push masks, full and empty

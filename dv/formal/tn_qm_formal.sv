@@ -35,6 +35,7 @@ module tn_qm_formal
   localparam int unsigned WRITE_ITEM_W = ROW_W + ENTRY_W;
   localparam int unsigned SEQ_W = 6;
   localparam int unsigned SUM_W = SLOT_W + 4;
+  localparam int unsigned READ_LANES = 2;
 
   // slot owners and pool write states of the shadow model
   localparam logic [1:0] OWN_FREE = 2'd0;
@@ -184,28 +185,28 @@ module tn_qm_formal
   end
 
   // shadow model of every slot
-  logic [NUM_CELLS-1:0][            1:0]                   owner_r;
-  logic [NUM_CELLS-1:0][            1:0]                   owner_nxt;
-  logic [NUM_CELLS-1:0][        Q_W-1:0]                   queue_r;
-  logic [NUM_CELLS-1:0][        Q_W-1:0]                   queue_nxt;
-  logic [NUM_CELLS-1:0][      LEN_W-1:0]                   place_r;
-  logic [NUM_CELLS-1:0][      LEN_W-1:0]                   place_nxt;
-  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                   link_r;
-  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                   link_nxt;
-  logic [NUM_CELLS-1:0][            1:0]                   write_r;
-  logic [NUM_CELLS-1:0][            1:0]                   write_nxt;
-  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                   seq_r;
-  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                   seq_nxt;
+  logic [NUM_CELLS-1:0][            1:0]                                      owner_r;
+  logic [NUM_CELLS-1:0][            1:0]                                      owner_nxt;
+  logic [NUM_CELLS-1:0][        Q_W-1:0]                                      queue_r;
+  logic [NUM_CELLS-1:0][        Q_W-1:0]                                      queue_nxt;
+  logic [NUM_CELLS-1:0][      LEN_W-1:0]                                      place_r;
+  logic [NUM_CELLS-1:0][      LEN_W-1:0]                                      place_nxt;
+  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                                      link_r;
+  logic [NUM_CELLS-1:0][     SLOT_W-1:0]                                      link_nxt;
+  logic [NUM_CELLS-1:0][            1:0]                                      write_r;
+  logic [NUM_CELLS-1:0][            1:0]                                      write_nxt;
+  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                                      seq_r;
+  logic [NUM_CELLS-1:0][      SEQ_W-1:0]                                      seq_nxt;
 
   // views of the memories and queues inside the unit
-  logic [  STRIPES-1:0][      LINES-1:0][      SLOT_W-1:0] stripe_mem;
-  logic [NUM_BANKS-1:0][  POOL_ROWS-1:0][      SLOT_W-1:0] pool_next;
-  logic [NUM_BANKS-1:0][WRITE_DEPTH-1:0][WRITE_ITEM_W-1:0] pending;
-  logic [ IN_DEPTH-1:0][  IN_ITEM_W-1:0]                   waiting;
-  logic [NUM_BANKS-1:0][      SEQ_W-1:0]                   push_seq;
-  logic [NUM_BANKS-1:0][3:0][WRITE_DEPTH/4-1:0][WRITE_ITEM_W-1:0] bank_ring;
-  logic [NUM_BANKS-1:0][3:0][1:0] bank_ring_rd;
-  logic [NUM_BANKS-1:0][1:0] bank_rd_lane;
+  logic [  STRIPES-1:0][      LINES-1:0][       SLOT_W-1:0]                   stripe_mem;
+  logic [NUM_BANKS-1:0][  POOL_ROWS-1:0][       SLOT_W-1:0]                   pool_next;
+  logic [NUM_BANKS-1:0][WRITE_DEPTH-1:0][ WRITE_ITEM_W-1:0]                   pending;
+  logic [ IN_DEPTH-1:0][  IN_ITEM_W-1:0]                                      waiting;
+  logic [NUM_BANKS-1:0][      SEQ_W-1:0]                                      push_seq;
+  logic [NUM_BANKS-1:0][            3:0][WRITE_DEPTH/4-1:0][WRITE_ITEM_W-1:0] bank_ring;
+  logic [NUM_BANKS-1:0][            3:0][              1:0]                   bank_ring_rd;
+  logic [NUM_BANKS-1:0][            1:0]                                      bank_rd_lane;
   for (genvar s = 0; s < STRIPES; s++) begin : g_stripe_view
     for (genvar r = 0; r < LINES; r++) begin : g_line
       assign stripe_mem[s][r] = u_qm.u_free.g_stripe[s].u_ram.mem[r];
@@ -536,8 +537,12 @@ module tn_qm_formal
         bank   = head[BANK_W-1:0];
         states = 3'(u_qm.cached_r[q]) + 3'(u_qm.fetch_r[q]);
         for (int b = 0; b < NUM_BANKS; b++) begin
-          states = states + 3'(u_qm.read_valid_r[b] && u_qm.read_queue_r[b] == Q_W'(q));
-          states = states + 3'(u_qm.return_valid_r[b] && u_qm.return_queue_r[b] == Q_W'(q));
+          states = states + 3'(u_qm.pick_valid_r[b] && u_qm.pick_queue_r[b] == Q_W'(q));
+        end
+        for (int l = 0; l < READ_LANES; l++) begin
+          states = states + 3'(u_qm.read_valid_r[l] && u_qm.read_queue_r[l] == Q_W'(q));
+          states = states + 3'(u_qm.ram_valid_r[l] && u_qm.ram_queue_r[l] == Q_W'(q));
+          states = states + 3'(u_qm.return_valid_r[l] && u_qm.return_queue_r[l] == Q_W'(q));
         end
         `TN_QM_HOLDS(ok_heads, 4, states == 3'(u_qm.len_r[q] != '0))
         if (u_qm.cached_r[q]) `TN_QM_HOLDS(ok_heads, 4, u_qm.cache_next_r[q] == link_r[head])
@@ -553,16 +558,26 @@ module tn_qm_formal
         end
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (u_qm.read_valid_r[b]) begin
-          head = u_qm.head_r[u_qm.read_queue_r[b]];
+        if (u_qm.pick_valid_r[b]) begin
+          head = u_qm.head_r[u_qm.pick_queue_r[b]];
           `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
-          `TN_QM_HOLDS(ok_heads, 4, u_qm.bank_rdata[b][SLOT_W-1:0] == link_r[head])
         end
-        if (u_qm.return_valid_r[b]) begin
-          head = u_qm.head_r[u_qm.return_queue_r[b]];
-          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
-          `TN_QM_HOLDS(ok_heads, 4, u_qm.return_entry_r[b][SLOT_W-1:0] == link_r[head])
+      end
+      for (int l = 0; l < READ_LANES; l++) begin
+        if (u_qm.read_valid_r[l]) begin
+          head = u_qm.head_r[u_qm.read_queue_r[l]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.read_bank_r[l])
+          `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+        end
+        if (u_qm.ram_valid_r[l]) begin
+          head = u_qm.head_r[u_qm.ram_queue_r[l]];
+          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.ram_bank_r[l])
+          `TN_QM_HOLDS(ok_heads, 4, u_qm.bank_rdata[u_qm.ram_bank_r[l]][SLOT_W-1:0] == link_r[head])
+        end
+        if (u_qm.return_valid_r[l]) begin
+          head = u_qm.head_r[u_qm.return_queue_r[l]];
+          `TN_QM_HOLDS(ok_heads, 4, u_qm.return_entry_r[l][SLOT_W-1:0] == link_r[head])
         end
       end
     end
