@@ -79,13 +79,19 @@ module tn_buf
   tn_cell_wr_t [           1:0]                  wr_r;
   logic        [           1:0][CELL_DATA_W-1:0] wr_data_r;
 
+  // bank requests, chosen a cycle ahead of the ram cycle
+  logic        [ NUM_BANKS-1:0]                  bank_rd_nxt;
+  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row_nxt;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_nxt;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_lane_nxt;
+  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_wr_row_nxt;
+
   // banks
-  logic        [ NUM_BANKS-1:0]                  bank_rd;
   logic        [ NUM_BANKS-1:0]                  bank_rd_r;
-  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row;
-  logic        [ NUM_BANKS-1:0]                  bank_wr;
-  logic        [ NUM_BANKS-1:0]                  bank_wr_lane;
-  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_wr_row;
+  logic        [ NUM_BANKS-1:0]                  bank_rd_late_r;
+  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row_r;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_r;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_lane_r;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata_r;
   logic        [ NUM_BANKS-1:0][            1:0] link_wr;
@@ -224,6 +230,8 @@ module tn_buf
       lnk_pipe_r     <= '0;
       wr_r           <= '0;
       bank_rd_r      <= '0;
+      bank_rd_late_r <= '0;
+      bank_wr_r      <= '0;
     end else begin
       rr_ptr_r       <= rr_ptr_nxt;
       lnk_prio_r     <= lnk_prio_nxt;
@@ -231,7 +239,9 @@ module tn_buf
       rd_pipe_r      <= {rd_pipe_r[RET_STAGE-1:1], rd_pipe_nxt};
       lnk_pipe_r     <= {lnk_pipe_r[RET_STAGE-1:1], lnk_pipe_nxt};
       wr_r           <= i_wr;
-      bank_rd_r      <= bank_rd;
+      bank_rd_r      <= bank_rd_nxt;
+      bank_rd_late_r <= bank_rd_r;
+      bank_wr_r      <= bank_wr_nxt;
     end
   end
 
@@ -244,32 +254,45 @@ module tn_buf
     end
   end
 
-  // bank controls in the ram cycle
+  // Data bank requests are chosen in the cycle before the ram cycle and
+  // registered per group of macros in tn_ram_sp, because one gate driving the
+  // address of every macro of a bank took most of a cycle.
   always_comb begin
-    bank_rd      = '0;
-    bank_rd_row  = '0;
-    bank_wr      = '0;
-    bank_wr_lane = '0;
-    bank_wr_row  = '0;
-    link_wr      = '0;
-    copy_rd      = '0;
-    copy_rd_row  = '0;
-    skip_wr      = '0;
+    bank_rd_nxt      = '0;
+    bank_rd_row_nxt  = '0;
+    bank_wr_nxt      = '0;
+    bank_wr_lane_nxt = '0;
+    bank_wr_row_nxt  = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      if (rd_pipe_r[RAM_STAGE][lane].valid) begin
-        bank_rd[bank_of(rd_pipe_r[RAM_STAGE][lane].addr)] = 1'b1;
-        bank_rd_row[bank_of(rd_pipe_r[RAM_STAGE][lane].addr)] =
-            row_of(rd_pipe_r[RAM_STAGE][lane].addr);
+      if (rd_pipe_r[RAM_STAGE-1][lane].valid) begin
+        bank_rd_nxt[bank_of(rd_pipe_r[RAM_STAGE-1][lane].addr)] = 1'b1;
+        bank_rd_row_nxt[bank_of(rd_pipe_r[RAM_STAGE-1][lane].addr)] =
+            row_of(rd_pipe_r[RAM_STAGE-1][lane].addr);
       end
+      if (i_wr[lane].valid) begin
+        bank_wr_nxt[bank_of(i_wr[lane].addr)]      = 1'b1;
+        bank_wr_lane_nxt[bank_of(i_wr[lane].addr)] = lane[0];
+        bank_wr_row_nxt[bank_of(i_wr[lane].addr)]  = row_of(i_wr[lane].addr);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_rd_row_r  <= bank_rd_row_nxt;
+    bank_wr_lane_r <= bank_wr_lane_nxt;
+  end
+
+  // link controls in the ram cycle
+  always_comb begin
+    link_wr     = '0;
+    copy_rd     = '0;
+    copy_rd_row = '0;
+    skip_wr     = '0;
+    for (int lane = 0; lane < 2; lane++) begin
       if (lnk_pipe_r[RAM_STAGE][lane].valid) begin
         copy_rd[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] = 1'b1;
         copy_rd_row[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] =
             row_of(lnk_pipe_r[RAM_STAGE][lane].addr);
-      end
-      if (wr_r[lane].valid) begin
-        bank_wr[bank_of(wr_r[lane].addr)]      = 1'b1;
-        bank_wr_lane[bank_of(wr_r[lane].addr)] = lane[0];
-        bank_wr_row[bank_of(wr_r[lane].addr)]  = row_of(wr_r[lane].addr);
       end
       if (wr_r[lane].valid && wr_r[lane].link_valid) begin
         link_wr[bank_of(wr_r[lane].link_prev)][lane] = 1'b1;
@@ -288,10 +311,11 @@ module tn_buf
         .DEPTH(ROWS)
     ) u_data (
         .i_clk  (i_clk),
-        .i_en   (bank_rd[b] || bank_wr[b]),
-        .i_we   (!bank_rd[b]),
-        .i_addr (bank_rd[b] ? bank_rd_row[b] : bank_wr_row[b]),
-        .i_wdata(wr_data_r[bank_wr_lane[b]]),
+        .i_re   (bank_rd_nxt[b]),
+        .i_raddr(bank_rd_row_nxt[b]),
+        .i_we   (bank_wr_nxt[b]),
+        .i_waddr(bank_wr_row_nxt[b]),
+        .i_wdata(wr_data_r[bank_wr_lane_r[b]]),
         .o_rdata(bank_rdata[b])
     );
 
@@ -303,8 +327,8 @@ module tn_buf
         .i_wr_valid(link_wr[b]),
         .i_wr_row  (link_wr_row),
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (bank_rd[b]),
-        .i_rd_row  (bank_rd_row[b]),
+        .i_rd_en   (bank_rd_r[b]),
+        .i_rd_row  (bank_rd_row_r[b]),
         .o_rd_next (link_next[b]),
         .o_overflow(queue_overflow[b][0])
     );
@@ -319,8 +343,8 @@ module tn_buf
         .i_wr_valid(skip_wr[b]),
         .i_wr_row  (skip_wr_row),
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (bank_rd[b]),
-        .i_rd_row  (bank_rd_row[b]),
+        .i_rd_en   (bank_rd_r[b]),
+        .i_rd_row  (bank_rd_row_r[b]),
         .o_rd_next (skip_next[b]),
         .o_overflow(queue_overflow[b][1])
     );
@@ -340,7 +364,7 @@ module tn_buf
     );
 
     always_ff @(posedge i_clk) begin
-      if (bank_rd_r[b]) bank_rdata_r[b] <= bank_rdata[b];
+      if (bank_rd_late_r[b]) bank_rdata_r[b] <= bank_rdata[b];
     end
   end
 
@@ -404,9 +428,9 @@ module tn_buf
     bank_wr_count = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       busy_count    = busy_count + (BANK_W + 1)'(rd_bank_busy[b]);
-      data_rd_count = data_rd_count + (BANK_W + 1)'(bank_rd[b]);
+      data_rd_count = data_rd_count + (BANK_W + 1)'(bank_rd_r[b]);
       copy_rd_count = copy_rd_count + (BANK_W + 1)'(copy_rd[b]);
-      bank_wr_count = bank_wr_count + (BANK_W + 1)'(bank_wr[b]);
+      bank_wr_count = bank_wr_count + (BANK_W + 1)'(bank_wr_r[b]);
     end
     ram_stage_reads  = '0;
     ram_stage_links  = '0;
@@ -445,7 +469,7 @@ module tn_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_links == copy_rd_count);
 
   write_never_meets_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_rd & bank_wr) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_rd_r & bank_wr_r) == '0);
 
   write_lanes_distinct_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_writes == bank_wr_count);

@@ -74,8 +74,11 @@ Write path
 ~~~~~~~~~~
 
 tn_buf registers the write lanes in *s+1* and writes the data banks in
-*s+2*. A lane with ``link_valid`` places ``link[link_prev] = addr`` in the
-write queue of the link bank of ``link_prev`` in the same cycle.
+*s+2*. The bank and row of each lane are decoded from the lanes as they
+arrive in *s+1* and registered in the data RAM wrapper, and the write data
+follow in *s+2*. A lane with ``link_valid`` places
+``link[link_prev] = addr`` in the write queue of the link bank of
+``link_prev`` in the same cycle.
 
 Each of the eight link banks is a ``tn_ram_1r1w`` of ``CELL_W`` bits by
 ``NUM_CELLS/8`` words behind a 16-entry write queue. The queue takes two
@@ -117,7 +120,10 @@ the port after the first grant. Link-only reads use the link copy, which no
 data read touches. Both lanes are granted unless they ask for one bank. Such
 a tie is won by the lane that lost the previous one.
 
-A read granted in cycle *g* uses its banks in RAM cycle *g+3*.
+A read granted in cycle *g* uses its banks in RAM cycle *g+3*. Its bank and
+row are chosen from the read pipeline in *g+2* and registered in the data
+RAM wrapper, so that the address of a bank leaves a register in the RAM
+cycle. The link stores take the same choice from a register of tn_buf.
 ``o_wr_bank_free`` in cycle *g+1* is the complement of the banks granted in
 *g*, so a bank shown free in cycle *s* has no read in RAM cycle *s+2*. The
 RAM outputs of each bank are registered in *g+4*, and the lane is selected
@@ -195,12 +201,24 @@ RAM wrappers
 
 Both wrappers hold a behavioral array for simulation. With ``TN_ASAP7``
 defined they place ASAP7 macros instead, unless the array holds 4,096 bits
-or less, in which case it stays in flops. ``tn_ram_sp`` tiles
-``fakeram7_256x256`` in width and depth and registers the row select beside
-the macro output. ``tn_ram_1r1w`` tiles ``fakeregfile_128x64``. Entries
-narrower than the macro word are packed two, four or eight to a word, and
-the write mask of the macro selects the entry, so a 15-bit link bank of
-4,096 words uses eight macros. Read data are valid ``LATENCY`` cycles after
+or less, in which case it stays in flops.
+
+``tn_ram_sp`` takes a read request and a write request one cycle ahead of
+the RAM cycle and registers them. The write data come in the RAM cycle, and
+the read data one cycle after it. A read wins over a write presented in the
+same cycle, which tn_buf never does. The wrapper tiles ``fakeram7_256x256``
+in width and depth (64 macros for a bank of 4,096 rows). Its request
+registers are replicated, one copy of the read flag, the read address and
+the write address for every group of at most eight macros and one chip
+enable per row of macros, and the read or write address is chosen after the
+copies, one multiplexer per group. No register or gate of the address path
+therefore drives more than eight macro pins. The copies carry ``keep``. The
+row select of the output is registered beside the macro output.
+
+``tn_ram_1r1w`` tiles ``fakeregfile_128x64``. Entries narrower than the
+macro word are packed two, four or eight to a word, and the write mask of
+the macro selects the entry, so a 15-bit link bank of 4,096 words uses
+eight macros. Read data are valid ``LATENCY`` cycles after
 the read (1 by default, 2 for the pool banks of tn_qm) and hold no meaning in
 other cycles. A write is seen by every read issued in a later cycle.
 
