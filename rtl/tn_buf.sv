@@ -56,10 +56,13 @@ module tn_buf
   logic        [ NUM_PORTS-1:0]                  rr_upper;
   logic        [ NUM_PORTS-1:0]                  first_gnt;
   logic        [ NUM_PORTS-1:0]                  second_gnt;
-  logic        [ NUM_PORTS-1:0]                  second_req;
+  logic        [ NUM_BANKS-1:0][  NUM_PORTS-1:0] other_req;
+  logic        [ NUM_BANKS-1:0][  NUM_PORTS-1:0] other_gnt;
+  logic        [ NUM_BANKS-1:0][  NUM_BANKS-1:0] other_busy;
+  logic        [ NUM_BANKS-1:0]                  first_busy;
+  logic        [ NUM_BANKS-1:0]                  second_busy;
   logic        [           1:0]                  gnt_valid;
   logic        [           1:0][ PORT_IDX_W-1:0] gnt_port;
-  logic        [    BANK_W-1:0]                  first_bank;
   logic        [ NUM_BANKS-1:0]                  rd_bank_busy;
   logic        [ NUM_BANKS-1:0]                  wr_bank_free_r;
 
@@ -141,16 +144,33 @@ module tn_buf
     gnt_valid[0] = first_gnt != '0;
     gnt_port[0] = onehot_index(first_gnt);
 
-    first_bank = '0;
+    first_busy = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (first_gnt[p]) first_bank = first_bank | bank_of(i_rd_cell[p]);
+      if (first_gnt[p]) first_busy[bank_of(i_rd_cell[p])] = 1'b1;
     end
 
     // second grant: same rotation, other banks only
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      second_req[p] = i_rd_req[p] && bank_of(i_rd_cell[p]) != first_bank;
+    // It is found for every bank that the first grant can take, and the bank
+    // of the first grant picks one, so the two rotations run side by side.
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        other_req[k][p] = i_rd_req[p] && bank_of(i_rd_cell[p]) != BANK_W'(k);
+      end
+      other_gnt[k]  = rotate_first(other_req[k], rr_upper);
+      other_busy[k] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (other_gnt[k][p]) other_busy[k][bank_of(i_rd_cell[p])] = 1'b1;
+      end
     end
-    second_gnt = rotate_first(second_req, rr_upper);
+
+    second_gnt  = '0;
+    second_busy = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      if (first_busy[k]) begin
+        second_gnt  = second_gnt | other_gnt[k];
+        second_busy = second_busy | other_busy[k];
+      end
+    end
     gnt_valid[1] = second_gnt != '0;
     gnt_port[1] = onehot_index(second_gnt);
 
@@ -169,10 +189,7 @@ module tn_buf
     end
 
     // busy banks straight from the one-hot grants, off the index path
-    rd_bank_busy = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (o_rd_gnt[p]) rd_bank_busy[bank_of(i_rd_cell[p])] = 1'b1;
-    end
+    rd_bank_busy = first_busy | second_busy;
   end
 
   // link-only reads use their own copy of the links, so only a tie between the lanes delays one
