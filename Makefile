@@ -72,17 +72,9 @@ SYNTH_UNITS := tn_arb tn_wd tn_fl tn_sch tn_csr tn_ing_port tn_egr_port tn_adm \
 FULL_FLOW    = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=2 TN_SIZE=full TN_UNIT=$(unit)
 UNIT_REPORT  = RUN_SCRIPT=$(CURDIR)/syn/report_unit.tcl RUN_LOG_NAME_STEM=1_4_unit run
 
-# the flow cannot load a netlist with black boxes, so tn_ing and tn_egr stop
-# after Yosys and are timed by OpenSTA alone
-BOXED_UNITS := tn_ing tn_egr
-FULL_STEPS   = $(if $(filter $(unit),$(BOXED_UNITS)), \
-  $(FULL_FLOW) $(CURDIR)/$(BUILD)/synth/results/asap7/$(unit)/full/1_2_yosys.v && \
-  $(FULL_FLOW) OPENROAD_CMD="sta -exit" $(UNIT_REPORT), \
-  $(FULL_FLOW) synth && $(FULL_FLOW) $(UNIT_REPORT))
-
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
-	$(foreach unit,$(SYNTH_UNITS),$(FULL_STEPS) &&) true
+	$(foreach unit,$(SYNTH_UNITS),$(FULL_FLOW) synth && $(FULL_FLOW) $(UNIT_REPORT) &&) true
 	python3 syn/area_table.py $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/reports/asap7/$(unit)/full/synth_stat.txt)
 	python3 syn/port_budget.py $(BUILD)/synth
 

@@ -28,22 +28,9 @@ export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUP
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 # slang gives every instance a module of its own unless instance caching is on, so the 16
-# port blocks of tn_adm would each be mapped by abc rather than once
-ifeq ($(TN_UNIT),tn_adm)
+# port blocks of tn_adm, tn_ing and tn_egr would each be mapped by abc rather than once
+ifneq ($(filter $(TN_UNIT),tn_adm tn_ing tn_egr),)
 export SYNTH_SLANG_ARGS = --disable-instance-caching=false
-endif
-endif
-
-# the port modules are mapped once on their own, so a unit made of them
-# leaves them as black boxes at full size
-TN_PORT_MODULES = tn_ing_port tn_egr_port
-ifeq ($(TN_SIZE),full)
-ifneq ($(TN_UNIT),)
-ifneq ($(filter $(TN_UNIT),tn_ing tn_egr),)
-export SYNTH_BLACKBOXES = $(TN_PORT_MODULES)
-# keep_hierarchy wants a cost for every module and has none for a black box
-export SYNTH_HIERARCHICAL = 0
-endif
 endif
 endif
 

@@ -9,17 +9,22 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 PERIOD = 2353
 IO_DELAY = round(PERIOD * 0.20)
+MARGIN = 300
 UNITS = ["tn_ing", "tn_arb", "tn_fl", "tn_buf", "tn_adm", "tn_mcr", "tn_qm", "tn_sch", "tn_wd",
          "tn_egr", "tn_csr"]
-FULL = {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8, "NUM_GROUPS": 4096}
+SIZES = {"full": {"NUM_PORTS": 16, "NUM_CELLS": 32768, "NUM_CLASSES": 8, "NUM_GROUPS": 4096},
+         "small": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4, "NUM_GROUPS": 256}}
+LINE = re.compile(r"^(?:(input) (\S+) required|(output) (\S+) arrival|(through) (\S+) (\S+)) "
+                  r"(-?\d+|none)$")
+TOP = "tn_top"
 
 
-def top_netlist(work):
+def top_netlist(work, size):
     """tn_top with every unit a black box and its own glue mapped to gates."""
-    out = work / "tn_top_nets.json"
+    out = work / f"tn_top_nets_{size}.json"
     files = [ROOT / line for line in (ROOT / "rtl" / "tn_top.f").read_text().split()
              if not line.startswith("//")]
-    params = " ".join(f"-G {key}={value}" for key, value in FULL.items())
+    params = " ".join(f"-G {key}={value}" for key, value in SIZES[size].items())
     boxes = " ".join(f"--blackboxed-module {unit}" for unit in UNITS)
     script = (f"read_slang --ignore-assertions --top tn_top {params} {boxes} "
               f"{' '.join(map(str, files))}; hierarchy -top tn_top; proc; flatten; "
@@ -28,20 +33,36 @@ def top_netlist(work):
     return json.loads(out.read_text())["modules"]["tn_top"]
 
 
-def port_slacks(work, unit):
-    path = work / "reports" / "asap7" / unit / "full" / "unit_ports.txt"
-    if not path.is_file():
-        return None
-    slacks = {}
-    for line in path.read_text().splitlines():
-        name, direction, slack = line.split()
-        slacks[name] = int(slack)
-    return slacks
+def unit_figures(path):
+    """Arrival of each output bus, required time of each input bus, delays from input to output."""
+    arrival, required, through = {}, {}, defaultdict(dict)
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = LINE.match(line)
+        if match is None:
+            raise SystemExit(f"{path}:{number}: unparsed line: {line}")
+        figure = None if match[8] == "none" else int(match[8])
+        if match[1]:
+            required[match[2]] = figure
+        elif match[3]:
+            arrival[match[4]] = figure
+        else:
+            through[match[6]][match[7]] = figure
+    return arrival, required, through
 
 
 def connections(top):
-    """(driver unit, port) to (sink unit, port) pairs, traced through the glue gates."""
-    drivers, sinks, glue = {}, defaultdict(list), defaultdict(list)
+    """Driver (instance, port) to sink (instance, port) pairs, traced through the glue gates.
+
+    The ports of tn_top itself appear as instance tn_top.
+    """
+    drivers, sinks, glue, units = {}, defaultdict(list), defaultdict(list), {TOP: TOP}
+    for name, port in top["ports"].items():
+        for bit in port["bits"]:
+            if isinstance(bit, int):
+                if port["direction"] == "input":
+                    drivers[bit] = (TOP, name)
+                else:
+                    sinks[bit].append((TOP, name))
     for name, cell in top["cells"].items():
         unit = cell["type"].split("$")[0].lstrip("\\")
         for port, bits in cell["connections"].items():
@@ -50,10 +71,11 @@ def connections(top):
                 if not isinstance(bit, int):
                     continue
                 if unit in UNITS:
+                    units[name] = unit
                     if output:
-                        drivers[bit] = (name, unit, port)
+                        drivers[bit] = (name, port)
                     else:
-                        sinks[bit].append((name, unit, port))
+                        sinks[bit].append((name, port))
                 elif output:
                     glue[name].append(bit)
                 else:
@@ -70,43 +92,91 @@ def connections(top):
                 pairs.add((driver, sink))
             for gate in glue.get(("in", net), []):
                 frontier.extend(glue[gate])
-    return pairs
+    return pairs, units
+
+
+def propagate(pairs, units, figures):
+    """Latest arrival at every output and required time at every input, through the units.
+
+    An input of a unit adds its delay to every output it reaches, and an output passes on
+    the earliest required time of the inputs it reaches, so the budgets of a path that runs
+    through several units in one cycle add up.
+    """
+    fanin, fanout = defaultdict(set), defaultdict(set)
+    for driver, sink in pairs:
+        fanin[sink].add(driver)
+        fanout[driver].add(sink)
+    # the ports of tn_top keep the budgets of constraint.sdc
+    arrival = {driver: IO_DELAY for driver, _ in pairs if driver[0] == TOP}
+    required = {sink: PERIOD - IO_DELAY for _, sink in pairs if sink[0] == TOP}
+    for _ in range(len(pairs) + 2):
+        changed = False
+        for inst, unit in units.items():
+            if unit == TOP:
+                continue
+            out_arrival, in_required, through = figures[unit]
+            inputs = {port for (name, port) in fanin if name == inst} | set(in_required)
+            outputs = {port for (name, port) in fanout if name == inst} | set(out_arrival)
+            for port in outputs:
+                times = [out_arrival.get(port)]
+                for source in inputs:
+                    delay = through.get(source, {}).get(port)
+                    known = [arrival[d] for d in fanin[(inst, source)] if d in arrival]
+                    if delay is not None and known:
+                        times.append(max(known) + delay)
+                new = max((t for t in times if t is not None), default=None)
+                if new is not None and arrival.get((inst, port)) != new:
+                    arrival[(inst, port)], changed = new, True
+            for port in inputs:
+                times = [in_required.get(port)]
+                for sink, delay in through.get(port, {}).items():
+                    known = [required[s] for s in fanout[(inst, sink)] if s in required]
+                    if delay is not None and known:
+                        times.append(min(known) - delay)
+                new = min((t for t in times if t is not None), default=None)
+                if new is not None and required.get((inst, port)) != new:
+                    required[(inst, port)], changed = new, True
+        if not changed:
+            return arrival, required
+    raise SystemExit("the figures do not settle, a path loops through the units")
 
 
 def main():
     work = Path(sys.argv[1]) if len(sys.argv) > 1 else ROOT / "build" / "synth"
-    top = top_netlist(work)
-    slacks = {unit: port_slacks(work, unit) for unit in UNITS}
-    missing = sorted(unit for unit, table in slacks.items() if table is None)
-    rows, unchecked, untimed = [], set(), []
-    for (d_inst, d_unit, d_port), (s_inst, s_unit, s_port) in connections(top):
-        if slacks[d_unit] is None or slacks[s_unit] is None:
-            unchecked.add((d_inst, d_port, s_inst, s_port))
+    size = sys.argv[2] if len(sys.argv) > 2 else "full"
+    figures, misses = {}, []
+    for unit in UNITS:
+        path = work / "reports" / "asap7" / unit / size / "unit_ports.txt"
+        if path.is_file():
+            figures[unit] = unit_figures(path)
+        else:
+            misses.append(f"no figures: {unit}, {path} missing")
+            figures[unit] = ({}, {}, {})
+    pairs, units = connections(top_netlist(work, size))
+    figures[TOP] = ({}, {}, {})
+    arrival, required = propagate(pairs, units, figures)
+
+    rows = []
+    for driver, sink in sorted(pairs):
+        if TOP in (driver[0], sink[0]):
             continue
-        out_slack = slacks[d_unit].get(d_port)
-        in_slack = slacks[s_unit].get(s_port)
-        # a port with no timed path, such as one that enters a black box or is
-        # driven by a constant, leaves its connection unchecked
-        if out_slack is None or in_slack is None:
-            untimed.append(f"{d_inst}.{d_port} -> {s_inst}.{s_port}")
+        name = f"{driver[0]}.{driver[1]} -> {sink[0]}.{sink[1]}"
+        late, due = arrival.get(driver), required.get(sink)
+        if late is None or due is None:
+            misses.append(f"no figure: {name}, arrival {late}, required {due}")
             continue
-        # the driver's output arrives at PERIOD - IO_DELAY - out_slack, the receiver
-        # meets timing for an arrival up to IO_DELAY + in_slack
-        slack = in_slack + out_slack - (PERIOD - 2 * IO_DELAY)
-        rows.append((slack, f"{d_inst}.{d_port}", f"{s_inst}.{s_port}",
-                     PERIOD - IO_DELAY - out_slack, IO_DELAY + in_slack))
+        rows.append((due - late, late, due, name))
+        if due - late < MARGIN:
+            misses.append(f"below the {MARGIN} ps margin: {name}, slack {due - late}, "
+                          f"arrival {late}, required {due}")
     rows.sort()
     print(f"{'slack':>6} {'arrival':>7} {'required':>8}  driver -> receiver")
-    for slack, driver, sink, arrival, required in rows:
-        print(f"{slack:>6} {arrival:>7} {required:>8}  {driver} -> {sink}")
-    print(f"checked {len(rows)} connections, {len([r for r in rows if r[0] < 0])} failing")
-    for connection in sorted(untimed):
-        print(f"not timed: {connection}, a port without a timed path in its unit")
-    if missing:
-        print(f"not checked: {len(unchecked)} connections of {', '.join(missing)}, "
-              "whose unit timing did not finish")
-        sys.exit(1)
-    if untimed or (rows and rows[0][0] < 0):
+    for slack, late, due, name in rows:
+        print(f"{slack:>6} {late:>7} {due:>8}  {name}")
+    print(f"{len(rows)} connections timed, {len(misses)} misses")
+    for miss in misses:
+        print(miss)
+    if misses:
         sys.exit(1)
 
 

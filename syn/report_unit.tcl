@@ -1,24 +1,5 @@
-# a unit with black boxes stops the flow's loader, so plain OpenSTA links it and
-# leaves the black boxes out of the counts
-set flow [expr {[info commands ord::get_db_block] ne ""}]
-if {$flow} {
-  source $::env(SCRIPTS_DIR)/load.tcl
-  load_design 1_synth.odb 1_synth.sdc
-} else {
-  foreach lib $::env(LIB_FILES) {
-    read_liberty $lib
-  }
-  # OpenSTA reads no parameter overrides, which Yosys writes on black boxes
-  set stream [open $::env(RESULTS_DIR)/1_2_yosys.v]
-  set netlist [regsub -all {#\(\n.*?\n  \)} [read $stream] ""]
-  close $stream
-  set stream [open $::env(RESULTS_DIR)/1_2_yosys_sta.v w]
-  puts -nonewline $stream $netlist
-  close $stream
-  read_verilog $::env(RESULTS_DIR)/1_2_yosys_sta.v
-  link_design $::env(DESIGN_NAME)
-  read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
-}
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
 
 # depth counts the cells a path passes through between its start and end points
 proc path_summary {label path_end} {
@@ -66,27 +47,9 @@ proc path_summary {label path_end} {
 set cells 0
 set flops 0
 set macros 0
-set area 0
 set macro_types [dict create]
-if {$flow} {
-  set masters {}
-  foreach inst [[ord::get_db_block] getInsts] {
-    lappend masters [[$inst getMaster] getName]
-  }
-} else {
-  set masters {}
-  set black_boxes 0
-  foreach inst [get_cells -hierarchical * -filter "is_hierarchical==0"] {
-    set cell [get_property $inst liberty_cell]
-    if {$cell eq "" || $cell eq "NULL"} {
-      incr black_boxes
-      continue
-    }
-    lappend masters [get_name $cell]
-    set area [expr {$area + [get_property $cell area]}]
-  }
-}
-foreach master $masters {
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [[$inst getMaster] getName]
   incr cells
   if {[string match "DFF*" $master]} {
     incr flops
@@ -104,12 +67,7 @@ puts "macros $macros"
 dict for {master count} $macro_types {
   puts "macro $master $count"
 }
-if {$flow} {
-  report_design_area
-} else {
-  puts "black boxes $black_boxes"
-  puts "Design area [format %.0f $area] um^2"
-}
+report_design_area
 
 set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
 path_summary "worst path" $worst
@@ -121,43 +79,56 @@ path_summary "internal path" $internal
 
 report_checks -path_delay max -fields {fanout} -digits 0
 
-# worst slack of every port bus, for the budgets between units
-# An input bit with no timed path (an unused bit) reads as minus its input delay
-# rather than infinite. Bits at that value are timed again with one path search
-# per bus, and left out when no path starts at them. The input delay is 20% of
-# the period, as in constraint.sdc.
-set io_delay [expr {0.2 * [get_property [lindex [all_clocks] 0] period]}]
-set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
-set buses [dict create]
-foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
-  set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
-  dict lappend buses "$name [get_property $port direction]" $port
+# port figures for the connection check, in ps from the clock edge
+# An output bus gets the latest arrival of its paths from registers, an input
+# bus the latest arrival that its paths into registers allow, and each pair of
+# an input and an output bus joined by a path its worst delay. A bus with no
+# such path gets "none", which the check reports.
+proc edge_arrival {path_end index} {
+  return [get_property [lindex [get_property $path_end points] $index] arrival]
 }
+
+proc bus_of {pin} {
+  return [regsub {\[[0-9]+\]$} [get_full_name $pin] ""]
+}
+
+set outputs [all_outputs]
+set register_clocks [all_registers -clock_pins]
+set register_data [all_registers -data_pins]
+set buses [dict create]
+foreach port [concat [all_inputs -no_clocks] $outputs] {
+  dict lappend buses "[get_property $port direction] [bus_of $port]" $port
+}
+set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
 dict for {key ports} $buses {
-  set worst ""
-  set negative {}
-  foreach port $ports {
-    set slack [get_property $port slack_max]
-    if {$slack eq "INF" || $slack eq ""} {
-      continue
-    }
-    if {abs($slack + $io_delay) < 1 && [lindex $key 1] eq "input"} {
-      lappend negative $port
-    } elseif {$worst eq "" || $slack < $worst} {
-      set worst $slack
-    }
-  }
-  if {$negative ne ""} {
-    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 -from $negative] 0]
+  lassign $key direction name
+  set figure none
+  if {$direction eq "output"} {
+    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 \
+      -from $register_clocks -to $ports] 0]
     if {$path_end ne ""} {
-      set slack [get_property $path_end slack]
-      if {$worst eq "" || $slack < $worst} {
-        set worst $slack
-      }
+      set figure [format %.0f [edge_arrival $path_end end]]
+    }
+    puts $port_file "output $name arrival $figure"
+    continue
+  }
+  set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 \
+    -from $ports -to $register_data] 0]
+  if {$path_end ne ""} {
+    set figure [format %.0f [expr {[edge_arrival $path_end 0] + [get_property $path_end slack]}]]
+  }
+  puts $port_file "input $name required $figure"
+  set through [dict create]
+  foreach path_end [find_timing_paths -path_delay max -from $ports -to $outputs \
+                      -group_path_count [llength $outputs] -endpoint_path_count 1] {
+    set sink [bus_of [get_property $path_end endpoint]]
+    set delay [expr {[edge_arrival $path_end end] - [edge_arrival $path_end 0]}]
+    if {![dict exists $through $sink] || $delay > [dict get $through $sink]} {
+      dict set through $sink $delay
     }
   }
-  if {$worst ne ""} {
-    puts $port_file "$key [format %.0f $worst]"
+  dict for {sink delay} $through {
+    puts $port_file "through $name $sink [format %.0f $delay]"
   }
 }
 close $port_file
