@@ -163,7 +163,8 @@ def main():
         name = f"{driver[0]}.{driver[1]} -> {sink[0]}.{sink[1]}"
         late, due = arrival.get(driver), required.get(sink)
         if late is None or due is None:
-            misses.append(f"no figure: {name}, arrival {late}, required {due}")
+            misses.append(f"no figure: {name}, arrival {'none' if late is None else late}, "
+                          f"required {'none' if due is None else due}")
             continue
         rows.append((due - late, late, due, name))
         if due - late < MARGIN:
