@@ -118,9 +118,10 @@ rotating pointer. The second grant goes to the first requesting port, in the
 same rotation, whose cell lies in another bank. To keep the two grants from
 following each other in the cycle, a second grant is found for each of the
 eight banks beside the first grant, and the bank of the first grant picks
-one. The pointer then moves to the port after the first grant. Link-only reads use the link copy, which no
-data read touches. Both lanes are granted unless they ask for one bank. Such
-a tie is won by the lane that lost the previous one.
+one. The pointer then moves to the port after the first grant. Link-only
+reads use the link copy, which no data read touches. Both lanes are granted
+unless they ask for one bank. Such a tie is won by the lane that lost the
+previous one.
 
 A read granted in cycle *g* uses its banks in RAM cycle *g+3*. Its bank and
 row are chosen from the read pipeline in *g+2* and registered in the data
