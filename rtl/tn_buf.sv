@@ -56,10 +56,13 @@ module tn_buf
   logic        [ NUM_PORTS-1:0]                  rr_upper;
   logic        [ NUM_PORTS-1:0]                  first_gnt;
   logic        [ NUM_PORTS-1:0]                  second_gnt;
-  logic        [ NUM_PORTS-1:0]                  second_req;
+  logic        [ NUM_BANKS-1:0][  NUM_PORTS-1:0] other_req;
+  logic        [ NUM_BANKS-1:0][  NUM_PORTS-1:0] other_gnt;
+  logic        [ NUM_BANKS-1:0][  NUM_BANKS-1:0] other_busy;
+  logic        [ NUM_BANKS-1:0]                  first_busy;
+  logic        [ NUM_BANKS-1:0]                  second_busy;
   logic        [           1:0]                  gnt_valid;
   logic        [           1:0][ PORT_IDX_W-1:0] gnt_port;
-  logic        [    BANK_W-1:0]                  first_bank;
   logic        [ NUM_BANKS-1:0]                  rd_bank_busy;
   logic        [ NUM_BANKS-1:0]                  wr_bank_free_r;
 
@@ -79,13 +82,19 @@ module tn_buf
   tn_cell_wr_t [           1:0]                  wr_r;
   logic        [           1:0][CELL_DATA_W-1:0] wr_data_r;
 
+  // bank requests, chosen a cycle ahead of the ram cycle
+  logic        [ NUM_BANKS-1:0]                  bank_rd_nxt;
+  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row_nxt;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_nxt;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_lane_nxt;
+  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_wr_row_nxt;
+
   // banks
-  logic        [ NUM_BANKS-1:0]                  bank_rd;
   logic        [ NUM_BANKS-1:0]                  bank_rd_r;
-  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row;
-  logic        [ NUM_BANKS-1:0]                  bank_wr;
-  logic        [ NUM_BANKS-1:0]                  bank_wr_lane;
-  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_wr_row;
+  logic        [ NUM_BANKS-1:0]                  bank_rd_late_r;
+  logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row_r;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_r;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_lane_r;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata_r;
   logic        [ NUM_BANKS-1:0][            1:0] link_wr;
@@ -135,16 +144,33 @@ module tn_buf
     gnt_valid[0] = first_gnt != '0;
     gnt_port[0] = onehot_index(first_gnt);
 
-    first_bank = '0;
+    first_busy = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (first_gnt[p]) first_bank = first_bank | bank_of(i_rd_cell[p]);
+      if (first_gnt[p]) first_busy[bank_of(i_rd_cell[p])] = 1'b1;
     end
 
     // second grant: same rotation, other banks only
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      second_req[p] = i_rd_req[p] && bank_of(i_rd_cell[p]) != first_bank;
+    // It is found for every bank that the first grant can take, and the bank
+    // of the first grant picks one, so the two rotations run side by side.
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        other_req[k][p] = i_rd_req[p] && bank_of(i_rd_cell[p]) != BANK_W'(k);
+      end
+      other_gnt[k]  = rotate_first(other_req[k], rr_upper);
+      other_busy[k] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (other_gnt[k][p]) other_busy[k][bank_of(i_rd_cell[p])] = 1'b1;
+      end
     end
-    second_gnt = rotate_first(second_req, rr_upper);
+
+    second_gnt  = '0;
+    second_busy = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      if (first_busy[k]) begin
+        second_gnt  = second_gnt | other_gnt[k];
+        second_busy = second_busy | other_busy[k];
+      end
+    end
     gnt_valid[1] = second_gnt != '0;
     gnt_port[1] = onehot_index(second_gnt);
 
@@ -163,10 +189,7 @@ module tn_buf
     end
 
     // busy banks straight from the one-hot grants, off the index path
-    rd_bank_busy = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (o_rd_gnt[p]) rd_bank_busy[bank_of(i_rd_cell[p])] = 1'b1;
-    end
+    rd_bank_busy = first_busy | second_busy;
   end
 
   // link-only reads use their own copy of the links, so only a tie between the lanes delays one
@@ -224,6 +247,8 @@ module tn_buf
       lnk_pipe_r     <= '0;
       wr_r           <= '0;
       bank_rd_r      <= '0;
+      bank_rd_late_r <= '0;
+      bank_wr_r      <= '0;
     end else begin
       rr_ptr_r       <= rr_ptr_nxt;
       lnk_prio_r     <= lnk_prio_nxt;
@@ -231,7 +256,9 @@ module tn_buf
       rd_pipe_r      <= {rd_pipe_r[RET_STAGE-1:1], rd_pipe_nxt};
       lnk_pipe_r     <= {lnk_pipe_r[RET_STAGE-1:1], lnk_pipe_nxt};
       wr_r           <= i_wr;
-      bank_rd_r      <= bank_rd;
+      bank_rd_r      <= bank_rd_nxt;
+      bank_rd_late_r <= bank_rd_r;
+      bank_wr_r      <= bank_wr_nxt;
     end
   end
 
@@ -244,32 +271,45 @@ module tn_buf
     end
   end
 
-  // bank controls in the ram cycle
+  // Data bank requests are chosen in the cycle before the ram cycle and
+  // registered per group of macros in tn_ram_sp, because one gate driving the
+  // address of every macro of a bank took most of a cycle.
   always_comb begin
-    bank_rd      = '0;
-    bank_rd_row  = '0;
-    bank_wr      = '0;
-    bank_wr_lane = '0;
-    bank_wr_row  = '0;
-    link_wr      = '0;
-    copy_rd      = '0;
-    copy_rd_row  = '0;
-    skip_wr      = '0;
+    bank_rd_nxt      = '0;
+    bank_rd_row_nxt  = '0;
+    bank_wr_nxt      = '0;
+    bank_wr_lane_nxt = '0;
+    bank_wr_row_nxt  = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      if (rd_pipe_r[RAM_STAGE][lane].valid) begin
-        bank_rd[bank_of(rd_pipe_r[RAM_STAGE][lane].addr)] = 1'b1;
-        bank_rd_row[bank_of(rd_pipe_r[RAM_STAGE][lane].addr)] =
-            row_of(rd_pipe_r[RAM_STAGE][lane].addr);
+      if (rd_pipe_r[RAM_STAGE-1][lane].valid) begin
+        bank_rd_nxt[bank_of(rd_pipe_r[RAM_STAGE-1][lane].addr)] = 1'b1;
+        bank_rd_row_nxt[bank_of(rd_pipe_r[RAM_STAGE-1][lane].addr)] =
+            row_of(rd_pipe_r[RAM_STAGE-1][lane].addr);
       end
+      if (i_wr[lane].valid) begin
+        bank_wr_nxt[bank_of(i_wr[lane].addr)]      = 1'b1;
+        bank_wr_lane_nxt[bank_of(i_wr[lane].addr)] = lane[0];
+        bank_wr_row_nxt[bank_of(i_wr[lane].addr)]  = row_of(i_wr[lane].addr);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_rd_row_r  <= bank_rd_row_nxt;
+    bank_wr_lane_r <= bank_wr_lane_nxt;
+  end
+
+  // link controls in the ram cycle
+  always_comb begin
+    link_wr     = '0;
+    copy_rd     = '0;
+    copy_rd_row = '0;
+    skip_wr     = '0;
+    for (int lane = 0; lane < 2; lane++) begin
       if (lnk_pipe_r[RAM_STAGE][lane].valid) begin
         copy_rd[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] = 1'b1;
         copy_rd_row[bank_of(lnk_pipe_r[RAM_STAGE][lane].addr)] =
             row_of(lnk_pipe_r[RAM_STAGE][lane].addr);
-      end
-      if (wr_r[lane].valid) begin
-        bank_wr[bank_of(wr_r[lane].addr)]      = 1'b1;
-        bank_wr_lane[bank_of(wr_r[lane].addr)] = lane[0];
-        bank_wr_row[bank_of(wr_r[lane].addr)]  = row_of(wr_r[lane].addr);
       end
       if (wr_r[lane].valid && wr_r[lane].link_valid) begin
         link_wr[bank_of(wr_r[lane].link_prev)][lane] = 1'b1;
@@ -288,10 +328,11 @@ module tn_buf
         .DEPTH(ROWS)
     ) u_data (
         .i_clk  (i_clk),
-        .i_en   (bank_rd[b] || bank_wr[b]),
-        .i_we   (!bank_rd[b]),
-        .i_addr (bank_rd[b] ? bank_rd_row[b] : bank_wr_row[b]),
-        .i_wdata(wr_data_r[bank_wr_lane[b]]),
+        .i_re   (bank_rd_nxt[b]),
+        .i_raddr(bank_rd_row_nxt[b]),
+        .i_we   (bank_wr_nxt[b]),
+        .i_waddr(bank_wr_row_nxt[b]),
+        .i_wdata(wr_data_r[bank_wr_lane_r[b]]),
         .o_rdata(bank_rdata[b])
     );
 
@@ -303,8 +344,8 @@ module tn_buf
         .i_wr_valid(link_wr[b]),
         .i_wr_row  (link_wr_row),
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (bank_rd[b]),
-        .i_rd_row  (bank_rd_row[b]),
+        .i_rd_en   (bank_rd_r[b]),
+        .i_rd_row  (bank_rd_row_r[b]),
         .o_rd_next (link_next[b]),
         .o_overflow(queue_overflow[b][0])
     );
@@ -319,8 +360,8 @@ module tn_buf
         .i_wr_valid(skip_wr[b]),
         .i_wr_row  (skip_wr_row),
         .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (bank_rd[b]),
-        .i_rd_row  (bank_rd_row[b]),
+        .i_rd_en   (bank_rd_r[b]),
+        .i_rd_row  (bank_rd_row_r[b]),
         .o_rd_next (skip_next[b]),
         .o_overflow(queue_overflow[b][1])
     );
@@ -340,7 +381,7 @@ module tn_buf
     );
 
     always_ff @(posedge i_clk) begin
-      if (bank_rd_r[b]) bank_rdata_r[b] <= bank_rdata[b];
+      if (bank_rd_late_r[b]) bank_rdata_r[b] <= bank_rdata[b];
     end
   end
 
@@ -404,9 +445,9 @@ module tn_buf
     bank_wr_count = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       busy_count    = busy_count + (BANK_W + 1)'(rd_bank_busy[b]);
-      data_rd_count = data_rd_count + (BANK_W + 1)'(bank_rd[b]);
+      data_rd_count = data_rd_count + (BANK_W + 1)'(bank_rd_r[b]);
       copy_rd_count = copy_rd_count + (BANK_W + 1)'(copy_rd[b]);
-      bank_wr_count = bank_wr_count + (BANK_W + 1)'(bank_wr[b]);
+      bank_wr_count = bank_wr_count + (BANK_W + 1)'(bank_wr_r[b]);
     end
     ram_stage_reads  = '0;
     ram_stage_links  = '0;
@@ -445,7 +486,7 @@ module tn_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_links == copy_rd_count);
 
   write_never_meets_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_rd & bank_wr) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_rd_r & bank_wr_r) == '0);
 
   write_lanes_distinct_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_stage_writes == bank_wr_count);
