@@ -52,11 +52,11 @@ module tn_ing
     assign port_gnt[p] = {i_gnt[1][p], i_gnt[0][p]};
 
     tn_ing_port #(
-        .NUM_CLASSES(NUM_CLASSES),
-        .PORT       (p)
+        .NUM_CLASSES(NUM_CLASSES)
     ) u_port (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
+        .i_port      (PORT_W'(p)),
         .i_init_done (i_init_done),
         .i_rx_tvalid (i_rx_tvalid[p]),
         .o_rx_tready (o_rx_tready[p]),

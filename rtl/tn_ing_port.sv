@@ -1,11 +1,11 @@
 module tn_ing_port
   import tn_pkg::*;
 #(
-    parameter int unsigned NUM_CLASSES = 8,
-    parameter int unsigned PORT        = 0
+    parameter int unsigned NUM_CLASSES = 8
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
+    input  logic        [     PORT_W-1:0]             i_port,
     input  logic                                      i_init_done,
     input  logic                                      i_rx_tvalid,
     output logic                                      o_rx_tready,
@@ -283,18 +283,18 @@ module tn_ing_port
   // lane entry, taken by the parent for the granted column
   always_comb begin
     o_wr.valid      = gnt_cell_r;
-    o_wr.port       = PORT_W'(PORT);
+    o_wr.port       = i_port;
     o_wr.addr       = gnt_cell;
     o_wr.link_valid = cells_r != '0;
     o_wr.link_prev  = prev_cell_r;
     o_wr_data       = slot_data_r[rd_ptr_r];
 
     o_charge.valid  = gnt_cell_r;
-    o_charge.port   = PORT_W'(PORT);
+    o_charge.port   = i_port;
     o_charge.pg     = head.meta.pg;
 
     o_pkt.valid     = head.last;
-    o_pkt.port      = PORT_W'(PORT);
+    o_pkt.port      = i_port;
     o_pkt.meta      = head.meta;
     o_pkt.head      = (cells_r != '0) ? head_cell_r : (gnt_cell_r ? gnt_cell : '0);
     o_pkt.tail      = gnt_cell_r ? gnt_cell : ((cells_r != '0) ? prev_cell_r : '0);

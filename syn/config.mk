@@ -19,10 +19,10 @@ TN_SIZE ?= full
 export FLOW_VARIANT = $(TN_SIZE)
 ifeq ($(TN_SIZE),small)
 # slang ignores a parameter the top module does not have, so every unit takes
-# the same list, NUM_REQ sizes tn_arb as tn_top does
-export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CELLS 4096 NUM_CLASSES 4 NUM_GROUPS 256 NUM_REQ 4
+# the same list, NUM_REQ and GNT_REG set tn_arb as tn_top does
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CELLS 4096 NUM_CLASSES 4 NUM_GROUPS 256 NUM_REQ 4 GNT_REG 1
 else
-export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUPS 4096 NUM_REQ 16
+export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUPS 4096 NUM_REQ 16 GNT_REG 1
 # map each unit on its own with the single-pass area script, because abc on
 # the flat netlist grew past 13 GB and ran out of memory on the build machines
 export SYNTH_HIERARCHICAL = 1
