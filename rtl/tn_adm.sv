@@ -63,6 +63,9 @@ module tn_adm
   localparam int unsigned PIPE_CYCLES = 5;
   localparam int unsigned TAG_W = 3;
   localparam int unsigned SKID_W = $clog2(PKT_SKID) + 2;
+  localparam int unsigned PEND_ROOM_N = 4;
+  localparam int unsigned NUM_HITS = 4;
+  localparam int unsigned POOL_N = 3 * NUM_PORTS + 1;
 
   typedef logic [NUM_PORTS-1:0] port_mask_t;
 
@@ -89,84 +92,93 @@ module tn_adm
   } adm_info_t;
 
   // pipeline registers
-  tn_pkt_t       [ NUM_LANES-1:0]                                  pkt_r;
-  adm_info_t     [ NUM_LANES-1:0]                                  cfg_info_r;
-  adm_info_t     [ NUM_LANES-1:0]                                  cfg_info_nxt;
-  logic signed   [    FREE_W-1:0]                                  cfg_pool_thr_r;
-  logic signed   [    FREE_W-1:0]                                  cfg_pool_thr_nxt;
-  adm_info_t     [ NUM_LANES-1:0]                                  look_info_r;
-  adm_info_t     [ NUM_LANES-1:0]                                  look_info_nxt;
-  port_mask_t    [ NUM_LANES-1:0]                                  look_lossless_r;
-  logic          [   COUNT_W-1:0]                                  look_pool_r;
-  logic signed   [   DELTA_W-1:0]                                  look_pool_delta_r;
-  logic signed   [    FREE_W-1:0]                                  look_pool_thr_r;
-  logic          [ NUM_LANES-1:0][ PEND_CNT_W-1:0]                 look_pcnt_r;
-  logic signed   [ NUM_LANES-1:0][    DELTA_W-1:0]                 look_pcnt_delta_r;
-  adm_info_t     [ NUM_LANES-1:0]                                  slack_info_r;
-  port_mask_t    [ NUM_LANES-1:0]                                  slack_lossless_r;
-  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_cells_r;
-  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_mark_r;
-  logic signed   [ NUM_LANES-1:0][  NUM_PORTS-1:0][   SLACK_W-1:0] slack_desc_r;
-  logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                 slack_pool_r;
-  logic signed   [ NUM_LANES-1:0][    SLACK_W-1:0]                 slack_pool_nxt;
-  logic          [ NUM_LANES-1:0]                                  slack_pcnt_r;
-  logic          [ NUM_LANES-1:0]                                  slack_pcnt_nxt;
-  adm_info_t     [ NUM_LANES-1:0]                                  out_info_r;
-  adm_info_t     [ NUM_LANES-1:0]                                  out_info_nxt;
+  tn_pkt_t       [   NUM_LANES-1:0]                                   pkt_r;
+  adm_info_t     [   NUM_LANES-1:0]                                   cfg_info_r;
+  adm_info_t     [   NUM_LANES-1:0]                                   cfg_info_nxt;
+  logic signed   [      FREE_W-1:0]                                   cfg_pool_thr_r;
+  logic signed   [      FREE_W-1:0]                                   cfg_pool_thr_nxt;
+  adm_info_t     [   NUM_LANES-1:0]                                   look_info_r;
+  adm_info_t     [   NUM_LANES-1:0]                                   look_info_nxt;
+  port_mask_t    [   NUM_LANES-1:0]                                   look_lossless_r;
+  logic          [     COUNT_W-1:0]                                   look_pool_r;
+  logic signed   [     DELTA_W-1:0]                                   look_pool_delta_r;
+  logic signed   [      FREE_W-1:0]                                   look_pool_thr_r;
+  logic          [   NUM_LANES-1:0][  PEND_CNT_W-1:0]                 look_pcnt_r;
+  logic signed   [   NUM_LANES-1:0][     DELTA_W-1:0]                 look_pcnt_delta_r;
+  adm_info_t     [   NUM_LANES-1:0]                                   slack_info_r;
+  port_mask_t    [   NUM_LANES-1:0]                                   slack_lossless_r;
+  logic          [   NUM_LANES-1:0][   NUM_PORTS-1:0][  NUM_HITS-1:0] slack_over_cells;
+  logic          [   NUM_LANES-1:0][   NUM_PORTS-1:0][  NUM_HITS-1:0] slack_marked;
+  logic          [   NUM_LANES-1:0][   NUM_PORTS-1:0][  NUM_HITS-1:0] slack_over_desc;
+  logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_over_cells_first;
+  logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_marked_first;
+  logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_over_desc_first;
+  logic signed   [   NUM_LANES-1:0][     SLACK_W-1:0]                 slack_pool_nxt;
+  logic          [   NUM_LANES-1:0][      POOL_N-1:0]                 slack_pool_short_r;
+  logic          [   NUM_LANES-1:0]                                   slack_pcnt_r;
+  logic          [   NUM_LANES-1:0]                                   slack_pcnt_nxt;
+  logic          [   NUM_LANES-1:0][ PEND_ROOM_N-1:0]                 slack_pend_full_r;
+  adm_info_t     [   NUM_LANES-1:0]                                   out_info_r;
+  adm_info_t     [   NUM_LANES-1:0]                                   out_info_nxt;
 
   // input registers
-  tn_enq_t       [ NUM_LANES-1:0]                                  deq_r;
-  tn_pend_done_t [ NUM_LANES-1:0]                                  pend_done_r;
+  tn_enq_t       [   NUM_LANES-1:0]                                   deq_r;
+  tn_pend_done_t [   NUM_LANES-1:0]                                   pend_done_r;
 
   // counters
-  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][   COUNT_W-1:0] dpg_r;
-  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                 qcells_r;
-  logic          [NUM_QUEUES-1:0][    COUNT_W-1:0]                 qdesc_r;
-  logic          [   COUNT_W-1:0]                                  dused_r;
-  logic          [   COUNT_W-1:0]                                  free_cells;
-  logic          [   COUNT_W-1:0]                                  free_desc_r;
-  logic          [PEND_CNT_W-1:0]                                  pused;
-  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] ppg;
-  logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] pcnt;
-  logic          [ NUM_LANES-1:0]                                  take;
+  logic          [   NUM_PORTS-1:0][ NUM_CLASSES-1:0][   COUNT_W-1:0] dpg_r;
+  logic          [  NUM_QUEUES-1:0][     COUNT_W-1:0]                 qcells_r;
+  logic          [  NUM_QUEUES-1:0][     COUNT_W-1:0]                 qdesc_r;
+  logic          [     COUNT_W-1:0]                                   dused_r;
+  logic          [     COUNT_W-1:0]                                   free_cells;
+  // egress thresholds per profile, lookup stage
+  logic          [   NUM_LANES-1:0][NUM_PROFILES-1:0][ ALPHA_VAL_W:0] prof_thr_cells;
+  logic          [NUM_PROFILES-1:0][   ALPHA_VAL_W:0]                 prof_thr_desc;
+  logic          [NUM_PROFILES-1:0][     COUNT_W-1:0]                 prof_thr_mark;
+  logic          [NUM_PROFILES-1:0]                                   prof_lossless;
+  logic          [  PEND_CNT_W-1:0]                                   pused;
+  logic          [  PEND_CNT_W-1:0]                                   pused_next;
+  logic          [   NUM_PORTS-1:0][ NUM_CLASSES-1:0][PEND_CNT_W-1:0] ppg;
+  logic          [   NUM_PORTS-1:0][ NUM_CLASSES-1:0][PEND_CNT_W-1:0] pcnt;
+  logic          [   NUM_LANES-1:0]                                   take;
 
-  logic          [           3:0]                                  wrap;
-  logic          [ NUM_PORTS-1:0]                                  port_wrap;
-  logic                                                            error_r;
-  logic                                                            pkt_ready_r;
-  logic                                                            ready_last_r;
-  logic          [ NUM_PORTS-1:0]                                  port_busy_r;
-  logic          [ NUM_PORTS-1:0]                                  port_busy_nxt;
-  logic          [     TAG_W-1:0]                                  cycle_r;
-  logic          [     TAG_W-1:0]                                  cycle_nxt;
-  logic          [    SKID_W-1:0]                                  enq_skid_r;
-  logic          [    SKID_W-1:0]                                  enq_skid_nxt;
-  logic          [    SKID_W-1:0]                                  rel_skid_r;
-  logic          [    SKID_W-1:0]                                  rel_skid_nxt;
+  logic          [             3:0]                                   wrap;
+  logic          [   NUM_PORTS-1:0]                                   port_wrap;
+  logic                                                               error_r;
+  logic                                                               pkt_ready_r;
+  logic                                                               ready_last_r;
+  logic          [   NUM_PORTS-1:0]                                   port_busy_r;
+  logic          [   NUM_PORTS-1:0]                                   port_busy_nxt;
+  logic          [       TAG_W-1:0]                                   cycle_r;
+  logic          [       TAG_W-1:0]                                   cycle_nxt;
+  logic          [      SKID_W-1:0]                                   enq_skid_r;
+  logic          [      SKID_W-1:0]                                   enq_skid_nxt;
+  logic          [      SKID_W-1:0]                                   rel_skid_r;
+  logic          [      SKID_W-1:0]                                   rel_skid_nxt;
 
   // per-port results in port order
-  logic          [ NUM_PORTS-1:0][  NUM_LANES-1:0]                 port_lossless;
-  logic signed   [ NUM_PORTS-1:0][  NUM_LANES-1:0][   SLACK_W-1:0] port_slack_cells;
-  logic signed   [ NUM_PORTS-1:0][  NUM_LANES-1:0][   SLACK_W-1:0] port_slack_mark;
-  logic signed   [ NUM_PORTS-1:0][  NUM_LANES-1:0][   SLACK_W-1:0] port_slack_desc;
-  logic          [ NUM_LANES-1:0][ COPY_CNT_W-1:0]                 out_copy_count;
+  logic          [   NUM_PORTS-1:0][   NUM_LANES-1:0]                 port_lossless;
+  logic          [   NUM_PORTS-1:0][   NUM_LANES-1:0][  NUM_HITS-1:0] port_over_cells;
+  logic          [   NUM_PORTS-1:0][   NUM_LANES-1:0][  NUM_HITS-1:0] port_marked;
+  logic          [   NUM_PORTS-1:0][   NUM_LANES-1:0][  NUM_HITS-1:0] port_over_desc;
+  logic          [   NUM_LANES-1:0][  COPY_CNT_W-1:0]                 out_copy_count;
 
   // counter updates of this cycle, seen from each lane
-  logic signed   [   DELTA_W-1:0]                                  now_pool_delta;
-  logic signed   [ NUM_LANES-1:0][    DELTA_W-1:0]                 now_pcnt_delta;
-  logic          [ NUM_LANES-1:0]                                  out_admit;
+  logic signed   [     DELTA_W-1:0]                                   now_pool_delta;
+  logic signed   [   NUM_LANES-1:0][     DELTA_W-1:0]                 now_pcnt_delta;
+  logic          [   NUM_LANES-1:0]                                   out_admit;
 
-  logic          [ NUM_LANES-1:0][CLASS_IDX_W-1:0]                 pkt_tc;
-  tn_color_e     [ NUM_LANES-1:0]                                  pkt_color;
+  logic          [   NUM_LANES-1:0][ CLASS_IDX_W-1:0]                 pkt_tc;
+  tn_color_e     [   NUM_LANES-1:0]                                   pkt_color;
 
   // decision ports
-  tn_drop_e      [ NUM_LANES-1:0]                                  out_reason;
-  logic          [ NUM_LANES-1:0]                                  out_entry;
-  logic          [ NUM_LANES-1:0]                                  out_admit_nxt;
-  port_mask_t    [ NUM_LANES-1:0]                                  out_copies;
-  port_mask_t    [ NUM_LANES-1:0]                                  out_over_cells;
-  port_mask_t    [ NUM_LANES-1:0]                                  out_over_desc;
-  port_mask_t    [ NUM_LANES-1:0]                                  out_mark;
+  tn_drop_e      [   NUM_LANES-1:0]                                   out_reason;
+  logic          [   NUM_LANES-1:0]                                   out_entry;
+  logic          [   NUM_LANES-1:0]                                   out_admit_nxt;
+  port_mask_t    [   NUM_LANES-1:0]                                   out_copies;
+  port_mask_t    [   NUM_LANES-1:0]                                   out_over_cells;
+  port_mask_t    [   NUM_LANES-1:0]                                   out_over_desc;
+  port_mask_t    [   NUM_LANES-1:0]                                   out_mark;
 
   function automatic logic [COPY_CNT_W-1:0] count_copies(input port_mask_t mask);
     return COPY_CNT_W'($countones(mask));
@@ -188,14 +200,20 @@ module tn_adm
       .NUM_CELLS  (NUM_CELLS),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_admit    (out_admit),
-      .i_copies   ({out_info_r[1].copies, out_info_r[0].copies}),
-      .i_deq      ({deq_r[1].valid, deq_r[0].valid}),
-      .o_desc_used(dused_r),
-      .o_free_desc(free_desc_r),
-      .o_wrap     (wrap[0])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_admit     (out_admit),
+      .i_copies    ({out_info_r[1].copies, out_info_r[0].copies}),
+      .i_deq       ({deq_r[1].valid, deq_r[0].valid}),
+      .i_q_cfg     (i_q_cfg),
+      .i_color     (pkt_color),
+      .i_free_cells(free_cells),
+      .o_thr_cells (prof_thr_cells),
+      .o_thr_desc  (prof_thr_desc),
+      .o_thr_mark  (prof_thr_mark),
+      .o_lossless  (prof_lossless),
+      .o_desc_used (dused_r),
+      .o_wrap      (wrap[0])
   );
 
   // queue counters, thresholds and slack, one block per port
@@ -210,33 +228,38 @@ module tn_adm
         .NUM_PORTS  (NUM_PORTS),
         .NUM_CLASSES(NUM_CLASSES)
     ) u_port (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_port       (PORT_IDX_W'(e)),
-        .i_admit      (out_admit),
-        .i_copy       ({out_info_r[1].copies[e], out_info_r[0].copies[e]}),
-        .i_copies     (out_copy_count),
-        .i_tc         ({out_info_r[1].tc, out_info_r[0].tc}),
-        .i_cells      ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
-        .i_src_port   ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
-        .i_pg         ({out_info_r[1].desc.pg, out_info_r[0].desc.pg}),
-        .i_deq        (deq_r),
-        .i_q_cfg      (i_q_cfg),
-        .i_q_profile  (i_q_profile[e*NUM_CLASSES+:NUM_CLASSES]),
-        .i_sel_tc     (pkt_tc),
-        .i_color      (pkt_color),
-        .i_cfg_tc     ({cfg_info_r[1].tc, cfg_info_r[0].tc}),
-        .i_free_cells (free_cells),
-        .i_free_desc  (free_desc_r),
-        .i_look_tc    ({look_info_r[1].tc, look_info_r[0].tc}),
-        .o_ing_desc   (dpg_r[e]),
-        .o_q_cells    (qcells_r[e*NUM_CLASSES+:NUM_CLASSES]),
-        .o_q_desc     (qdesc_r[e*NUM_CLASSES+:NUM_CLASSES]),
-        .o_lossless   (port_lossless[e]),
-        .o_slack_cells(port_slack_cells[e]),
-        .o_slack_mark (port_slack_mark[e]),
-        .o_slack_desc (port_slack_desc[e]),
-        .o_wrap       (port_wrap[e])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_port            (PORT_IDX_W'(e)),
+        .i_admit           (out_admit),
+        .i_copy            ({out_info_r[1].copies[e], out_info_r[0].copies[e]}),
+        .i_copies          (out_copy_count),
+        .i_tc              ({out_info_r[1].tc, out_info_r[0].tc}),
+        .i_cells           ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
+        .i_src_port        ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
+        .i_pg              ({out_info_r[1].desc.pg, out_info_r[0].desc.pg}),
+        .i_deq             (deq_r),
+        .i_q_profile       (i_q_profile[e*NUM_CLASSES+:NUM_CLASSES]),
+        .i_sel_tc          (pkt_tc),
+        .i_cfg_tc          ({cfg_info_r[1].tc, cfg_info_r[0].tc}),
+        .i_thr_cells       (prof_thr_cells),
+        .i_thr_desc        (prof_thr_desc),
+        .i_thr_mark        (prof_thr_mark),
+        .i_lossless        (prof_lossless),
+        .i_look_tc         ({look_info_r[1].tc, look_info_r[0].tc}),
+        .i_slack_cells     ({slack_info_r[1].desc.cells, slack_info_r[0].desc.cells}),
+        .i_look_first_cells(look_info_r[0].desc.cells),
+        .o_ing_desc        (dpg_r[e]),
+        .o_q_cells         (qcells_r[e*NUM_CLASSES+:NUM_CLASSES]),
+        .o_q_desc          (qdesc_r[e*NUM_CLASSES+:NUM_CLASSES]),
+        .o_lossless        (port_lossless[e]),
+        .o_over_cells      (port_over_cells[e]),
+        .o_marked          (port_marked[e]),
+        .o_over_desc       (port_over_desc[e]),
+        .o_over_cells_first(slack_over_cells_first[e]),
+        .o_marked_first    (slack_marked_first[e]),
+        .o_over_desc_first (slack_over_desc_first[e]),
+        .o_wrap            (port_wrap[e])
     );
   end
 
@@ -246,9 +269,9 @@ module tn_adm
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         look_lossless_r[l][e] = port_lossless[e][l];
-        slack_cells_r[l][e] = port_slack_cells[e][l];
-        slack_mark_r[l][e] = port_slack_mark[e][l];
-        slack_desc_r[l][e] = port_slack_desc[e][l];
+        slack_over_cells[l][e] = port_over_cells[e][l];
+        slack_marked[l][e] = port_marked[e][l];
+        slack_over_desc[l][e] = port_over_desc[e][l];
       end
     end
   end
@@ -272,6 +295,7 @@ module tn_adm
       .i_take_pg  ({out_info_r[1].desc.pg, out_info_r[0].desc.pg}),
       .i_done     (pend_done_r),
       .o_used     (pused),
+      .o_used_next(pused_next),
       .o_group    (ppg),
       .o_class    (pcnt),
       .o_wrap     (wrap[1])
@@ -450,40 +474,51 @@ module tn_adm
     end
   end
 
+  // Pused in the decision stage is the count after this cycle's updates, so its compares are
+  // made here, once for every number of entries the decisions before it can add.
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int k = 0; k < PEND_ROOM_N; k++) begin
+        slack_pend_full_r[l][k] <= $signed(LIMIT_W'(pused_next)) + $signed(LIMIT_W'(k)) >=
+            $signed(look_info_r[l].pend_limit);
+      end
+    end
+  end
+
   // decision stage
   tn_adm_dec #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_dec (
-      .i_valid      ({slack_info_r[1].valid, slack_info_r[0].valid}),
-      .i_reason     ({slack_info_r[1].reason, slack_info_r[0].reason}),
-      .i_copies     ({slack_info_r[1].copies, slack_info_r[0].copies}),
-      .i_lossless   (slack_lossless_r),
-      .i_mcast      ({slack_info_r[1].mcast, slack_info_r[0].mcast}),
-      .i_port       ({slack_info_r[1].desc.port, slack_info_r[0].desc.port}),
-      .i_tc         ({slack_info_r[1].tc, slack_info_r[0].tc}),
-      .i_first_cells(slack_info_r[0].desc.cells),
-      .i_ecn        ({slack_info_r[1].ecn, slack_info_r[0].ecn}),
-      .i_pend_limit ({slack_info_r[1].pend_limit, slack_info_r[0].pend_limit}),
-      .i_slack_cells(slack_cells_r),
-      .i_slack_mark (slack_mark_r),
-      .i_slack_desc (slack_desc_r),
-      .i_slack_pool (slack_pool_r),
-      .i_pcnt_busy  (slack_pcnt_r),
-      .i_prev_admit (out_admit),
-      .i_prev_entry ({out_info_r[1].entry, out_info_r[0].entry}),
-      .i_prev_copies({out_info_r[1].copies, out_info_r[0].copies}),
-      .i_prev_port  ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
-      .i_prev_tc    ({out_info_r[1].tc, out_info_r[0].tc}),
-      .i_prev_cells ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
-      .i_pused      (pused),
-      .o_reason     (out_reason),
-      .o_entry      (out_entry),
-      .o_admit      (out_admit_nxt),
-      .o_copies     (out_copies),
-      .o_over_cells (out_over_cells),
-      .o_over_desc  (out_over_desc),
-      .o_mark       (out_mark)
+      .i_valid           ({slack_info_r[1].valid, slack_info_r[0].valid}),
+      .i_reason          ({slack_info_r[1].reason, slack_info_r[0].reason}),
+      .i_copies          ({slack_info_r[1].copies, slack_info_r[0].copies}),
+      .i_lossless        (slack_lossless_r),
+      .i_mcast           ({slack_info_r[1].mcast, slack_info_r[0].mcast}),
+      .i_port            ({slack_info_r[1].desc.port, slack_info_r[0].desc.port}),
+      .i_tc              ({slack_info_r[1].tc, slack_info_r[0].tc}),
+      .i_ecn             ({slack_info_r[1].ecn, slack_info_r[0].ecn}),
+      .i_over_cells      (slack_over_cells),
+      .i_marked          (slack_marked),
+      .i_over_desc       (slack_over_desc),
+      .i_over_cells_first(slack_over_cells_first),
+      .i_marked_first    (slack_marked_first),
+      .i_over_desc_first (slack_over_desc_first),
+      .i_pool_short      (slack_pool_short_r),
+      .i_pcnt_busy       (slack_pcnt_r),
+      .i_prev_admit      (out_admit),
+      .i_prev_entry      ({out_info_r[1].entry, out_info_r[0].entry}),
+      .i_prev_copies     ({out_info_r[1].copies, out_info_r[0].copies}),
+      .i_prev_port       ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
+      .i_prev_tc         ({out_info_r[1].tc, out_info_r[0].tc}),
+      .i_pend_full       (slack_pend_full_r),
+      .o_reason          (out_reason),
+      .o_entry           (out_entry),
+      .o_admit           (out_admit_nxt),
+      .o_copies          (out_copies),
+      .o_over_cells      (out_over_cells),
+      .o_over_desc       (out_over_desc),
+      .o_mark            (out_mark)
   );
 
   always_comb begin
@@ -533,7 +568,12 @@ module tn_adm
     look_pool_delta_r <= now_pool_delta;
     look_pool_thr_r <= cfg_pool_thr_r;
     slack_lossless_r <= look_lossless_r;
-    slack_pool_r <= slack_pool_nxt;
+    // pool compared here against every copy count the decisions can add
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int t = 0; t < POOL_N; t++) begin
+        slack_pool_short_r[l][t] <= $signed(slack_pool_nxt[l]) < $signed(SLACK_W'(t));
+      end
+    end
     slack_pcnt_r <= slack_pcnt_nxt;
   end
 

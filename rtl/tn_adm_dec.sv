@@ -4,60 +4,58 @@ module tn_adm_dec
     parameter  int unsigned NUM_PORTS   = 16,
     parameter  int unsigned NUM_CLASSES = 8,
     localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES),
-    localparam int unsigned SLACK_W     = COUNT_W + ALPHA_MAX - ALPHA_ONE + 4,
-    localparam int unsigned LIMIT_W     = PEND_CNT_W + 2
+    localparam int unsigned PEND_ROOM_N = 4,
+    localparam int unsigned NUM_HITS    = 4,
+    localparam int unsigned POOL_N      = 3 * NUM_PORTS + 1
 ) (
-    input  logic        [           1:0]                               i_valid,
-    input  tn_drop_e    [           1:0]                               i_reason,
-    input  logic        [           1:0][  NUM_PORTS-1:0]              i_copies,
-    input  logic        [           1:0][  NUM_PORTS-1:0]              i_lossless,
-    input  logic        [           1:0]                               i_mcast,
-    input  logic        [           1:0][     PORT_W-1:0]              i_port,
-    input  logic        [           1:0][CLASS_IDX_W-1:0]              i_tc,
-    input  logic        [   NCELL_W-1:0]                               i_first_cells,
-    input  logic        [           1:0]                               i_ecn,
-    input  logic signed [           1:0][    LIMIT_W-1:0]              i_pend_limit,
-    input  logic signed [           1:0][  NUM_PORTS-1:0][SLACK_W-1:0] i_slack_cells,
-    input  logic signed [           1:0][  NUM_PORTS-1:0][SLACK_W-1:0] i_slack_mark,
-    input  logic signed [           1:0][  NUM_PORTS-1:0][SLACK_W-1:0] i_slack_desc,
-    input  logic signed [           1:0][    SLACK_W-1:0]              i_slack_pool,
-    input  logic        [           1:0]                               i_pcnt_busy,
-    input  logic        [           1:0]                               i_prev_admit,
-    input  logic        [           1:0]                               i_prev_entry,
-    input  logic        [           1:0][  NUM_PORTS-1:0]              i_prev_copies,
-    input  logic        [           1:0][     PORT_W-1:0]              i_prev_port,
-    input  logic        [           1:0][CLASS_IDX_W-1:0]              i_prev_tc,
-    input  logic        [           1:0][    NCELL_W-1:0]              i_prev_cells,
-    input  logic        [PEND_CNT_W-1:0]                               i_pused,
-    output tn_drop_e    [           1:0]                               o_reason,
-    output logic        [           1:0]                               o_entry,
-    output logic        [           1:0]                               o_admit,
-    output logic        [           1:0][  NUM_PORTS-1:0]              o_copies,
-    output logic        [           1:0][  NUM_PORTS-1:0]              o_over_cells,
-    output logic        [           1:0][  NUM_PORTS-1:0]              o_over_desc,
-    output logic        [           1:0][  NUM_PORTS-1:0]              o_mark
+    input  logic     [          1:0]                                i_valid,
+    input  tn_drop_e [          1:0]                                i_reason,
+    input  logic     [          1:0][  NUM_PORTS-1:0]               i_copies,
+    input  logic     [          1:0][  NUM_PORTS-1:0]               i_lossless,
+    input  logic     [          1:0]                                i_mcast,
+    input  logic     [          1:0][     PORT_W-1:0]               i_port,
+    input  logic     [          1:0][CLASS_IDX_W-1:0]               i_tc,
+    input  logic     [          1:0]                                i_ecn,
+    input  logic     [          1:0][  NUM_PORTS-1:0][NUM_HITS-1:0] i_over_cells,
+    input  logic     [          1:0][  NUM_PORTS-1:0][NUM_HITS-1:0] i_marked,
+    input  logic     [          1:0][  NUM_PORTS-1:0][NUM_HITS-1:0] i_over_desc,
+    input  logic     [NUM_PORTS-1:0][   NUM_HITS-1:0]               i_over_cells_first,
+    input  logic     [NUM_PORTS-1:0][   NUM_HITS-1:0]               i_marked_first,
+    input  logic     [NUM_PORTS-1:0][   NUM_HITS-1:0]               i_over_desc_first,
+    input  logic     [          1:0][     POOL_N-1:0]               i_pool_short,
+    input  logic     [          1:0]                                i_pcnt_busy,
+    input  logic     [          1:0]                                i_prev_admit,
+    input  logic     [          1:0]                                i_prev_entry,
+    input  logic     [          1:0][  NUM_PORTS-1:0]               i_prev_copies,
+    input  logic     [          1:0][     PORT_W-1:0]               i_prev_port,
+    input  logic     [          1:0][CLASS_IDX_W-1:0]               i_prev_tc,
+    input  logic     [          1:0][PEND_ROOM_N-1:0]               i_pend_full,
+    output tn_drop_e [          1:0]                                o_reason,
+    output logic     [          1:0]                                o_entry,
+    output logic     [          1:0]                                o_admit,
+    output logic     [          1:0][  NUM_PORTS-1:0]               o_copies,
+    output logic     [          1:0][  NUM_PORTS-1:0]               o_over_cells,
+    output logic     [          1:0][  NUM_PORTS-1:0]               o_over_desc,
+    output logic     [          1:0][  NUM_PORTS-1:0]               o_mark
 );
 
   localparam int unsigned NUM_LANES = 2;
-  localparam int unsigned PEND_W = NCELL_W + 3;
+  localparam int unsigned POOL_W = $clog2(2 * NUM_PORTS + 1);
   localparam int unsigned COPY_CNT_W = $clog2(NUM_PORTS + 1);
 
   typedef logic [NUM_PORTS-1:0] port_mask_t;
-
-  typedef struct packed {
-    logic [PEND_W-1:0] cells;
-    logic [PEND_W-1:0] desc;
-  } adm_pend_t;
 
   function automatic logic [COPY_CNT_W-1:0] count_copies(input port_mask_t mask);
     return COPY_CNT_W'($countones(mask));
   endfunction
 
-  // Lane 1 sees lane 0 through the late terms only: lane 0's copy count, its entry and its
-  // charge per port. Both versions of each lane 1 compare are built and one is picked.
+  // The compares against the limits were made in the slack stage for every way the decisions
+  // of the cycle before can hit a queue, and the hits pick one here. Lane 1 sees lane 0 through
+  // the late terms only: lane 0's copy count, its entry and its charge per port. Both versions
+  // of each lane 1 compare are built and one is picked.
   always_comb begin
-    adm_pend_t [NUM_LANES-1:0][NUM_PORTS-1:0] pend;
-    logic [PEND_W-1:0] pend_pool;
+    logic [NUM_LANES-1:0][NUM_PORTS-1:0][NUM_LANES-1:0] hit;
+    logic [POOL_W-1:0] pend_pool;
     logic [1:0] pend_entries;
     port_mask_t [NUM_LANES-1:0] over_cells;
     port_mask_t [NUM_LANES-1:0] over_desc;
@@ -72,7 +70,6 @@ module tn_adm_dec
     logic entry_with_first;
     logic pend_full_alone;
     logic pend_full_with_first;
-    logic signed [SLACK_W-1:0] pool_room;
     logic [NUM_PORTS:0] pool_short;
     port_mask_t over_cells_with_first;
     port_mask_t over_desc_with_first;
@@ -87,7 +84,7 @@ module tn_adm_dec
     pend_entries = '0;
     for (int k = 0; k < NUM_LANES; k++) begin
       if (i_prev_admit[k]) begin
-        pend_pool = pend_pool + PEND_W'(count_copies(i_prev_copies[k]));
+        pend_pool = pend_pool + POOL_W'(count_copies(i_prev_copies[k]));
         pend_entries = pend_entries + 2'(i_prev_entry[k]);
       end
     end
@@ -99,12 +96,8 @@ module tn_adm_dec
             && i_prev_tc[k] == i_tc[l];
       end
       for (int e = 0; e < NUM_PORTS; e++) begin
-        pend[l][e] = '0;
         for (int k = 0; k < NUM_LANES; k++) begin
-          if (i_prev_admit[k] && i_prev_copies[k][e] && i_prev_tc[k] == i_tc[l]) begin
-            pend[l][e].cells = pend[l][e].cells + PEND_W'(i_prev_cells[k]);
-            pend[l][e].desc  = pend[l][e].desc + 1'b1;
-          end
+          hit[l][e][k] = i_prev_admit[k] && i_prev_copies[k][e] && i_prev_tc[k] == i_tc[l];
         end
       end
     end
@@ -116,40 +109,30 @@ module tn_adm_dec
 
     // lane 0
     entry[0] = i_mcast[0] || i_pcnt_busy[0] || same_source[0];
-    first_pend_full = $signed(LIMIT_W'(i_pused)) + $signed(LIMIT_W'(pend_entries)) >=
-        $signed(i_pend_limit[0]);
-    first_pool_full = $signed(i_slack_pool[0]) < $signed(SLACK_W'(pend_pool));
+    first_pend_full = i_pend_full[0][pend_entries];
+    first_pool_full = i_pool_short[0][pend_pool];
     for (int e = 0; e < NUM_PORTS; e++) begin
-      over_cells[0][e] = $signed(i_slack_cells[0][e]) <= $signed(SLACK_W'(pend[0][e].cells));
-      over_desc[0][e] = $signed(i_slack_desc[0][e]) <= $signed(SLACK_W'(pend[0][e].desc));
-      marked[0][e] = $signed(i_slack_mark[0][e]) <= $signed(SLACK_W'(pend[0][e].cells));
+      over_cells[0][e] = i_over_cells[0][e][hit[0][e]];
+      over_desc[0][e] = i_over_desc[0][e][hit[0][e]];
+      marked[0][e] = i_marked[0][e][hit[0][e]];
     end
 
     // lane 1, with lane 0's terms taken late
     same_tc = i_tc[0] == i_tc[1];
     entry[1] = i_mcast[1] || i_pcnt_busy[1] || same_source[1];
     entry_with_first = entry[1] || (i_port[1] == i_port[0] && same_tc);
-    pend_full_alone = $signed(LIMIT_W'(i_pused)) + $signed(LIMIT_W'(pend_entries)) >=
-        $signed(i_pend_limit[1]);
-    pend_full_with_first = $signed(LIMIT_W'(i_pused)) + $signed(LIMIT_W'(pend_entries)) + 1 >=
-        $signed(i_pend_limit[1]);
-    pool_room = $signed(i_slack_pool[1]) - $signed(SLACK_W'(pend_pool));
+    pend_full_alone = i_pend_full[1][pend_entries];
+    pend_full_with_first = i_pend_full[1][pend_entries+2'(1)];
 
     // lane 1's pool check for every copy count lane 0 can take, picked late by that count
-    for (int k = 0; k <= NUM_PORTS; k++) begin
-      pool_short[k] = pool_room < $signed(SLACK_W'(k));
-    end
+    pool_short = (NUM_PORTS + 1)'(i_pool_short[1] >> pend_pool);
     for (int e = 0; e < NUM_PORTS; e++) begin
-      logic [PEND_W-1:0] cells_with_first;
-      over_cells[1][e] = $signed(i_slack_cells[1][e]) <= $signed(SLACK_W'(pend[1][e].cells));
-      over_desc[1][e] = $signed(i_slack_desc[1][e]) <= $signed(SLACK_W'(pend[1][e].desc));
-      marked[1][e] = $signed(i_slack_mark[1][e]) <= $signed(SLACK_W'(pend[1][e].cells));
-      cells_with_first = pend[1][e].cells + PEND_W'(i_first_cells);
-      over_cells_with_first[e] = $signed(i_slack_cells[1][e]) <=
-          $signed(SLACK_W'(cells_with_first));
-      over_desc_with_first[e] = $signed(i_slack_desc[1][e]) <=
-          $signed(SLACK_W'(pend[1][e].desc + 1'b1));
-      marked_with_first[e] = $signed(i_slack_mark[1][e]) <= $signed(SLACK_W'(cells_with_first));
+      over_cells[1][e] = i_over_cells[1][e][hit[1][e]];
+      over_desc[1][e] = i_over_desc[1][e][hit[1][e]];
+      marked[1][e] = i_marked[1][e][hit[1][e]];
+      over_cells_with_first[e] = i_over_cells_first[e][hit[1][e]];
+      over_desc_with_first[e] = i_over_desc_first[e][hit[1][e]];
+      marked_with_first[e] = i_marked_first[e][hit[1][e]];
     end
 
     // lane 0 result

@@ -25,26 +25,6 @@ module tn_adm_ing
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
   localparam int unsigned FREE_W = COUNT_W + 2;
-  localparam int unsigned LANE_CNT_W = $clog2(NUM_LANES + 1) + 1;
-  localparam int unsigned SUM_W = COUNT_W + 2;
-
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  // Charges are added before frees are taken away, so the top is checked on the charges
-  // alone. A count that would leave [0, max] is held at the bound it passed.
-  function automatic logic [COUNT_W:0] update(input logic [COUNT_W-1:0] count,
-                                              input logic [LANE_CNT_W-1:0] up,
-                                              input logic [LANE_CNT_W-1:0] down);
-    sum_t raised;
-    sum_t sum;
-    logic wrap;
-    raised = sum_t'(count) + sum_t'(up);
-    sum = raised - sum_t'(down);
-    wrap = sum < 0 || raised > sum_t'({COUNT_W{1'b1}});
-    if (sum < 0) return {wrap, COUNT_W'(0)};
-    if (sum > sum_t'({COUNT_W{1'b1}})) return {wrap, {COUNT_W{1'b1}}};
-    return {wrap, sum[COUNT_W-1:0]};
-  endfunction
 
   tn_pg_cfg_t [NUM_PROFILES-1:0] pg_cfg_r;
   tn_charge_t [NUM_LANES-1:0] charge_r;
@@ -146,14 +126,14 @@ module tn_adm_ing
   end
 
   always_comb begin
-    {pool_wrap[0], shared_nxt} = update(shared_r, LANE_CNT_W'($countones(charge_shared_r)),
-                                        LANE_CNT_W'($countones(free_shared_r)));
-    {pool_wrap[1], headroom_nxt} = update(
+    {pool_wrap[0], shared_nxt} = tn_count_step(shared_r, COUNT_STEP_W'($countones(charge_shared_r)),
+                                               COUNT_STEP_W'($countones(free_shared_r)));
+    {pool_wrap[1], headroom_nxt} = tn_count_step(
       headroom_r,
-      LANE_CNT_W'($countones(
+      COUNT_STEP_W'($countones(
           charge_headroom_r
       )),
-      LANE_CNT_W'($countones(
+      COUNT_STEP_W'($countones(
           free_headroom_r))
     );
   end

@@ -31,9 +31,6 @@ module tn_adm_ing_port
 
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned LANE_CNT_W = $clog2(NUM_LANES + 1) + 1;
-  localparam int unsigned SUM_W = COUNT_W + 2;
-
-  typedef logic signed [SUM_W-1:0] sum_t;
 
   // selected profile fields, the alpha and xoff terms are kept per profile
   typedef struct packed {
@@ -46,22 +43,6 @@ module tn_adm_ing_port
     logic [PEND_CNT_W-1:0] pend_xoff;
     logic [PEND_CNT_W-1:0] pend_xon;
   } adm_pg_sel_t;
-
-  // Charges are added before frees are taken away, so the top is checked on the charges
-  // alone. A count that would leave [0, max] is held at the bound it passed.
-  function automatic logic [COUNT_W:0] update(input logic [COUNT_W-1:0] count,
-                                              input logic [LANE_CNT_W-1:0] up,
-                                              input logic [LANE_CNT_W-1:0] down);
-    sum_t raised;
-    sum_t sum;
-    logic wrap;
-    raised = sum_t'(count) + sum_t'(up);
-    sum = raised - sum_t'(down);
-    wrap = sum < 0 || raised > sum_t'({COUNT_W{1'b1}});
-    if (sum < 0) return {wrap, COUNT_W'(0)};
-    if (sum > sum_t'({COUNT_W{1'b1}})) return {wrap, {COUNT_W{1'b1}}};
-    return {wrap, sum[COUNT_W-1:0]};
-  endfunction
 
   // a part's count plus this cycle's charges to it, capped at the lane count
   function automatic logic [LANE_CNT_W-1:0] saturate_lanes(input logic [COUNT_W-1:0] count,
@@ -172,10 +153,14 @@ module tn_adm_ing_port
       from_shared = frees - from_headroom < shared_left ? frees - from_headroom : shared_left;
       from_min = frees - from_headroom - from_shared;
 
-      {ing_wrap[g][0], imin_nxt[g]} = update(imin_r[g], to_min, from_min);
-      {ing_wrap[g][1], ishr_nxt[g]} = update(ishr_r[g], to_shared, from_shared);
-      {ing_wrap[g][2], ihdr_nxt[g]} = update(ihdr_r[g], to_headroom, from_headroom);
-      {ing_wrap[g][3], icells_nxt[g]} = update(icells_r[g], charges, frees);
+      {ing_wrap[g][0], imin_nxt[g]} =
+          tn_count_step(imin_r[g], COUNT_STEP_W'(to_min), COUNT_STEP_W'(from_min));
+      {ing_wrap[g][1], ishr_nxt[g]} =
+          tn_count_step(ishr_r[g], COUNT_STEP_W'(to_shared), COUNT_STEP_W'(from_shared));
+      {ing_wrap[g][2], ihdr_nxt[g]} =
+          tn_count_step(ihdr_r[g], COUNT_STEP_W'(to_headroom), COUNT_STEP_W'(from_headroom));
+      {ing_wrap[g][3], icells_nxt[g]} =
+          tn_count_step(icells_r[g], COUNT_STEP_W'(charges), COUNT_STEP_W'(frees));
 
       // lane of each move, in lane order
       for (int k = 0; k < NUM_LANES; k++) begin

@@ -12,6 +12,7 @@ module tn_adm_pend
     input  logic          [           1:0][    CLASS_W-1:0]                 i_take_pg,
     input  tn_pend_done_t [           1:0]                                  i_done,
     output logic          [PEND_CNT_W-1:0]                                  o_used,
+    output logic          [PEND_CNT_W-1:0]                                  o_used_next,
     output logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] o_group,
     output logic          [ NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] o_class,
     output logic                                                            o_wrap
@@ -94,10 +95,11 @@ module tn_adm_pend
     end
   end
 
-  assign o_used  = used_r;
+  assign o_used = used_r;
+  assign o_used_next = used_nxt;
   assign o_group = group_r;
   assign o_class = class_r;
-  assign o_wrap  = used_wrap || group_wrap != '0 || class_wrap != '0;
+  assign o_wrap = used_wrap || group_wrap != '0 || class_wrap != '0;
 
   a_pend_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= PEND_CNT_W'(PEND_DEPTH));

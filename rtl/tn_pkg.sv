@@ -321,4 +321,23 @@ package tn_pkg;
     logic [WD_TIME_W-1:0] recovery;
   } tn_wd_class_cfg_t;
 
+  // step of an accounting count: up to two admissions and two releases of a full packet
+  localparam int unsigned COUNT_STEP_W = NCELL_W + 1;
+
+  // Count plus up less down, ups before downs, so the top is checked on the ups alone. A count
+  // that would leave [0, max] is held at the bound it passed and the top bit flags the wrap.
+  function automatic logic [COUNT_W:0] tn_count_step(input logic [COUNT_W-1:0] count,
+                                                     input logic [COUNT_STEP_W-1:0] up,
+                                                     input logic [COUNT_STEP_W-1:0] down);
+    logic [COUNT_W:0] raised;
+    logic [COUNT_W:0] sum;
+    logic under;
+    raised = {1'b0, count} + (COUNT_W + 1)'(up);
+    under = raised < (COUNT_W + 1)'(down);
+    sum = raised - (COUNT_W + 1)'(down);
+    if (under) return {1'b1, COUNT_W'(0)};
+    if (sum[COUNT_W]) return {1'b1, {COUNT_W{1'b1}}};
+    return {raised[COUNT_W], sum[COUNT_W-1:0]};
+  endfunction
+
 endpackage
