@@ -60,6 +60,7 @@ module tn_adm_ing
   logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_alpha_nxt;
   logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_r;
   logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_nxt;
+  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_doom_thr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -96,7 +97,7 @@ module tn_adm_ing
         .i_pg_profile     (i_pg_profile[p]),
         .i_charge         (charge_r),
         .i_free           (free_cell),
-        .i_alpha          (pg_alpha_r),
+        .i_doom_thr       (pg_doom_thr),
         .i_xoff_thr       (pg_xoff_thr_r),
         .i_desc           (i_desc[p]),
         .i_pend           (i_pend[p]),
@@ -191,6 +192,13 @@ module tn_adm_ing
       free_cells_r  <= free_cells_nxt;
       pg_alpha_r    <= pg_alpha_nxt;
       pg_xoff_thr_r <= pg_xoff_thr_nxt;
+    end
+  end
+
+  // doom compares the headroom part of a lossless group and the shared part of a lossy one
+  always_comb begin
+    for (int i = 0; i < NUM_PROFILES; i++) begin
+      pg_doom_thr[i] = pg_cfg_r[i].lossless ? ALPHA_VAL_W'(pg_cfg_r[i].headroom) : pg_alpha_r[i];
     end
   end
 

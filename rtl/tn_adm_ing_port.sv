@@ -11,7 +11,7 @@ module tn_adm_ing_port
     input  logic       [ NUM_CLASSES-1:0][  PROFILE_W-1:0] i_pg_profile,
     input  tn_charge_t [             1:0]                  i_charge,
     input  tn_charge_t [             1:0]                  i_free,
-    input  logic       [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] i_alpha,
+    input  logic       [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] i_doom_thr,
     input  logic       [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] i_xoff_thr,
     input  logic       [ NUM_CLASSES-1:0][    COUNT_W-1:0] i_desc,
     input  logic       [ NUM_CLASSES-1:0][ PEND_CNT_W-1:0] i_pend,
@@ -34,14 +34,15 @@ module tn_adm_ing_port
 
   // selected profile fields, the alpha and xoff terms are kept per profile
   typedef struct packed {
-    logic                  lossless;
-    logic [COUNT_W-1:0]    minimum;
-    logic [COUNT_W-1:0]    headroom;
-    logic [COUNT_W-1:0]    xon;
-    logic [COUNT_W-1:0]    desc_xoff;
-    logic [COUNT_W-1:0]    desc_xon;
-    logic [PEND_CNT_W-1:0] pend_xoff;
-    logic [PEND_CNT_W-1:0] pend_xon;
+    logic                   lossless;
+    logic [COUNT_W-1:0]     minimum;
+    logic [ALPHA_VAL_W-1:0] xoff_thr;
+    logic [ALPHA_VAL_W-1:0] doom_thr;
+    logic [COUNT_W-1:0]     xon;
+    logic [COUNT_W-1:0]     desc_xoff;
+    logic [COUNT_W-1:0]     desc_xon;
+    logic [PEND_CNT_W-1:0]  pend_xoff;
+    logic [PEND_CNT_W-1:0]  pend_xon;
   } adm_pg_sel_t;
 
   // a part's count plus this cycle's charges to it, capped at the lane count
@@ -54,51 +55,58 @@ module tn_adm_ing_port
     return sum > LANE_CNT_W'(NUM_LANES) ? LANE_CNT_W'(NUM_LANES) : sum;
   endfunction
 
-  adm_pg_sel_t [NUM_CLASSES-1:0]                pg_sel;
-  logic        [NUM_CLASSES-1:0][PROFILE_W-1:0] profile_r;
+  adm_pg_sel_t [NUM_PROFILES-1:0]                   profile_sel;
+  adm_pg_sel_t [ NUM_CLASSES-1:0]                   pg_sel;
+  logic        [ NUM_CLASSES-1:0][NUM_PROFILES-1:0] profile_hot_r;
 
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] imin_r;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] imin_nxt;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] ishr_r;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] ishr_nxt;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] ihdr_r;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] ihdr_nxt;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] icells_r;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] icells_nxt;
-  logic        [NUM_CLASSES-1:0][          3:0] ing_wrap;
-  logic        [NUM_CLASSES-1:0]                xoff_r;
-  logic        [NUM_CLASSES-1:0]                xoff_nxt;
-  logic        [NUM_CLASSES-1:0]                doom_r;
-  logic        [NUM_CLASSES-1:0]                doom_nxt;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] imin_r;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] imin_nxt;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ishr_r;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ishr_nxt;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ihdr_r;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ihdr_nxt;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] icells_r;
+  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] icells_nxt;
+  logic        [ NUM_CLASSES-1:0][             3:0] ing_wrap;
+  logic        [ NUM_CLASSES-1:0]                   xoff_r;
+  logic        [ NUM_CLASSES-1:0]                   xoff_nxt;
+  logic        [ NUM_CLASSES-1:0]                   doom_r;
+  logic        [ NUM_CLASSES-1:0]                   doom_nxt;
 
   // lanes of the moves into and out of the shared and headroom parts
-  logic        [NUM_CLASSES-1:0][NUM_LANES-1:0] charge_shared_hit;
-  logic        [NUM_CLASSES-1:0][NUM_LANES-1:0] charge_headroom_hit;
-  logic        [NUM_CLASSES-1:0][NUM_LANES-1:0] free_shared_hit;
-  logic        [NUM_CLASSES-1:0][NUM_LANES-1:0] free_headroom_hit;
+  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] charge_shared_hit;
+  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] charge_headroom_hit;
+  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] free_shared_hit;
+  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] free_headroom_hit;
 
-  // The profile select is registered here and the profiles in the parent, so the select and
-  // its fanout stay out of the counter paths. A commit therefore reaches these counters one
-  // cycle late.
+  // The profile select is registered here one-hot and the profiles in the parent, so the
+  // select and its fanout stay out of the counter paths and every field is an and-or of eight
+  // terms. A commit therefore reaches these counters one cycle late.
   always_ff @(posedge i_clk) begin
-    profile_r <= i_pg_profile;
+    for (int g = 0; g < NUM_CLASSES; g++) begin
+      for (int i = 0; i < NUM_PROFILES; i++) begin
+        profile_hot_r[g][i] <= i_pg_profile[g] == PROFILE_W'(i);
+      end
+    end
   end
 
   always_comb begin
+    for (int i = 0; i < NUM_PROFILES; i++) begin
+      profile_sel[i].lossless  = i_pg_cfg[i].lossless;
+      profile_sel[i].minimum   = i_pg_cfg[i].min;
+      profile_sel[i].xoff_thr  = i_xoff_thr[i];
+      profile_sel[i].doom_thr  = i_doom_thr[i];
+      profile_sel[i].xon       = i_pg_cfg[i].xon;
+      profile_sel[i].desc_xoff = i_pg_cfg[i].desc_xoff;
+      profile_sel[i].desc_xon  = i_pg_cfg[i].desc_xon;
+      profile_sel[i].pend_xoff = i_pg_cfg[i].pend_xoff;
+      profile_sel[i].pend_xon  = i_pg_cfg[i].pend_xon;
+    end
     for (int g = 0; g < NUM_CLASSES; g++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      // the alpha and xoff fields are read once per profile
-      tn_pg_cfg_t cfg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      cfg = i_pg_cfg[profile_r[g]];
-      pg_sel[g].lossless = cfg.lossless;
-      pg_sel[g].minimum = cfg.min;
-      pg_sel[g].headroom = cfg.headroom;
-      pg_sel[g].xon = cfg.xon;
-      pg_sel[g].desc_xoff = cfg.desc_xoff;
-      pg_sel[g].desc_xon = cfg.desc_xon;
-      pg_sel[g].pend_xoff = cfg.pend_xoff;
-      pg_sel[g].pend_xon = cfg.pend_xon;
+      pg_sel[g] = '0;
+      for (int i = 0; i < NUM_PROFILES; i++) begin
+        pg_sel[g] |= profile_sel[i] & {$bits(adm_pg_sel_t) {profile_hot_r[g][i]}};
+      end
     end
   end
 
@@ -191,26 +199,25 @@ module tn_adm_ing_port
   end
 
   // xoff and doom
+  // The doom threshold of a profile is its headroom when it is lossless and its alpha term
+  // otherwise, and it is compared with the part that the profile fills.
   always_comb begin
     for (int g = 0; g < NUM_CLASSES; g++) begin
       adm_pg_sel_t cfg;
-      logic [PROFILE_W-1:0] profile;
       logic above_min;
       logic set_xoff;
       logic clear_xoff;
+      logic [COUNT_W-1:0] doom_count;
       cfg = pg_sel[g];
-      profile = profile_r[g];
       above_min = imin_r[g] >= cfg.minimum;
-      set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[g]) >= i_xoff_thr[profile])
+      set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[g]) >= cfg.xoff_thr)
                || i_desc[g] >= cfg.desc_xoff || i_pend[g] >= cfg.pend_xoff;
       clear_xoff = ishr_r[g] < cfg.xon && ihdr_r[g] == '0
                  && i_desc[g] < cfg.desc_xon && i_pend[g] < cfg.pend_xon;
       xoff_nxt[g] = cfg.lossless && (set_xoff || (xoff_r[g] && !clear_xoff));
-      if (cfg.lossless) begin
-        doom_nxt[g] = xoff_r[g] && ihdr_r[g] >= cfg.headroom;
-      end else begin
-        doom_nxt[g] = above_min && ALPHA_VAL_W'(ishr_r[g]) >= i_alpha[profile];
-      end
+      doom_count = cfg.lossless ? ihdr_r[g] : ishr_r[g];
+      doom_nxt[g] = (cfg.lossless ? xoff_r[g] : above_min)
+          && ALPHA_VAL_W'(doom_count) >= cfg.doom_thr;
     end
   end
 
