@@ -23,10 +23,6 @@ module tn_adm_pend
   localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
 
   localparam int unsigned LANE_CNT_W = 2;
-  localparam int unsigned SUM_W = PEND_CNT_W + 2;
-
-  typedef logic signed [SUM_W-1:0] sum_t;
-
   logic [PEND_CNT_W-1:0] used_r;
   logic [PEND_CNT_W-1:0] used_nxt;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][PEND_CNT_W-1:0] group_r;
@@ -41,10 +37,12 @@ module tn_adm_pend
   function automatic logic [PEND_CNT_W:0] update(
       input logic [PEND_CNT_W-1:0] count, input logic [LANE_CNT_W-1:0] up,
       input logic [LANE_CNT_W-1:0] down, input logic [PEND_CNT_W-1:0] max);
-    sum_t sum;
-    sum = sum_t'(count) + sum_t'(up) - sum_t'(down);
-    if (sum < 0) return {1'b1, PEND_CNT_W'(0)};
-    if (sum > sum_t'(max)) return {1'b1, max};
+    logic [PEND_CNT_W:0] raised;
+    logic [PEND_CNT_W:0] sum;
+    raised = {1'b0, count} + (PEND_CNT_W + 1)'(up);
+    sum = raised - (PEND_CNT_W + 1)'(down);
+    if (raised < (PEND_CNT_W + 1)'(down)) return {1'b1, PEND_CNT_W'(0)};
+    if (sum > {1'b0, max}) return {1'b1, max};
     return {1'b0, sum[PEND_CNT_W-1:0]};
   endfunction
 
