@@ -13,16 +13,17 @@ module                 contents
 ``tn_adm``             decision pipeline, packet checks, forwarding, pool and
                        pending slack, outputs and the error flag
 ``tn_adm_queue_port``  one per port: Qc and Qd of the port's queues, Dpg of its
-                       (port, group) pairs, the egress profile and thresholds of
-                       queue (port, tc) for each lane, the counter lookup and the
-                       slack of each lane against the queue's limits
-``tn_adm_queue``       descriptors in use (Dused) and the free descriptor count
+                       (port, group) pairs, the egress profile of queue (port, tc)
+                       for each lane, the counter lookup and the limit compares of
+                       each lane for every hit pattern of the decisions before
+``tn_adm_queue``       descriptors in use (Dused), the free descriptor count and
+                       the egress thresholds of every profile
 ``tn_adm_dec``         decision stage: packet checks 5 and 6, queue checks, marks
                        and the lane 1 resolution
 ``tn_adm_ing_port``    one per port: ingress counters (Imin, Ishr, Ihdr and their
-                       sum per group), the selected profile fields, XOFF and doom
-``tn_adm_ing``         S, H, the free shared count, the alpha and XOFF terms per
-                       profile, and the port blocks
+                       sum per group), the one-hot profile select, XOFF and doom
+``tn_adm_ing``         S, H, the free shared count, the alpha, XOFF and doom
+                       thresholds per profile, and the port blocks
 ``tn_adm_pend``        pending-entry counters Pused, Ppg per (port, group) and Pcnt
                        per (port, class)
 ``tn_adm_alpha``       alpha shifter, a 16-way mux used for every alpha term
@@ -46,11 +47,15 @@ input      c       ``o_grp_rd`` driven for a multicast packet
 config     c+1     profiles selected, packet checks 1 and 2 (known reason,
                    destination range), egress profile of every queue (e, tc)
 lookup     c+2     group mask taken from ``i_grp_ports``, copy checks 3 and 4
-                   (flush, watchdog), alpha terms and thresholds per port, Qc
-                   and Qd of every queue (e, tc), Pcnt of (port, tc)
+                   (flush, watchdog), thresholds per profile and their select
+                   per port, Qc and Qd of every queue (e, tc), Pcnt of
+                   (port, tc)
 slack      c+3     room left under each limit, per port, with every update
-                   missed by the lookup, descriptor-pool room less ``|D'|``
-decision   c+4     packet checks 5 and 6, queue checks per port, marks, lane 1
+                   missed by the lookup, descriptor-pool room less ``|D'|``,
+                   each room compared for every way the decisions in the
+                   decision stage can add to it
+decision   c+4     compare results picked by the decisions of the cycle before,
+                   packet checks 5 and 6, queue checks per port, marks, lane 1
                    resolved against lane 0
 output     c+5     registered outputs, counters updated at the end of the cycle
 ========== ======= ==============================================================
@@ -68,6 +73,12 @@ slack of Qd against the descriptor threshold. The copy mask of a packet
 selects which of them take effect. A unicast packet has a one-hot mask, so it
 uses the same comparators as a multicast packet.
 
+The egress thresholds are computed once per profile in ``tn_adm_queue``
+(min plus alpha times the free count, the cell term once per lane for the
+lane's color), and each lane of each port selects the one of its queue's
+profile. The profiles and the lane colors are registered in the config stage
+and the free counts are taken in the lookup stage, as before.
+
 Forwarding
 ----------
 
@@ -77,6 +88,17 @@ its decision. The lookup and slack stages each add the updates of their own
 cycle, and the decision stage adds the copies decided in the cycle before.
 For port *e* of lane *l* an update counts when its copy mask holds *e* and its
 class equals the lane's class.
+
+The copies decided in the cycle before are still being decided while the
+slack stage runs, so the slack stage makes every compare for each of the four
+patterns in which the two decided lanes can hit the queue, with their cells
+and one descriptor each. The decision stage then picks one result per port
+by the hit bits. In the same way the pool room is compared against every copy
+count the two decisions can add (0 to ``3 * NUM_PORTS`` with lane 0's copies
+for lane 1), and Pused after the updates of the slack cycle against
+the pending limit for 0 to 3 added entries. The decision loop from one cycle's
+decisions to the next thus holds selects, lane 0's copy count and the lane 1
+resolution, and no adder or magnitude compare.
 
 Lane 1 sees lane 0 through a few late terms only: lane 0's admitted copy mask,
 its copy count, its cells and whether it took a pending entry. Each per-port
@@ -136,13 +158,15 @@ Profiles
 --------
 
 The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
-``tn_adm_ing`` the alpha term and the XOFF threshold ``min(xoff, alpha * FSc)``
-are held once per profile, and each ``tn_adm_ing_port`` selects them per group.
-The profiles are registered once in ``tn_adm_ing`` and the profile select once
-per (port, group), so the select input and its fanout end at flops. Each port
-block then picks the remaining fields (lossless, min, headroom, xon and the
-descriptor and pending thresholds) from the registered profiles, which keeps
-one copy of every profile instead of one per (port, group). The ingress counters, XOFF and doom therefore take a
+``tn_adm_ing`` the alpha term, the XOFF threshold ``min(xoff, alpha * FSc)``
+and the doom threshold (headroom of a lossless profile, alpha term of a lossy
+one) are held once per profile. The profiles are registered once in
+``tn_adm_ing`` and the profile select once per (port, group) in one-hot form,
+so the select input and its fanout end at flops. Each port block then takes
+every field (lossless, min, xon, the XOFF and doom thresholds and the
+descriptor and pending thresholds) as an and-or of the eight registered
+profiles, which keeps one copy of every profile instead of one per
+(port, group). The ingress counters, XOFF and doom therefore take a
 commit one cycle after the decisions do. XOFF and doom follow a new profile
 one cycle later, and the charges and frees of the commit cycle are split
 between the parts of their counter by the old profile. The egress profile of
@@ -201,7 +225,10 @@ registered as ``o_error`` (``ERR_ADM_COUNT``, bit 0 of ``i_error`` in
 updates keep failing the check.
 
 The count is then held at the bound it would have passed, zero or its
-maximum (``PEND_DEPTH`` for Pused), and the block keeps running. A count
+maximum (``PEND_DEPTH`` for Pused), and the block keeps running. The
+ingress, queue and descriptor counts take this step from one function,
+``tn_count_step`` in ``tn_pkg``, which works on the unsigned count and the
+unsigned sums of the admissions and the releases. A count
 held at zero lets traffic through rather than blocking a queue or a group
 with a wrapped count. The counts are no longer exact after such an event,
 and they become exact again only after a reset, because nothing in the
