@@ -310,10 +310,16 @@ Known limitations
 
 * A decision ignores dequeues and pending-entry releases of the last two
   cycles before it, as described above.
-* At full size (``make synth``) the worst path runs from the decisions of the
-  cycle before through the lane 1 resolution into ``o_port_busy`` and had
-  +200 ps, short of the 300 ps margin. That run was made before the port busy
-  term of the decision stage was dropped (the slack stage term already covers
-  it), lane 1's pool check was built for every copy count of lane 0, and the
-  profiles were registered once per profile instead of once per (port, group).
-  The RTL with these changes was not synthesized at full size.
+* At full size (``make synth-units UNITS=tn_adm TN_SIZE=full``) the RTL
+  before the precomputed compares had 700,473 cells and 28,219 flops, and its
+  worst path (+191 ps, 60 cells) ran from the decisions of the cycle before
+  through the lane 1 resolution into the registered admit bit, short of the
+  300 ps margin. The present RTL was not synthesized at full size. At the
+  small size (``make synth-units UNITS=tn_adm``), with the precomputed
+  compares and the per-profile egress thresholds but before the one-hot
+  ingress select, the worst path had +572 ps and ran from the output
+  registers into the slack-stage compares.
+* The cell count is not yet within half of the 700,473 above. The one-hot
+  ingress select and the per-profile egress thresholds leave the per-group
+  counters, their XOFF compares and the per-queue counters as the bulk of
+  the block.
