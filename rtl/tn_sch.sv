@@ -83,17 +83,19 @@ module tn_sch
   logic     [NUM_QUEUES-1:0]                  refill;
   logic     [NUM_QUEUES-1:0]                  min_credit;
   logic     [NUM_QUEUES-1:0]                  max_debt;
-  logic     [NUM_QUEUES-1:0]                  min_charge_nxt;
-  logic     [NUM_QUEUES-1:0]                  min_charge_r;
-  logic     [NUM_QUEUES-1:0]                  max_charge_nxt;
-  logic     [NUM_QUEUES-1:0]                  max_charge_r;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]            min_cfg;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]            max_cfg;
   logic     [ NUM_PORTS-1:0]                  port_debt;
-  logic     [ NUM_PORTS-1:0]                  port_charge_nxt;
-  logic     [ NUM_PORTS-1:0]                  port_charge_r;
+  logic     [NUM_QUEUES-1:0]                  max_on;
+  logic     [ NUM_PORTS-1:0]                  port_on;
+  logic     [ NUM_PORTS-1:0]                  p_charge_nxt;
+  logic     [ NUM_PORTS-1:0]                  p_charge_r;
+  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_nxt;
+  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_r;
+  logic     [ NUM_PORTS-1:0]                  p_min_nxt;
+  logic     [ NUM_PORTS-1:0]                  p_min_r;
   logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_nxt;
   logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_r;
-  logic     [NUM_QUEUES-1:0]                  max_on_r;
-  logic     [ NUM_PORTS-1:0]                  port_on_r;
   logic     [NUM_QUEUES-1:0]                  q_busy_r;
   logic     [NUM_QUEUES-1:0]                  q_busy_nxt;
   logic     [ NUM_PORTS-1:0]                  p_busy_r;
@@ -106,57 +108,46 @@ module tn_sch
   logic     [ NUM_PORTS-1:0]                  granted;
 
   // token buckets
-  // a minimum bucket is only read for its credit, and a maximum or port bucket for its debt
-  /* verilator lint_off PINCONNECTEMPTY */
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_bucket
-    tn_sch_bucket u_min (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_cfg         (i_sch_cfg[q].min_shaper),
-        .i_charge      (min_charge_r[q]),
-        .i_charge_bytes(p_bytes_r[q/NUM_CLASSES]),
-        .o_credit      (min_credit[q]),
-        .o_debt        ()
-    );
-
-    tn_sch_bucket u_max (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_cfg         (i_sch_cfg[q].max_shaper),
-        .i_charge      (max_charge_r[q]),
-        .i_charge_bytes(p_bytes_r[q/NUM_CLASSES]),
-        .o_credit      (),
-        .o_debt        (max_debt[q])
-    );
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      min_cfg[q] = i_sch_cfg[q].min_shaper;
+      max_cfg[q] = i_sch_cfg[q].max_shaper;
+    end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_bucket
-    tn_sch_bucket u_port (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_cfg         (i_port_shaper[p]),
-        .i_charge      (port_charge_r[p]),
-        .i_charge_bytes(p_bytes_r[p]),
-        .o_credit      (),
-        .o_debt        (port_debt[p])
-    );
-  end
-  /* verilator lint_on PINCONNECTEMPTY */
+  tn_sch_bucket #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_bucket (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_min_cfg     (min_cfg),
+      .i_max_cfg     (max_cfg),
+      .i_port_cfg    (i_port_shaper),
+      .i_charge      (p_charge_r),
+      .i_charge_class(p_class_r),
+      .i_charge_min  (p_min_r),
+      .i_charge_bytes(p_bytes_r),
+      .o_min_credit  (min_credit),
+      .o_max_debt    (max_debt),
+      .o_port_debt   (port_debt),
+      .o_max_on      (max_on),
+      .o_port_on     (port_on)
+  );
 
   // charges from the descriptors read two cycles earlier
-  // Each bucket's charge is decoded before the charge register rather than after it, so the
-  // bucket update starts from a flop of its own. The two lanes always charge different ports,
-  // so the queue buckets take their bytes from the port's register.
+  // The two lanes always charge different ports, so the charge is registered per port and
+  // the bucket update starts from flops of its own.
   always_comb begin
-    min_charge_nxt = '0;
-    max_charge_nxt = '0;
-    port_charge_nxt = '0;
+    p_charge_nxt = '0;
+    p_class_nxt = '0;
+    p_min_nxt = '0;
     p_bytes_nxt = '0;
     for (int k = 0; k < 2; k++) begin
       if (charge_nxt[k].valid && !charge_nxt[k].drain) begin
-        max_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = 1'b1;
-        min_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = charge_nxt[k].minimum;
-        port_charge_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
+        p_charge_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
+        p_class_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].qid[CLASS_SH-1:0];
+        p_min_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].minimum;
         p_bytes_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].bytes;
       end
     end
@@ -180,8 +171,8 @@ module tn_sch
         q = Q_W'(p * NUM_CLASSES + c);
         drain[q] = flush_r[p] || wd_drop_r[q];
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
-        waiting[q] = !drain[q] && ((max_on_r[q] && (q_busy_r[q] || selected_last[q]))
-            || (port_on_r[p] && p_busy_r[p]));
+        waiting[q] = !drain[q] && ((max_on[q] && (q_busy_r[q] || selected_last[q]))
+            || (port_on[p] && p_busy_r[p]));
         eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
@@ -346,6 +337,8 @@ module tn_sch
     req_class_r <= req_class_nxt;
     req_min_r   <= req_min_nxt;
     charge_r    <= charge_nxt;
+    p_class_r   <= p_class_nxt;
+    p_min_r     <= p_min_nxt;
     p_bytes_r   <= p_bytes_nxt;
   end
 
@@ -364,11 +357,7 @@ module tn_sch
       class_ptr_r   <= '0;
       sel_r         <= '0;
       ret_r         <= '0;
-      min_charge_r  <= '0;
-      max_charge_r  <= '0;
-      port_charge_r <= '0;
-      max_on_r      <= '0;
-      port_on_r     <= '0;
+      p_charge_r    <= '0;
       q_busy_r      <= '0;
       p_busy_r      <= '0;
     end else begin
@@ -385,13 +374,9 @@ module tn_sch
       class_ptr_r   <= class_ptr_nxt;
       sel_r         <= sel_nxt;
       ret_r         <= sel_r;
-      min_charge_r  <= min_charge_nxt;
-      max_charge_r  <= max_charge_nxt;
-      port_charge_r <= port_charge_nxt;
+      p_charge_r    <= p_charge_nxt;
       q_busy_r      <= q_busy_nxt;
       p_busy_r      <= p_busy_nxt;
-      for (int q = 0; q < NUM_QUEUES; q++) max_on_r[q] <= i_sch_cfg[q].max_shaper.rate != '0;
-      for (int p = 0; p < NUM_PORTS; p++) port_on_r[p] <= i_port_shaper[p].rate != '0;
     end
   end
 

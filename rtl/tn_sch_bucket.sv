@@ -1,75 +1,174 @@
 module tn_sch_bucket
   import tn_pkg::*;
 #(
-    localparam int unsigned CHARGE_W = BYTES_W + 1
+    parameter  int unsigned NUM_PORTS   = 16,
+    parameter  int unsigned NUM_CLASSES = 8,
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES,
+    localparam int unsigned CLASS_SH    = $clog2(NUM_CLASSES),
+    localparam int unsigned CHARGE_W    = BYTES_W + 1
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  tn_shaper_cfg_t                i_cfg,
-    input  logic                          i_charge,
-    input  logic           [CHARGE_W-1:0] i_charge_bytes,
-    output logic                          o_credit,
-    output logic                          o_debt
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  tn_shaper_cfg_t [NUM_QUEUES-1:0]                i_min_cfg,
+    input  tn_shaper_cfg_t [NUM_QUEUES-1:0]                i_max_cfg,
+    input  tn_shaper_cfg_t [ NUM_PORTS-1:0]                i_port_cfg,
+    input  logic           [ NUM_PORTS-1:0]                i_charge,
+    input  logic           [ NUM_PORTS-1:0][ CLASS_SH-1:0] i_charge_class,
+    input  logic           [ NUM_PORTS-1:0]                i_charge_min,
+    input  logic           [ NUM_PORTS-1:0][ CHARGE_W-1:0] i_charge_bytes,
+    output logic           [NUM_QUEUES-1:0]                o_min_credit,
+    output logic           [NUM_QUEUES-1:0]                o_max_debt,
+    output logic           [ NUM_PORTS-1:0]                o_port_debt,
+    output logic           [NUM_QUEUES-1:0]                o_max_on,
+    output logic           [ NUM_PORTS-1:0]                o_port_on
 );
+  localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
+  localparam int unsigned SWEEP_SH = PORT_IDX_W;
+  localparam int unsigned FRAC_W = RATE_FRAC_W - SWEEP_SH;
   localparam int unsigned TOKEN_W = BURST_W + 2;
   localparam int unsigned SUM_W = TOKEN_W + 1;
+  localparam int unsigned MAX_SLOT = NUM_CLASSES;
+  localparam int unsigned PORT_SLOT = 2 * NUM_CLASSES;
+  localparam int unsigned NUM_SLOTS = 2 * NUM_CLASSES + 1;
 
   typedef logic signed [TOKEN_W-1:0] token_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  token_t                   tokens_r;
-  token_t                   tokens_nxt;
-  logic   [RATE_FRAC_W-1:0] frac_r;
-  logic   [RATE_FRAC_W-1:0] frac_nxt;
-  logic                     carry_r;
-  logic                     carry_nxt;
-  logic                     enabled;
-  logic                     enabled_r;
-  sum_t                     refill;
-  sum_t                     charge;
-  token_t                   sum;
-  sum_t                     over;
-  sum_t                     limit;
+  // every port owns NUM_SLOTS buckets: the minimum shapers, the maximum shapers, the port shaper
+  tn_shaper_cfg_t [NUM_PORTS-1:0][NUM_SLOTS-1:0]              cfg;
+  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              tokens_r;
+  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              tokens_nxt;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0][FRAC_W-1:0] frac_r;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0][FRAC_W-1:0] frac_nxt;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_r;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              hit;
+  logic           [PORT_IDX_W-1:0]                           sweep_r;
 
-  assign enabled = (i_cfg.rate != '0);
+  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              charged;
+  token_t         [NUM_SLOTS-1:0]                             swept;
+  logic           [NUM_SLOTS-1:0][FRAC_W-1:0]                swept_frac;
 
-  // the carry out of the fraction is added one cycle late, which keeps the
-  // whole-byte add short and loses no tokens
   always_comb begin
-    {carry_nxt, frac_nxt} = {1'b0, frac_r} + {1'b0, i_cfg.rate[RATE_FRAC_W-1:0]};
-    refill = sum_t'({1'b0, i_cfg.rate[RATE_W-1:RATE_FRAC_W]}) + sum_t'({1'b0, carry_r});
-    charge = i_charge ? sum_t'({1'b0, i_charge_bytes}) : '0;
-    limit = sum_t'({1'b0, i_cfg.burst});
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cfg[p][c] = i_min_cfg[p*NUM_CLASSES+c];
+        cfg[p][MAX_SLOT+c] = i_max_cfg[p*NUM_CLASSES+c];
+      end
+      cfg[p][PORT_SLOT] = i_port_cfg[p];
+    end
+  end
 
-    // the limit test is its own sum beside the update rather than a compare after it
-    sum = token_t'(sum_t'(tokens_r) + refill - charge);
-    over = sum_t'(tokens_r) + refill - charge - limit;
+  // buckets a charge applies to, none of them while off
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        hit[p][c] = i_charge[p] && i_charge_min[p] && (i_charge_class[p] == CLASS_SH'(c))
+            && on_r[p][c];
+        hit[p][MAX_SLOT+c] = i_charge[p] && (i_charge_class[p] == CLASS_SH'(c))
+            && on_r[p][MAX_SLOT+c];
+      end
+      hit[p][PORT_SLOT] = i_charge[p] && on_r[p][PORT_SLOT];
+    end
+  end
 
-    if (!enabled) tokens_nxt = token_t'(limit);
-    else if (over > 0) tokens_nxt = token_t'(limit);
-    else tokens_nxt = sum;
+  // charges outside the sweep, one class of a port at a time
+  always_comb begin
+    token_t min_tokens;
+    token_t max_tokens;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      min_tokens = tokens_r[p][i_charge_class[p]];
+      max_tokens = tokens_r[p][MAX_SLOT+int'(i_charge_class[p])];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        charged[p][c] = min_tokens - token_t'(i_charge_bytes[p]);
+        charged[p][MAX_SLOT+c] = max_tokens - token_t'(i_charge_bytes[p]);
+      end
+      charged[p][PORT_SLOT] = tokens_r[p][PORT_SLOT] - token_t'(i_charge_bytes[p]);
+    end
+  end
+
+  // sweep: one port per cycle gets NUM_PORTS cycles of its rates
+  // The fraction keeps the low bits of rate * NUM_PORTS, whose last SWEEP_SH bits are always
+  // zero, so no token is lost to rounding. A charge that lands on the swept port is taken here.
+  always_comb begin
+    tn_shaper_cfg_t              slot_cfg;
+    token_t                      slot_tokens;
+    logic           [FRAC_W-1:0] slot_frac;
+    logic                        slot_on;
+    logic                        carry;
+    sum_t                        refill;
+    sum_t                        charge;
+    sum_t                        limit;
+    sum_t                        over;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_cfg = cfg[sweep_r][s];
+      slot_tokens = tokens_r[sweep_r][s];
+      slot_frac = frac_r[sweep_r][s];
+      slot_on = slot_cfg.rate != '0;
+      {carry, swept_frac[s]} = {1'b0, slot_frac} + {1'b0, slot_cfg.rate[FRAC_W-1:0]};
+      refill = sum_t'({1'b0, slot_cfg.rate[RATE_W-1:FRAC_W]}) + sum_t'({1'b0, carry});
+      charge = hit[sweep_r][s] ? sum_t'({1'b0, i_charge_bytes[sweep_r]}) : '0;
+      limit = sum_t'({1'b0, slot_cfg.burst});
+      over = sum_t'(slot_tokens) + refill - charge - limit;
+      if (!slot_on || (over > 0)) swept[s] = token_t'(limit);
+      else swept[s] = token_t'(sum_t'(slot_tokens) + refill - charge);
+      if (!slot_on) swept_frac[s] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        tokens_nxt[p][s] = tokens_r[p][s];
+        frac_nxt[p][s] = frac_r[p][s];
+        if (sweep_r == PORT_IDX_W'(p)) begin
+          tokens_nxt[p][s] = swept[s];
+          frac_nxt[p][s] = swept_frac[s];
+        end else if (hit[p][s]) begin
+          tokens_nxt[p][s] = charged[p][s];
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tokens_r  <= '0;
-      frac_r    <= '0;
-      carry_r   <= 1'b0;
-      enabled_r <= 1'b0;
+      sweep_r  <= '0;
+      tokens_r <= '0;
+      frac_r   <= '0;
+      on_r     <= '0;
     end else begin
-      tokens_r  <= tokens_nxt;
-      frac_r    <= enabled ? frac_nxt : '0;
-      carry_r   <= enabled && carry_nxt;
-      enabled_r <= enabled;
+      sweep_r  <= sweep_r + 1'b1;
+      tokens_r <= tokens_nxt;
+      frac_r   <= frac_nxt;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < NUM_SLOTS; s++) on_r[p][s] <= cfg[p][s].rate != '0;
+      end
     end
   end
 
-  // The outputs read the enable from a register, which keeps the rate compare out of the
-  // path through the arbiter. A rate written to zero ends a debt one cycle late.
-  assign o_credit = enabled_r && (tokens_r > 0);
-  assign o_debt   = enabled_r && tokens_r[TOKEN_W-1];
+  // The outputs read whether a bucket is on from a register, which keeps the rate compare out
+  // of the path through the arbiter. A rate written to zero ends a debt one cycle late.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        o_min_credit[p*NUM_CLASSES+c] = on_r[p][c] && (tokens_r[p][c] > 0);
+        o_max_debt[p*NUM_CLASSES+c] = on_r[p][MAX_SLOT+c] && tokens_r[p][MAX_SLOT+c][TOKEN_W-1];
+        o_max_on[p*NUM_CLASSES+c] = on_r[p][MAX_SLOT+c];
+      end
+      o_port_debt[p] = on_r[p][PORT_SLOT] && tokens_r[p][PORT_SLOT][TOKEN_W-1];
+      o_port_on[p] = on_r[p][PORT_SLOT];
+    end
+  end
 
-  a_debt_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !enabled || (int'(tokens_r) >= -int'(2 * (MAX_PKT_BYTES + WIRE_OVERHEAD))));
+  if (NUM_PORTS < 2 || (1 << PORT_IDX_W) != NUM_PORTS) begin : g_bad_ports
+    $error("tn_sch_bucket: NUM_PORTS must be a power of two of at least 2");
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_check
+      a_debt_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !on_r[p][s] || (int'(tokens_r[p][s]) >= -int'(2 * (MAX_PKT_BYTES + WIRE_OVERHEAD))));
+    end
+  end
 endmodule

@@ -17,6 +17,7 @@ QUEUE_W = 7
 DESC_W = 64
 ENQ_W = 1 + QUEUE_W + DESC_W
 BYTES_LSB = 20
+BYTES_W = 14
 BURST_W = 20
 SHAPER_W = 40
 SHAPERS_W = 2 * SHAPER_W
@@ -589,46 +590,104 @@ async def watchdog_actions(dut):
 
 @cocotb.test()
 async def bucket_exact(dut):
-    """Token count of one bucket against the rule, cycle by cycle, with charges that land in
-    the cycle of a rate or burst change, bursts cut below the tokens, and shapers turned on
-    and off."""
+    """Token counts of the bucket array against the sweep rule, cycle by cycle, with charges
+    on the swept port and outside it, rate and burst changes in the cycle of a charge, bursts
+    cut below the tokens, and shapers turned on and off."""
     rng = random.Random(33)
+    ports = len(dut.i_charge)
+    queues = len(dut.o_min_credit)
+    classes = queues // ports
+    slots = 2 * classes + 1
+    sweep_sh = (ports - 1).bit_length()
+    frac_w = 16 - sweep_sh
+    token_w = BURST_W + 2
+    class_w = (classes - 1).bit_length()
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     watchdog.start(dut.i_clk, 25000)
     dut.i_rst_n.value = 0
-    dut.i_charge.value = 0
-    dut.i_charge_bytes.value = 0
-    dut.i_cfg.value = 0
+    for name in ("i_min_cfg", "i_max_cfg", "i_port_cfg", "i_charge", "i_charge_class",
+                 "i_charge_min", "i_charge_bytes"):
+        getattr(dut, name).value = 0
     await ClockCycles(dut.i_clk, 3)
     await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
-    tokens, frac, carry = 0, 0, 0
-    rate, burst = 0, 0
+    tokens = [[0] * slots for _ in range(ports)]
+    frac = [[0] * slots for _ in range(ports)]
+    on = [[False] * slots for _ in range(ports)]
+    cfg = [[(0, 0)] * slots for _ in range(ports)]
+    sweep = 0
     changes = 0
+    swept_charges = 0
     for n in range(20000):
-        got = dut.tokens_r.value.to_signed()
-        on = rate != 0
-        assert got == tokens, f"cycle {n}: tokens {got}, expected {tokens}"
-        assert value(dut.o_credit) == int(on and tokens > 0), f"cycle {n}: credit"
-        assert value(dut.o_debt) == int(on and tokens < 0), f"cycle {n}: debt"
-        if rng.random() < 0.02:
+        word = value(dut.tokens_r)
+        credit, max_debt, port_debt = (value(dut.o_min_credit), value(dut.o_max_debt),
+                                       value(dut.o_port_debt))
+        for p in range(ports):
+            for s in range(slots):
+                got = (word >> ((p * slots + s) * token_w)) & ((1 << token_w) - 1)
+                got -= (got >> (token_w - 1)) << token_w
+                assert got == tokens[p][s], (
+                    f"cycle {n}: port {p} slot {s} tokens {got}, expected {tokens[p][s]}")
+            for c in range(classes):
+                q = p * classes + c
+                assert (credit >> q) & 1 == int(on[p][c] and tokens[p][c] > 0), (
+                    f"cycle {n}: minimum credit of queue {q}")
+                assert (max_debt >> q) & 1 == int(on[p][classes + c]
+                                                   and tokens[p][classes + c] < 0), (
+                    f"cycle {n}: maximum debt of queue {q}")
+            assert (port_debt >> p) & 1 == int(on[p][-1] and tokens[p][-1] < 0), (
+                f"cycle {n}: port debt of port {p}")
+
+        if rng.random() < 0.1:
+            p, s = rng.randrange(ports), rng.randrange(slots)
             rate = rng.choice([0, rng.randrange(1, 1 << 20), rate_code(rng.random())])
-            burst = rng.choice([9216 + 200, rng.randrange(0, 1 << 20), max(tokens - 100, 0)])
+            burst = rng.choice([9216 + 200, rng.randrange(0, 1 << 20),
+                                max(tokens[p][s] - 100, 0)])
+            cfg[p][s] = (rate, burst)
             changes += 1
-        on = rate != 0
-        charge = on and tokens >= 0 and rng.random() < 0.3
-        size = rng.randrange(64, 9217) + GAP_BYTES
-        dut.i_cfg.value = shaper_word(rate, burst)
-        dut.i_charge.value = int(charge)
-        dut.i_charge_bytes.value = size
-        if on:
-            total = tokens + (rate >> 16) + carry - (size if charge else 0)
-            tokens = burst if total > burst else total
-            carry, frac = divmod(frac + (rate & 0xFFFF), 1 << 16)
-        else:
-            tokens, frac, carry = burst, 0, 0
+
+        # a charge only where no bucket it applies to is in debt, as the scheduler does
+        charges = []
+        for p in range(ports):
+            cls, minimum = rng.randrange(classes), rng.random() < 0.5
+            hit = [s for s in (cls if minimum else None, classes + cls, slots - 1)
+                   if s is not None and on[p][s]]
+            if rng.random() < 0.3 and all(tokens[p][s] >= 0 for s in hit):
+                charges.append((p, cls, minimum, rng.randrange(64, 9217) + GAP_BYTES, hit))
+        dut.i_min_cfg.value = sum(shaper_word(*cfg[q // classes][q % classes]) << (q * SHAPER_W)
+                                  for q in range(queues))
+        dut.i_max_cfg.value = sum(
+            shaper_word(*cfg[q // classes][classes + q % classes]) << (q * SHAPER_W)
+            for q in range(queues))
+        dut.i_port_cfg.value = sum(shaper_word(*cfg[p][-1]) << (p * SHAPER_W)
+                                   for p in range(ports))
+        dut.i_charge.value = sum(1 << p for p, *_ in charges)
+        dut.i_charge_class.value = sum(cls << (p * class_w) for p, cls, *_ in charges)
+        dut.i_charge_min.value = sum(int(minimum) << p for p, _, minimum, *_ in charges)
+        dut.i_charge_bytes.value = sum(size << (p * (BYTES_W + 1)) for p, _, _, size, _ in charges)
+
+        charged = {(p, s): size for p, _, _, size, hit in charges for s in hit}
+        for p in range(ports):
+            for s in range(slots):
+                charge = charged.get((p, s), 0)
+                rate, burst = cfg[p][s]
+                if p == sweep:
+                    swept_charges += charge > 0
+                    if rate:
+                        carry, frac[p][s] = divmod(frac[p][s] + (rate & ((1 << frac_w) - 1)),
+                                                   1 << frac_w)
+                        total = tokens[p][s] + (rate >> frac_w) + carry - charge
+                        tokens[p][s] = min(total, burst)
+                    else:
+                        tokens[p][s], frac[p][s] = burst, 0
+                else:
+                    tokens[p][s] -= charge
+                on[p][s] = rate != 0
+        sweep = (sweep + 1) % ports
         await FallingEdge(dut.i_clk)
-    dut._log.info("%d configuration changes checked", changes)
+    assert swept_charges > 100, f"only {swept_charges} charges on the swept port"
+    dut._log.info("%d configuration changes and %d charges on the swept port checked", changes,
+                  swept_charges)
 
 
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
@@ -652,5 +711,5 @@ def test_sch(name, params, testcase):
 
 def test_sch_bucket():
     sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_sch_bucket.sv")]
-    tn_runner.run("tn_sch_bucket", sources, "test_sch", "qmsch/sch_bucket",
+    tn_runner.run("tn_sch_bucket", sources, "test_sch", "qmsch/sch_bucket", parameters=SMALL,
                   testcase="bucket_exact", test_dirs=[tn_runner.ROOT / "dv" / "unit"])
