@@ -914,8 +914,14 @@ A rate of ``R`` bits per second is programmed as
 code, 1,048,575, is about 54 Gb/s. A rate of zero turns a minimum shaper off
 and removes the limit of a maximum or port shaper.
 
-Tokens are added in every cycle, up to the burst size. A bucket whose rate
-is zero is held full, so a shaper that is turned on starts with its burst.
+Tokens are added by a sweep that visits the buckets of one egress port per
+cycle, so every bucket is refilled once every ``NUM_PORTS`` cycles (16) with
+``NUM_PORTS * rate`` in one step, up to the burst size. No token is lost to
+rounding, so the long-run rate is exactly the programmed rate, but the tokens
+of a bucket lag the continuous rule by less than ``NUM_PORTS * rate / 65536``
+bytes (118 bytes at line rate, 256 bytes at the largest code). A bucket never
+holds more than its burst. A bucket whose rate is zero is set to its burst
+at every refill, so a shaper that is turned on starts with its burst.
 The bytes of a packet are taken from the buckets that apply to it once its
 descriptor has been read, after the packet is selected:
 
@@ -937,10 +943,11 @@ bucket falls below zero by at most two packets.
 
 Over any interval in which a queue stays backlogged and eligible apart from
 its maximum shaper, the bytes it sends differ from
-``rate * cycles / 65536`` by no more than the burst plus one packet. The
-burst must be at least one maximum packet plus the tokens of 8 cycles,
-otherwise the tokens that arrive while a selection is pending are lost at
-the bucket limit and the rate falls short. With such a burst the long-run
+``rate * cycles / 65536`` by no more than the burst plus one packet plus
+the tokens of ``NUM_PORTS`` cycles. The burst must be at least one maximum
+packet plus the tokens of ``8 + NUM_PORTS`` cycles (24), otherwise the
+tokens that arrive while a selection is pending are lost at the bucket limit
+and the rate falls short. With such a burst the long-run
 rate is within 1% of the programmed rate from zero to line rate. A port
 cannot send more than line rate, so a shaper above line rate has no effect.
 
@@ -948,8 +955,11 @@ A minimum rate is guaranteed only when the port has the capacity for it
 after the minimum rates of higher groups. A queue served through its
 minimum rate is still held by its maximum shaper and by the port shaper.
 
-A change to a shaper takes effect at the commit. Tokens above a new, smaller
-burst are removed in the next cycle.
+A change to a shaper takes effect at the next refill of its bucket, at most
+``NUM_PORTS`` cycles after the commit, and that refill adds the new rate for
+all ``NUM_PORTS`` cycles since the last one. Tokens above a new, smaller burst
+are removed by the same refill. Turning a shaper off ends its effect on
+selection one cycle after the commit.
 
 Pause
 -----

@@ -312,24 +312,44 @@ module tn_sch
   end
 
   // deficits
+  // The two lanes always charge different ports, so one subtractor per port reads the deficit
+  // of the charged class rather than one per queue.
   always_comb begin
-    logic     [BYTES_W-1:0] charge;
-    deficit_t               charged;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    logic     [ CLASS_SH-1:0] charge_class;
+    logic     [  BYTES_W-1:0] charge;
+    logic                     charge_hit;
+    deficit_t                 port_charged;
+    deficit_t                 charged;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      charge_class = '0;
       charge = '0;
+      charge_hit = 1'b0;
       for (int k = 0; k < 2; k++) begin
         if (i_deq_desc[k].valid && !ret_r[k].minimum
-            && (i_deq_desc[k].qid[Q_W-1:0] == Q_W'(q))) begin
+            && (i_deq_desc[k].qid[Q_W-1:CLASS_SH] == PORT_IDX_W'(p))) begin
+          charge_class = i_deq_desc[k].qid[CLASS_SH-1:0];
           charge = i_deq_desc[k].desc.bytes;
+          charge_hit = 1'b1;
         end
       end
+      port_charged = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (charge_class == CLASS_SH'(c)) port_charged = port_charged | deficit_r[p*NUM_CLASSES+c];
+      end
+      port_charged = port_charged - deficit_t'(charge);
 
       // the refill decision arrives late, so both sums are formed ahead of it; an empty queue
       // gives up a positive deficit but keeps a debt
-      charged = deficit_r[q] - deficit_t'(charge);
-      if (!i_q_backlog[q]) deficit_nxt[q] = (charged < 0) ? charged : '0;
-      else if (refill[q]) deficit_nxt[q] = charged + deficit_t'(i_sch_cfg[q].quantum);
-      else deficit_nxt[q] = charged;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        charged = (charge_hit && (charge_class == CLASS_SH'(c))) ? port_charged
+            : deficit_r[p*NUM_CLASSES+c];
+        if (!i_q_backlog[p*NUM_CLASSES+c]) deficit_nxt[p*NUM_CLASSES+c] = (charged < 0) ? charged
+            : '0;
+        else if (refill[p*NUM_CLASSES+c]) begin
+          deficit_nxt[p*NUM_CLASSES+c] = charged
+              + deficit_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum);
+        end else deficit_nxt[p*NUM_CLASSES+c] = charged;
+      end
     end
   end
 

@@ -43,6 +43,7 @@ module tn_sch_bucket
   logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_r;
   logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              hit;
   logic           [PORT_IDX_W-1:0]                           sweep_r;
+  logic           [NUM_PORTS-1:0]                            swept_port;
 
   token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              charged;
   token_t         [NUM_SLOTS-1:0]                             swept;
@@ -76,14 +77,24 @@ module tn_sch_bucket
     token_t min_tokens;
     token_t max_tokens;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      min_tokens = tokens_r[p][i_charge_class[p]];
-      max_tokens = tokens_r[p][MAX_SLOT+int'(i_charge_class[p])];
+      min_tokens = '0;
+      max_tokens = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (i_charge_class[p] == CLASS_SH'(c)) begin
+          min_tokens = min_tokens | tokens_r[p][c];
+          max_tokens = max_tokens | tokens_r[p][MAX_SLOT+c];
+        end
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         charged[p][c] = min_tokens - token_t'(i_charge_bytes[p]);
         charged[p][MAX_SLOT+c] = max_tokens - token_t'(i_charge_bytes[p]);
       end
       charged[p][PORT_SLOT] = tokens_r[p][PORT_SLOT] - token_t'(i_charge_bytes[p]);
     end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) swept_port[p] = sweep_r == PORT_IDX_W'(p);
   end
 
   // sweep: one port per cycle gets NUM_PORTS cycles of its rates
@@ -94,19 +105,32 @@ module tn_sch_bucket
     token_t                      slot_tokens;
     logic           [FRAC_W-1:0] slot_frac;
     logic                        slot_on;
+    logic                        slot_hit;
+    logic           [CHARGE_W-1:0] slot_bytes;
     logic                        carry;
     sum_t                        refill;
     sum_t                        charge;
     sum_t                        limit;
     sum_t                        over;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_cfg = cfg[sweep_r][s];
-      slot_tokens = tokens_r[sweep_r][s];
-      slot_frac = frac_r[sweep_r][s];
+      slot_cfg = '0;
+      slot_tokens = '0;
+      slot_frac = '0;
+      slot_hit = 1'b0;
+      slot_bytes = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (swept_port[p]) begin
+          slot_cfg = slot_cfg | cfg[p][s];
+          slot_tokens = slot_tokens | tokens_r[p][s];
+          slot_frac = slot_frac | frac_r[p][s];
+          slot_hit = slot_hit | hit[p][s];
+          slot_bytes = slot_bytes | i_charge_bytes[p];
+        end
+      end
       slot_on = slot_cfg.rate != '0;
       {carry, swept_frac[s]} = {1'b0, slot_frac} + {1'b0, slot_cfg.rate[FRAC_W-1:0]};
       refill = sum_t'({1'b0, slot_cfg.rate[RATE_W-1:FRAC_W]}) + sum_t'({1'b0, carry});
-      charge = hit[sweep_r][s] ? sum_t'({1'b0, i_charge_bytes[sweep_r]}) : '0;
+      charge = slot_hit ? sum_t'({1'b0, slot_bytes}) : '0;
       limit = sum_t'({1'b0, slot_cfg.burst});
       over = sum_t'(slot_tokens) + refill - charge - limit;
       if (!slot_on || (over > 0)) swept[s] = token_t'(limit);
@@ -120,7 +144,7 @@ module tn_sch_bucket
       for (int s = 0; s < NUM_SLOTS; s++) begin
         tokens_nxt[p][s] = tokens_r[p][s];
         frac_nxt[p][s] = frac_r[p][s];
-        if (sweep_r == PORT_IDX_W'(p)) begin
+        if (swept_port[p]) begin
           tokens_nxt[p][s] = swept[s];
           frac_nxt[p][s] = swept_frac[s];
         end else if (hit[p][s]) begin

@@ -197,30 +197,48 @@ window that ends inside a round sees a skewed mix.
 Token buckets
 ~~~~~~~~~~~~~
 
-``tn_sch_bucket`` holds one bucket: a signed 22-bit count of whole bytes and
-a 16-bit fraction. Every cycle the fraction adds the low 16 bits of the rate,
-and its carry is added to the whole bytes one cycle later together with the
-upper four bits of the rate and the charge. No token is lost to rounding. The
-new count and the test against the burst are formed as two separate sums of
-the same terms (count, refill and charge, and the same less the burst), so
-the burst compare does not wait for the count. A bucket whose rate is zero
-is held at its burst. The credit and debt outputs read whether the bucket is
-on from a register, so the rate compare is kept out of the path into the
-arbiter. A rate written to zero therefore ends a debt, and a minimum
-shaper's credit, one cycle after the commit. There are two buckets per queue
-and one per port.
+``tn_sch_bucket`` holds every bucket of the unit in flops. Each port owns
+``2 * NUM_CLASSES + 1`` of them (the minimum shapers, the maximum shapers
+and the port shaper), and each bucket is a signed 22-bit count of whole
+bytes and a fraction of ``16 - log2(NUM_PORTS)`` bits (12 at 16 ports).
+
+================ ============================================================
+register         contents
+================ ============================================================
+``tokens_r``     whole bytes of every bucket
+``frac_r``       fraction of every bucket
+``on_r``         rate not zero, registered from the configuration
+``sweep_r``      port whose buckets are refilled in this cycle
+================ ============================================================
+
+The sweep refills the buckets of port ``sweep_r`` in every cycle, so a
+bucket is refilled once every ``NUM_PORTS`` cycles with ``NUM_PORTS``
+times its rate. The low ``log2(NUM_PORTS)`` bits of that product are zero,
+so the narrower fraction keeps every token. The refill of the
+``2 * NUM_CLASSES + 1`` buckets of the swept port is done by as many shared
+adders behind a ``NUM_PORTS``-way multiplexer, and, as before, the new count
+and the test against the burst are two sums of the same terms. A bucket
+whose rate is zero is set to its burst when it is swept.
+
+Charges are applied in the cycle they arrive. Each port has one charge
+engine that reads the minimum and maximum bucket of the charged class and
+the port bucket, and subtracts the wire bytes from those that apply and
+are on. A charge to the swept port is taken by the sweep adders instead,
+so every bucket has exactly one writer in a cycle. The credit and debt
+outputs read ``on_r``, which keeps the rate compare out of the path into
+the arbiter. A rate written to zero therefore ends a debt, and a minimum
+shaper's credit, one cycle after the commit.
 
 A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
 ``ret_r``, carrying whether it was made in the minimum tier and whether the
 queue was being drained. The descriptor returned on ``i_deq_desc`` in the
-lane of ``ret_r`` is decoded to its buckets in the same cycle and registered
-as a charge bit per bucket and the wire bytes (``bytes + WIRE_OVERHEAD``) per
-port. The two lanes always hold different ports, so the queue buckets take
-the bytes of their port. In the next cycle the bytes are taken from the
-maximum and port buckets, and from the minimum bucket for a minimum-tier
-selection. A drained selection charges no bucket. Each bucket update
-therefore starts from flops, and no decode lies between them and the
-bucket.
+lane of ``ret_r`` is decoded to its port in the same cycle and registered
+per port as a charge bit, the class, the minimum-tier bit and the wire
+bytes (``bytes + WIRE_OVERHEAD``). The two lanes always hold different
+ports, so one register per port is enough. In the next cycle the bytes are
+taken from the maximum and port buckets, and from the minimum bucket for a
+minimum-tier selection. A drained selection charges no bucket. Each bucket
+update therefore starts from flops.
 
 The charge is seen four cycles after the grant, so a 2-bit count of
 selections in flight is kept per queue and per port. A selection is added to
