@@ -23,7 +23,7 @@ module tn_sch
   localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned CREDIT_W = $clog2(SEL_DEPTH + 1);
-  localparam int unsigned DEFICIT_W = QUANTUM_W + 3;
+  localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
   localparam int unsigned FLIGHT_W = 2;
   localparam int unsigned CHARGE_W = BYTES_W + 1;
 
@@ -161,9 +161,9 @@ module tn_sch
   end
 
   // eligibility
-  // The wait for a charge reads whether a shaper is on from a register, which keeps the
-  // configuration inputs out of the path through the arbiter. A commit reaches it one cycle
-  // late, which a burst of at least one packet covers.
+  // The wait for a charge reads whether a shaper is on from the bucket, which takes it at the
+  // refill that also fills the bucket, so a selection made before a shaper is on is covered by
+  // a burst of at least one packet.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin

@@ -38,16 +38,17 @@ module tn_sch_bucket
   tn_shaper_cfg_t [NUM_PORTS-1:0][NUM_SLOTS-1:0]              cfg;
   token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              tokens_r;
   token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              tokens_nxt;
-  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0][FRAC_W-1:0] frac_r;
-  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0][FRAC_W-1:0] frac_nxt;
   logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_r;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_nxt;
   logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              hit;
   logic           [PORT_IDX_W-1:0]                           sweep_r;
+  logic           [FRAC_W-1:0]                               pass_r;
+  logic           [FRAC_W-1:0]                               threshold;
   logic           [NUM_PORTS-1:0]                            swept_port;
 
   token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              charged;
   token_t         [NUM_SLOTS-1:0]                             swept;
-  logic           [NUM_SLOTS-1:0][FRAC_W-1:0]                swept_frac;
+  logic           [NUM_SLOTS-1:0]                             swept_on;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -97,14 +98,18 @@ module tn_sch_bucket
     for (int p = 0; p < NUM_PORTS; p++) swept_port[p] = sweep_r == PORT_IDX_W'(p);
   end
 
+  // The byte below the whole bytes of rate * NUM_PORTS is added when the rate's fraction is
+  // above the bit-reversed pass count, so over 2**FRAC_W passes exactly the fraction is added
+  // and over any run of passes it is off by less than 8 bytes, with no fraction per bucket.
+  always_comb begin
+    for (int b = 0; b < FRAC_W; b++) threshold[b] = pass_r[FRAC_W-1-b];
+  end
+
   // sweep: one port per cycle gets NUM_PORTS cycles of its rates
-  // The fraction keeps the low bits of rate * NUM_PORTS, whose last SWEEP_SH bits are always
-  // zero, so no token is lost to rounding. A charge that lands on the swept port is taken here.
+  // A charge that lands on the swept port is taken here.
   always_comb begin
     tn_shaper_cfg_t              slot_cfg;
     token_t                      slot_tokens;
-    logic           [FRAC_W-1:0] slot_frac;
-    logic                        slot_on;
     logic                        slot_hit;
     logic           [CHARGE_W-1:0] slot_bytes;
     logic                        carry;
@@ -115,27 +120,24 @@ module tn_sch_bucket
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_cfg = '0;
       slot_tokens = '0;
-      slot_frac = '0;
       slot_hit = 1'b0;
       slot_bytes = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (swept_port[p]) begin
           slot_cfg = slot_cfg | cfg[p][s];
           slot_tokens = slot_tokens | tokens_r[p][s];
-          slot_frac = slot_frac | frac_r[p][s];
           slot_hit = slot_hit | hit[p][s];
           slot_bytes = slot_bytes | i_charge_bytes[p];
         end
       end
-      slot_on = slot_cfg.rate != '0;
-      {carry, swept_frac[s]} = {1'b0, slot_frac} + {1'b0, slot_cfg.rate[FRAC_W-1:0]};
+      swept_on[s] = slot_cfg.rate != '0;
+      carry = slot_cfg.rate[FRAC_W-1:0] > threshold;
       refill = sum_t'({1'b0, slot_cfg.rate[RATE_W-1:FRAC_W]}) + sum_t'({1'b0, carry});
       charge = slot_hit ? sum_t'({1'b0, slot_bytes}) : '0;
       limit = sum_t'({1'b0, slot_cfg.burst});
       over = sum_t'(slot_tokens) + refill - charge - limit;
-      if (!slot_on || (over > 0)) swept[s] = token_t'(limit);
+      if (!swept_on[s] || (over > 0)) swept[s] = token_t'(limit);
       else swept[s] = token_t'(sum_t'(slot_tokens) + refill - charge);
-      if (!slot_on) swept_frac[s] = '0;
     end
   end
 
@@ -143,10 +145,10 @@ module tn_sch_bucket
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         tokens_nxt[p][s] = tokens_r[p][s];
-        frac_nxt[p][s] = frac_r[p][s];
+        on_nxt[p][s] = on_r[p][s];
         if (swept_port[p]) begin
           tokens_nxt[p][s] = swept[s];
-          frac_nxt[p][s] = swept_frac[s];
+          on_nxt[p][s] = swept_on[s];
         end else if (hit[p][s]) begin
           tokens_nxt[p][s] = charged[p][s];
         end
@@ -157,21 +159,18 @@ module tn_sch_bucket
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r  <= '0;
+      pass_r   <= '0;
       tokens_r <= '0;
-      frac_r   <= '0;
       on_r     <= '0;
     end else begin
       sweep_r  <= sweep_r + 1'b1;
+      if (sweep_r == PORT_IDX_W'(NUM_PORTS - 1)) pass_r <= pass_r + 1'b1;
       tokens_r <= tokens_nxt;
-      frac_r   <= frac_nxt;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int s = 0; s < NUM_SLOTS; s++) on_r[p][s] <= cfg[p][s].rate != '0;
-      end
+      on_r     <= on_nxt;
     end
   end
 
-  // The outputs read whether a bucket is on from a register, which keeps the rate compare out
-  // of the path through the arbiter. A rate written to zero ends a debt one cycle late.
+  // whether a bucket is on is taken at its refill, together with its rate
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin

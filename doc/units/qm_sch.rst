@@ -177,7 +177,7 @@ packets of a port are waiting to begin.
 Deficits
 ~~~~~~~~
 
-Each queue has a signed 19-bit deficit in bytes. The bytes of a selected
+Each queue has a signed 18-bit deficit in bytes, enough for two quanta and a debt of two packets. The bytes of a selected
 packet are subtracted when its descriptor arrives on ``i_deq_desc``, two
 cycles after the grant, so a queue can be chosen once more before its charge
 is seen. A packet chosen in the minimum tier is not charged. A round ends

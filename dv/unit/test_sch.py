@@ -592,7 +592,8 @@ async def watchdog_actions(dut):
 async def bucket_exact(dut):
     """Token counts of the bucket array against the sweep rule, cycle by cycle, with charges
     on the swept port and outside it, rate and burst changes in the cycle of a charge, bursts
-    cut below the tokens, and shapers turned on and off."""
+    cut below the tokens, and shapers turned on and off. The byte carried from the fraction
+    is the rate's fraction compared with the bit-reversed count of passes."""
     rng = random.Random(33)
     ports = len(dut.i_charge)
     queues = len(dut.o_min_credit)
@@ -612,10 +613,10 @@ async def bucket_exact(dut):
     await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
     tokens = [[0] * slots for _ in range(ports)]
-    frac = [[0] * slots for _ in range(ports)]
     on = [[False] * slots for _ in range(ports)]
     cfg = [[(0, 0)] * slots for _ in range(ports)]
     sweep = 0
+    passes = 0
     changes = 0
     swept_charges = 0
     for n in range(20000):
@@ -667,6 +668,7 @@ async def bucket_exact(dut):
         dut.i_charge_bytes.value = sum(size << (p * (BYTES_W + 1)) for p, _, _, size, _ in charges)
 
         charged = {(p, s): size for p, _, _, size, hit in charges for s in hit}
+        threshold = int(f"{passes % (1 << frac_w):0{frac_w}b}"[::-1], 2)
         for p in range(ports):
             for s in range(slots):
                 charge = charged.get((p, s), 0)
@@ -674,16 +676,16 @@ async def bucket_exact(dut):
                 if p == sweep:
                     swept_charges += charge > 0
                     if rate:
-                        carry, frac[p][s] = divmod(frac[p][s] + (rate & ((1 << frac_w) - 1)),
-                                                   1 << frac_w)
+                        carry = (rate & ((1 << frac_w) - 1)) > threshold
                         total = tokens[p][s] + (rate >> frac_w) + carry - charge
                         tokens[p][s] = min(total, burst)
                     else:
-                        tokens[p][s], frac[p][s] = burst, 0
+                        tokens[p][s] = burst
+                    on[p][s] = rate != 0
                 else:
                     tokens[p][s] -= charge
-                on[p][s] = rate != 0
         sweep = (sweep + 1) % ports
+        passes += sweep == 0
         await FallingEdge(dut.i_clk)
     assert swept_charges > 100, f"only {swept_charges} charges on the swept port"
     dut._log.info("%d configuration changes and %d charges on the swept port checked", changes,
