@@ -26,6 +26,7 @@ module tn_sch
   localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
   localparam int unsigned FLIGHT_W = 2;
   localparam int unsigned CHARGE_W = BYTES_W + 1;
+  localparam int unsigned NUM_GROUPS = 1 << CLASS_W;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
@@ -180,29 +181,30 @@ module tn_sch
   end
 
   // per-port choice: queues below their minimum first, then the highest group, then dwrr
+  // The top key is found per group level rather than by comparing every pair of classes.
   always_comb begin
     logic [NUM_CLASSES-1:0] candidate;
     logic [NUM_CLASSES-1:0] open;
+    logic [NUM_CLASSES-1:0] contender;
+    logic [ NUM_GROUPS-1:0] level;
     logic [    CLASS_W-1:0] top_group;
     logic                   top_min;
     top = '0;
     refill = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      top_group = '0;
-      top_min   = 1'b0;
+      top_min = (eligible[p*NUM_CLASSES+:NUM_CLASSES] & below_min[p*NUM_CLASSES+:NUM_CLASSES])
+          != '0;
+      level = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        top[p*NUM_CLASSES+c] = eligible[p*NUM_CLASSES+c];
-        for (int d = 0; d < NUM_CLASSES; d++) begin
-          if (eligible[p*NUM_CLASSES+d]
-              && ({below_min[p*NUM_CLASSES+d], i_sch_cfg[p*NUM_CLASSES+d].group}
-              > {below_min[p*NUM_CLASSES+c], i_sch_cfg[p*NUM_CLASSES+c].group})) begin
-            top[p*NUM_CLASSES+c] = 1'b0;
-          end
-        end
-        if (top[p*NUM_CLASSES+c]) begin
-          top_group = top_group | i_sch_cfg[p*NUM_CLASSES+c].group;
-          top_min   = top_min | below_min[p*NUM_CLASSES+c];
-        end
+        contender[c] = eligible[p*NUM_CLASSES+c] && (below_min[p*NUM_CLASSES+c] || !top_min);
+        if (contender[c]) level[i_sch_cfg[p*NUM_CLASSES+c].group] = 1'b1;
+      end
+      top_group = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (level[g]) top_group = CLASS_W'(g);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        top[p*NUM_CLASSES+c] = contender[c] && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         candidate[c] = top[p*NUM_CLASSES+c] && (top_min || (deficit_r[p*NUM_CLASSES+c] > 0));

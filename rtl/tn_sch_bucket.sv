@@ -41,10 +41,9 @@ module tn_sch_bucket
   logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_r;
   logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_nxt;
   logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              hit;
-  logic           [PORT_IDX_W-1:0]                           sweep_r;
+  logic           [NUM_PORTS-1:0]                            sweep_r;
   logic           [FRAC_W-1:0]                               pass_r;
   logic           [FRAC_W-1:0]                               threshold;
-  logic           [NUM_PORTS-1:0]                            swept_port;
 
   token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              charged;
   token_t         [NUM_SLOTS-1:0]                             swept;
@@ -94,10 +93,6 @@ module tn_sch_bucket
     end
   end
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) swept_port[p] = sweep_r == PORT_IDX_W'(p);
-  end
-
   // The byte below the whole bytes of rate * NUM_PORTS is added when the rate's fraction is
   // above the bit-reversed pass count, so over 2**FRAC_W passes exactly the fraction is added
   // and over any run of passes it is off by less than 8 bytes, with no fraction per bucket.
@@ -105,7 +100,7 @@ module tn_sch_bucket
     for (int b = 0; b < FRAC_W; b++) threshold[b] = pass_r[FRAC_W-1-b];
   end
 
-  // sweep: one port per cycle gets NUM_PORTS cycles of its rates
+  // sweep: one port per cycle, named by a one-hot ring, gets NUM_PORTS cycles of its rates
   // A charge that lands on the swept port is taken here.
   always_comb begin
     tn_shaper_cfg_t              slot_cfg;
@@ -123,7 +118,7 @@ module tn_sch_bucket
       slot_hit = 1'b0;
       slot_bytes = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (swept_port[p]) begin
+        if (sweep_r[p]) begin
           slot_cfg = slot_cfg | cfg[p][s];
           slot_tokens = slot_tokens | tokens_r[p][s];
           slot_hit = slot_hit | hit[p][s];
@@ -146,7 +141,7 @@ module tn_sch_bucket
       for (int s = 0; s < NUM_SLOTS; s++) begin
         tokens_nxt[p][s] = tokens_r[p][s];
         on_nxt[p][s] = on_r[p][s];
-        if (swept_port[p]) begin
+        if (sweep_r[p]) begin
           tokens_nxt[p][s] = swept[s];
           on_nxt[p][s] = swept_on[s];
         end else if (hit[p][s]) begin
@@ -158,13 +153,13 @@ module tn_sch_bucket
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r  <= '0;
+      sweep_r  <= NUM_PORTS'(1);
       pass_r   <= '0;
       tokens_r <= '0;
       on_r     <= '0;
     end else begin
-      sweep_r  <= sweep_r + 1'b1;
-      if (sweep_r == PORT_IDX_W'(NUM_PORTS - 1)) pass_r <= pass_r + 1'b1;
+      sweep_r  <= {sweep_r[NUM_PORTS-2:0], sweep_r[NUM_PORTS-1]};
+      if (sweep_r[NUM_PORTS-1]) pass_r <= pass_r + 1'b1;
       tokens_r <= tokens_nxt;
       on_r     <= on_nxt;
     end
@@ -186,6 +181,9 @@ module tn_sch_bucket
   if (NUM_PORTS < 2 || (1 << PORT_IDX_W) != NUM_PORTS) begin : g_bad_ports
     $error("tn_sch_bucket: NUM_PORTS must be a power of two of at least 2");
   end
+
+  a_sweep_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(sweep_r));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_check

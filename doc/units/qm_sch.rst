@@ -200,34 +200,38 @@ Token buckets
 ``tn_sch_bucket`` holds every bucket of the unit in flops. Each port owns
 ``2 * NUM_CLASSES + 1`` of them (the minimum shapers, the maximum shapers
 and the port shaper), and each bucket is a signed 22-bit count of whole
-bytes and a fraction of ``16 - log2(NUM_PORTS)`` bits (12 at 16 ports).
+bytes and an on bit.
 
 ================ ============================================================
 register         contents
 ================ ============================================================
 ``tokens_r``     whole bytes of every bucket
-``frac_r``       fraction of every bucket
-``on_r``         rate not zero, registered from the configuration
-``sweep_r``      port whose buckets are refilled in this cycle
+``on_r``         rate not zero, taken at the refill
+``sweep_r``      one-hot port whose buckets are refilled in this cycle
+``pass_r``       passes of the sweep, ``16 - log2(NUM_PORTS)`` bits
 ================ ============================================================
 
-The sweep refills the buckets of port ``sweep_r`` in every cycle, so a
-bucket is refilled once every ``NUM_PORTS`` cycles with ``NUM_PORTS``
-times its rate. The low ``log2(NUM_PORTS)`` bits of that product are zero,
-so the narrower fraction keeps every token. The refill of the
+The sweep refills the buckets of one port in every cycle, so a bucket is
+refilled once every ``NUM_PORTS`` cycles with ``NUM_PORTS`` times its rate.
+The whole bytes of that product are added, and one more byte when the low
+``16 - log2(NUM_PORTS)`` bits of the rate are above ``pass_r`` with its
+bits reversed. Over a full count of ``pass_r`` exactly the fraction is
+added, and over any run of passes less than 5 bytes away from it (the
+largest difference found over every fraction at 16 ports), which is why no
+bucket keeps a fraction of its own. The refill of the
 ``2 * NUM_CLASSES + 1`` buckets of the swept port is done by as many shared
-adders behind a ``NUM_PORTS``-way multiplexer, and, as before, the new count
-and the test against the burst are two sums of the same terms. A bucket
-whose rate is zero is set to its burst when it is swept.
+adders behind a ``NUM_PORTS``-way multiplexer, and the new count and the
+test against the burst are two sums of the same terms. A bucket whose rate
+is zero is set to its burst when it is swept, and its on bit is taken at
+the same time.
 
 Charges are applied in the cycle they arrive. Each port has one charge
 engine that reads the minimum and maximum bucket of the charged class and
 the port bucket, and subtracts the wire bytes from those that apply and
 are on. A charge to the swept port is taken by the sweep adders instead,
 so every bucket has exactly one writer in a cycle. The credit and debt
-outputs read ``on_r``, which keeps the rate compare out of the path into
-the arbiter. A rate written to zero therefore ends a debt, and a minimum
-shaper's credit, one cycle after the commit.
+outputs read ``on_r``, so a rate written to zero ends a debt, and a minimum
+shaper's credit, at the bucket's next refill.
 
 A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
 ``ret_r``, carrying whether it was made in the minimum tier and whether the
@@ -251,14 +255,15 @@ from being selected twice. A queue is busy while either term is set, which
 gives the same bit as a grant-set register without a decode of the grant
 ahead of the 128 queue flops. While a busy bit is set, a queue with a
 maximum shaper, or any queue of a port with a port shaper, is not eligible.
-Whether a shaper is on is read from a register as well, so no configuration
-input lies ahead of the arbiter. A shaper that a commit turns on is therefore seen by this wait
-one cycle late, while its bucket already starts from a full burst. With the
-burst the specification asks for, one more selection in that cycle cannot
-take the bucket below the bound that its assertion checks. The request formed in the cycle of a grant is
-removed in the second stage by the same test. Apart from the commit case
-above, a maximum or port bucket is therefore never below zero by more than
-one packet, and a shaped queue or
+Whether a shaper is on is read from ``on_r`` of its bucket, so no
+configuration input lies ahead of the arbiter. A shaper that a commit turns
+on is seen by this wait from the refill that fills its bucket, and the
+selections made before it, at most ``SEL_DEPTH``, are charged to that full
+burst. With the burst the specification asks for, they cannot take the
+bucket below the bound that its assertion checks. The request formed in the
+cycle of a grant is removed in the second stage by the same test. Apart
+from the commit case above, a maximum or port bucket is therefore never
+below zero by more than one packet, and a shaped queue or
 port is selected at most once every four cycles, which is more than line
 rate for 64-byte packets. The minimum tier has no such wait, because it
 only orders the queues. Two of its selections can be in flight, so a
@@ -356,11 +361,13 @@ test                             check
                                  served but stays shaped, a drained queue is
                                  served at once regardless of its 1% shaper
                                  and the 2% port shaper, and the others wait
-``bucket_exact``                 ``tn_sch_bucket`` alone, its count compared
-                                 with the bucket rule in every cycle for
-                                 20,000 cycles, with rate and burst changes
-                                 in the cycle of a charge, bursts cut below
-                                 the count, and rates turned off and on
+``bucket_exact``                 ``tn_sch_bucket`` alone at 4 ports and 4
+                                 classes, every count compared with the
+                                 sweep rule in every cycle for 20,000
+                                 cycles, with charges on the swept port and
+                                 outside it, rate and burst changes in the
+                                 cycle of a charge, bursts cut below the
+                                 count, and rates turned off and on
 ================================ ============================================
 
 The last run gave these results, the worst over both sizes:
