@@ -183,7 +183,8 @@ module tn_sch_bucket
   end
 
   a_sweep_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(sweep_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sweep_r != '0) && ((sweep_r & (sweep_r - 1'b1)) == '0));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_check
