@@ -180,7 +180,8 @@ Deficits
 Each queue has a signed 18-bit deficit in bytes, enough for two quanta and a debt of two packets. The bytes of a selected
 packet are subtracted when its descriptor arrives on ``i_deq_desc``, two
 cycles after the grant, so a queue can be chosen once more before its charge
-is seen. A packet chosen in the minimum tier is not charged. A round ends
+is seen. The two lanes always hold different ports, so one subtractor per
+port does this on the deficit of the charged class. A packet chosen in the minimum tier is not charged. A round ends
 when the top key is not in the minimum tier and no queue of the served group
 holds a positive deficit while it has a backlog (``i_q_backlog``) and may be
 served. The round therefore stays open while a head is refetched in
@@ -216,9 +217,8 @@ refilled once every ``NUM_PORTS`` cycles with ``NUM_PORTS`` times its rate.
 The whole bytes of that product are added, and one more byte when the low
 ``16 - log2(NUM_PORTS)`` bits of the rate are above ``pass_r`` with its
 bits reversed. Over a full count of ``pass_r`` exactly the fraction is
-added, and over any run of passes less than 5 bytes away from it (the
-largest difference found over every fraction at 16 ports), which is why no
-bucket keeps a fraction of its own. The refill of the
+added, and over any run of passes it stays within the 8 bytes that the
+specification allows, so no bucket keeps a fraction of its own. The refill of the
 ``2 * NUM_CLASSES + 1`` buckets of the swept port is done by as many shared
 adders behind a ``NUM_PORTS``-way multiplexer, and the new count and the
 test against the burst are two sums of the same terms. A bucket whose rate
