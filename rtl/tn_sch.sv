@@ -26,7 +26,7 @@ module tn_sch
   localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
   localparam int unsigned FLIGHT_W = 2;
   localparam int unsigned CHARGE_W = BYTES_W + 1;
-  localparam int unsigned NUM_GROUPS = 1 << CLASS_W;
+  localparam int unsigned NUM_LEVELS = 1 << CLASS_W;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
@@ -186,7 +186,7 @@ module tn_sch
     logic [NUM_CLASSES-1:0] candidate;
     logic [NUM_CLASSES-1:0] open;
     logic [NUM_CLASSES-1:0] contender;
-    logic [ NUM_GROUPS-1:0] level;
+    logic [ NUM_LEVELS-1:0] level;
     logic [    CLASS_W-1:0] top_group;
     logic                   top_min;
     top = '0;
@@ -200,7 +200,7 @@ module tn_sch
         if (contender[c]) level[i_sch_cfg[p*NUM_CLASSES+c].group] = 1'b1;
       end
       top_group = '0;
-      for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int g = 0; g < NUM_LEVELS; g++) begin
         if (level[g]) top_group = CLASS_W'(g);
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
