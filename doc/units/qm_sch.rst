@@ -376,26 +376,28 @@ The last run gave these results, the worst over both sizes:
 quantity                                    result
 =========================================== ===============================
 worst share error over 256 KB windows       0.0152 (limit 0.02)
-worst share error inside a 50% port shaper  0.0139 (limit 0.02)
-maximum and port shaper rate error          below 0.0001 at 1%, 5%, 10%,
-                                            25%, 37%, 50%, 60%, 80% and
-                                            100% of line rate (limit 0.01)
-minimum rate error, 15% under a full queue  0.0021 (limit 0.01)
-shapers together (port, capped, guaranteed) 0.6000, 0.1993 to 0.2009,
-                                            0.1497 to 0.1503 of line rate
+worst share error inside a 50% port shaper  0.0136 (limit 0.02)
+maximum and port shaper rate error          at most 0.0003 at 1%, 5%, 10%,
+                                            25%, 37%, 60%, 80% and 100% of
+                                            line rate (limit 0.01)
+minimum rate error, 15% under a full queue  0.0015 (limit 0.01)
+shapers together (port, capped, guaranteed) 0.5999 to 0.6000, 0.1995 to
+                                            0.2012, 0.1498 to 0.1504 of
+                                            line rate
 most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
-``tn_sch`` setup slack, slow corner, 16     +324 ps, register to register
-ports and 8 classes, before placement       (target +300 ps)
 =========================================== ===============================
 
-The slack was measured with the flow's synthesis and ``syn/report_unit.tcl``
-on ``tn_sch`` alone, as ``make synth-units UNITS=tn_sch TN_SIZE=full`` runs
-them. The worst path, 56 cells deep, starts at ``sel_r`` and runs through
-the selected-last decode, the request offer and ``tn_arb`` into ``sel_r``.
-No path from an input is worse.
+At the small size, ``make synth-units UNITS=tn_sch`` gives 21,671 cells and
+1,390 flops, against 28,963 and 2,020 with a bucket update in every cycle.
+The worst setup slack in the slow corner before placement is +441 ps, from
+the shaper configuration through the sweep multiplexer into ``tokens_r``,
+and the register-to-register slack is +771 ps, from ``sweep_r`` to
+``tokens_r``. The full-size figures come from ``make synth-units
+UNITS=tn_sch TN_SIZE=full``.
 
-The mutants of ``tn_sch`` in ``dv/mutants/mutants.tsv`` (rows 21 to 23) were
-moved to the new lines and each is killed by the test named in its row.
+Rows 21 to 23 of ``dv/mutants/mutants.tsv`` name lines of ``tn_sch`` that
+have moved, and rows 90 and 91 name the charge decode per bucket, which no
+longer exists.
 
 Conservation proof of tn_qm
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
