@@ -919,12 +919,12 @@ cycle, so every bucket is refilled once every ``NUM_PORTS`` cycles (16) with
 ``NUM_PORTS * rate`` in one step, up to the burst size. The fraction of a
 byte in that amount is carried as a whole byte at some of the refills, so
 that any run of consecutive refills adds within 8 bytes of the exact amount,
-and every 4,096 refills (at 16 ports) add it exactly. The long-run rate is the
-programmed rate. The tokens of a bucket lag the continuous rule by less than
+and every 4,096 refills (at 16 ports) add it exactly. The long-run rate is
+the programmed rate. The tokens of a bucket lag the continuous rule by less than
 ``NUM_PORTS * rate / 65536`` bytes plus those 8 bytes (126 bytes at line
 rate, 264 bytes at the largest code). A bucket never holds more than its
-burst. A bucket whose rate is zero is set to its burst
-at every refill, so a shaper that is turned on starts with its burst.
+burst. A bucket whose rate is zero is set to its burst at every refill, so a
+shaper that is turned on starts with its burst.
 The bytes of a packet are taken from the buckets that apply to it once its
 descriptor has been read, after the packet is selected:
 
@@ -947,10 +947,10 @@ bucket falls below zero by at most two packets.
 Over any interval in which a queue stays backlogged and eligible apart from
 its maximum shaper, the bytes it sends differ from
 ``rate * cycles / 65536`` by no more than the burst plus one packet plus
-the tokens of ``NUM_PORTS`` cycles and 8 bytes. The burst must be at least one maximum
-packet plus the tokens of ``8 + NUM_PORTS`` cycles (24), otherwise the
-tokens that arrive while a selection is pending are lost at the bucket limit
-and the rate falls short. With such a burst the long-run
+the tokens of ``NUM_PORTS`` cycles and 8 bytes. The burst must be at least
+one maximum packet plus the tokens of ``8 + NUM_PORTS`` cycles (24),
+otherwise the tokens that arrive while a selection is pending are lost at
+the bucket limit and the rate falls short. With such a burst the long-run
 rate is within 1% of the programmed rate from zero to line rate. A port
 cannot send more than line rate, so a shaper above line rate has no effect.
 
