@@ -392,8 +392,12 @@ At the small size, ``make synth-units UNITS=tn_sch`` gives 21,671 cells and
 The worst setup slack in the slow corner before placement is +441 ps, from
 the shaper configuration through the sweep multiplexer into ``tokens_r``,
 and the register-to-register slack is +771 ps, from ``sweep_r`` to
-``tokens_r``. The full-size figures come from ``make synth-units
-UNITS=tn_sch TN_SIZE=full``.
+``tokens_r``. At full size, ``make synth-units UNITS=tn_sch TN_SIZE=full``
+gives 160,129 cells and 9,972 flops, against 239,045 and 14,888, and a
+worst setup slack of +220 ps, register to register, which misses the
+target of +300 ps. That path, 58 cells deep, starts at ``sel_r`` and runs
+through the selected-last decode, the request offer and ``tn_arb`` into
+``sel_r``.
 
 Rows 21 to 23 of ``dv/mutants/mutants.tsv`` name lines of ``tn_sch`` that
 have moved, and rows 90 and 91 name the charge decode per bucket, which no
