@@ -23,9 +23,10 @@ module tn_sch
   localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned CREDIT_W = $clog2(SEL_DEPTH + 1);
-  localparam int unsigned DEFICIT_W = QUANTUM_W + 3;
+  localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
   localparam int unsigned FLIGHT_W = 2;
   localparam int unsigned CHARGE_W = BYTES_W + 1;
+  localparam int unsigned NUM_LEVELS = 1 << CLASS_W;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
@@ -83,17 +84,19 @@ module tn_sch
   logic     [NUM_QUEUES-1:0]                  refill;
   logic     [NUM_QUEUES-1:0]                  min_credit;
   logic     [NUM_QUEUES-1:0]                  max_debt;
-  logic     [NUM_QUEUES-1:0]                  min_charge_nxt;
-  logic     [NUM_QUEUES-1:0]                  min_charge_r;
-  logic     [NUM_QUEUES-1:0]                  max_charge_nxt;
-  logic     [NUM_QUEUES-1:0]                  max_charge_r;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]            min_cfg;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]            max_cfg;
   logic     [ NUM_PORTS-1:0]                  port_debt;
-  logic     [ NUM_PORTS-1:0]                  port_charge_nxt;
-  logic     [ NUM_PORTS-1:0]                  port_charge_r;
+  logic     [NUM_QUEUES-1:0]                  max_on;
+  logic     [ NUM_PORTS-1:0]                  port_on;
+  logic     [ NUM_PORTS-1:0]                  p_charge_nxt;
+  logic     [ NUM_PORTS-1:0]                  p_charge_r;
+  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_nxt;
+  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_r;
+  logic     [ NUM_PORTS-1:0]                  p_min_nxt;
+  logic     [ NUM_PORTS-1:0]                  p_min_r;
   logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_nxt;
   logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_r;
-  logic     [NUM_QUEUES-1:0]                  max_on_r;
-  logic     [ NUM_PORTS-1:0]                  port_on_r;
   logic     [NUM_QUEUES-1:0]                  q_busy_r;
   logic     [NUM_QUEUES-1:0]                  q_busy_nxt;
   logic     [ NUM_PORTS-1:0]                  p_busy_r;
@@ -106,57 +109,46 @@ module tn_sch
   logic     [ NUM_PORTS-1:0]                  granted;
 
   // token buckets
-  // a minimum bucket is only read for its credit, and a maximum or port bucket for its debt
-  /* verilator lint_off PINCONNECTEMPTY */
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_bucket
-    tn_sch_bucket u_min (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_cfg         (i_sch_cfg[q].min_shaper),
-        .i_charge      (min_charge_r[q]),
-        .i_charge_bytes(p_bytes_r[q/NUM_CLASSES]),
-        .o_credit      (min_credit[q]),
-        .o_debt        ()
-    );
-
-    tn_sch_bucket u_max (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_cfg         (i_sch_cfg[q].max_shaper),
-        .i_charge      (max_charge_r[q]),
-        .i_charge_bytes(p_bytes_r[q/NUM_CLASSES]),
-        .o_credit      (),
-        .o_debt        (max_debt[q])
-    );
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      min_cfg[q] = i_sch_cfg[q].min_shaper;
+      max_cfg[q] = i_sch_cfg[q].max_shaper;
+    end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_bucket
-    tn_sch_bucket u_port (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_cfg         (i_port_shaper[p]),
-        .i_charge      (port_charge_r[p]),
-        .i_charge_bytes(p_bytes_r[p]),
-        .o_credit      (),
-        .o_debt        (port_debt[p])
-    );
-  end
-  /* verilator lint_on PINCONNECTEMPTY */
+  tn_sch_bucket #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_bucket (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_min_cfg     (min_cfg),
+      .i_max_cfg     (max_cfg),
+      .i_port_cfg    (i_port_shaper),
+      .i_charge      (p_charge_r),
+      .i_charge_class(p_class_r),
+      .i_charge_min  (p_min_r),
+      .i_charge_bytes(p_bytes_r),
+      .o_min_credit  (min_credit),
+      .o_max_debt    (max_debt),
+      .o_port_debt   (port_debt),
+      .o_max_on      (max_on),
+      .o_port_on     (port_on)
+  );
 
   // charges from the descriptors read two cycles earlier
-  // Each bucket's charge is decoded before the charge register rather than after it, so the
-  // bucket update starts from a flop of its own. The two lanes always charge different ports,
-  // so the queue buckets take their bytes from the port's register.
+  // The two lanes always charge different ports, so the charge is registered per port and
+  // the bucket update starts from flops of its own.
   always_comb begin
-    min_charge_nxt = '0;
-    max_charge_nxt = '0;
-    port_charge_nxt = '0;
+    p_charge_nxt = '0;
+    p_class_nxt = '0;
+    p_min_nxt = '0;
     p_bytes_nxt = '0;
     for (int k = 0; k < 2; k++) begin
       if (charge_nxt[k].valid && !charge_nxt[k].drain) begin
-        max_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = 1'b1;
-        min_charge_nxt[charge_nxt[k].qid[Q_W-1:0]] = charge_nxt[k].minimum;
-        port_charge_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
+        p_charge_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = 1'b1;
+        p_class_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].qid[CLASS_SH-1:0];
+        p_min_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].minimum;
         p_bytes_nxt[charge_nxt[k].qid[Q_W-1:CLASS_SH]] = charge_nxt[k].bytes;
       end
     end
@@ -170,9 +162,9 @@ module tn_sch
   end
 
   // eligibility
-  // The wait for a charge reads whether a shaper is on from a register, which keeps the
-  // configuration inputs out of the path through the arbiter. A commit reaches it one cycle
-  // late, which a burst of at least one packet covers.
+  // The wait for a charge reads whether a shaper is on from the bucket, which takes it at the
+  // refill that also fills the bucket, so a selection made before a shaper is on is covered by
+  // a burst of at least one packet.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -180,8 +172,8 @@ module tn_sch
         q = Q_W'(p * NUM_CLASSES + c);
         drain[q] = flush_r[p] || wd_drop_r[q];
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
-        waiting[q] = !drain[q] && ((max_on_r[q] && (q_busy_r[q] || selected_last[q]))
-            || (port_on_r[p] && p_busy_r[p]));
+        waiting[q] = !drain[q] && ((max_on[q] && (q_busy_r[q] || selected_last[q]))
+            || (port_on[p] && p_busy_r[p]));
         eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
@@ -189,29 +181,30 @@ module tn_sch
   end
 
   // per-port choice: queues below their minimum first, then the highest group, then dwrr
+  // The top key is found per group level rather than by comparing every pair of classes.
   always_comb begin
     logic [NUM_CLASSES-1:0] candidate;
     logic [NUM_CLASSES-1:0] open;
+    logic [NUM_CLASSES-1:0] contender;
+    logic [ NUM_LEVELS-1:0] level;
     logic [    CLASS_W-1:0] top_group;
     logic                   top_min;
     top = '0;
     refill = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      top_group = '0;
-      top_min   = 1'b0;
+      top_min = (eligible[p*NUM_CLASSES+:NUM_CLASSES] & below_min[p*NUM_CLASSES+:NUM_CLASSES])
+          != '0;
+      level = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        top[p*NUM_CLASSES+c] = eligible[p*NUM_CLASSES+c];
-        for (int d = 0; d < NUM_CLASSES; d++) begin
-          if (eligible[p*NUM_CLASSES+d]
-              && ({below_min[p*NUM_CLASSES+d], i_sch_cfg[p*NUM_CLASSES+d].group}
-              > {below_min[p*NUM_CLASSES+c], i_sch_cfg[p*NUM_CLASSES+c].group})) begin
-            top[p*NUM_CLASSES+c] = 1'b0;
-          end
-        end
-        if (top[p*NUM_CLASSES+c]) begin
-          top_group = top_group | i_sch_cfg[p*NUM_CLASSES+c].group;
-          top_min   = top_min | below_min[p*NUM_CLASSES+c];
-        end
+        contender[c] = eligible[p*NUM_CLASSES+c] && (below_min[p*NUM_CLASSES+c] || !top_min);
+        if (contender[c]) level[i_sch_cfg[p*NUM_CLASSES+c].group] = 1'b1;
+      end
+      top_group = '0;
+      for (int g = 0; g < NUM_LEVELS; g++) begin
+        if (level[g]) top_group = CLASS_W'(g);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        top[p*NUM_CLASSES+c] = contender[c] && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         candidate[c] = top[p*NUM_CLASSES+c] && (top_min || (deficit_r[p*NUM_CLASSES+c] > 0));
@@ -321,24 +314,44 @@ module tn_sch
   end
 
   // deficits
+  // The two lanes always charge different ports, so one subtractor per port reads the deficit
+  // of the charged class rather than one per queue.
   always_comb begin
-    logic     [BYTES_W-1:0] charge;
-    deficit_t               charged;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    logic     [ CLASS_SH-1:0] charge_class;
+    logic     [  BYTES_W-1:0] charge;
+    logic                     charge_hit;
+    deficit_t                 port_charged;
+    deficit_t                 charged;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      charge_class = '0;
       charge = '0;
+      charge_hit = 1'b0;
       for (int k = 0; k < 2; k++) begin
         if (i_deq_desc[k].valid && !ret_r[k].minimum
-            && (i_deq_desc[k].qid[Q_W-1:0] == Q_W'(q))) begin
+            && (i_deq_desc[k].qid[Q_W-1:CLASS_SH] == PORT_IDX_W'(p))) begin
+          charge_class = i_deq_desc[k].qid[CLASS_SH-1:0];
           charge = i_deq_desc[k].desc.bytes;
+          charge_hit = 1'b1;
         end
       end
+      port_charged = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (charge_class == CLASS_SH'(c)) port_charged = port_charged | deficit_r[p*NUM_CLASSES+c];
+      end
+      port_charged = port_charged - deficit_t'(charge);
 
       // the refill decision arrives late, so both sums are formed ahead of it; an empty queue
       // gives up a positive deficit but keeps a debt
-      charged = deficit_r[q] - deficit_t'(charge);
-      if (!i_q_backlog[q]) deficit_nxt[q] = (charged < 0) ? charged : '0;
-      else if (refill[q]) deficit_nxt[q] = charged + deficit_t'(i_sch_cfg[q].quantum);
-      else deficit_nxt[q] = charged;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        charged = (charge_hit && (charge_class == CLASS_SH'(c))) ? port_charged
+            : deficit_r[p*NUM_CLASSES+c];
+        if (!i_q_backlog[p*NUM_CLASSES+c]) deficit_nxt[p*NUM_CLASSES+c] = (charged < 0) ? charged
+            : '0;
+        else if (refill[p*NUM_CLASSES+c]) begin
+          deficit_nxt[p*NUM_CLASSES+c] = charged
+              + deficit_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum);
+        end else deficit_nxt[p*NUM_CLASSES+c] = charged;
+      end
     end
   end
 
@@ -346,6 +359,8 @@ module tn_sch
     req_class_r <= req_class_nxt;
     req_min_r   <= req_min_nxt;
     charge_r    <= charge_nxt;
+    p_class_r   <= p_class_nxt;
+    p_min_r     <= p_min_nxt;
     p_bytes_r   <= p_bytes_nxt;
   end
 
@@ -364,11 +379,7 @@ module tn_sch
       class_ptr_r   <= '0;
       sel_r         <= '0;
       ret_r         <= '0;
-      min_charge_r  <= '0;
-      max_charge_r  <= '0;
-      port_charge_r <= '0;
-      max_on_r      <= '0;
-      port_on_r     <= '0;
+      p_charge_r    <= '0;
       q_busy_r      <= '0;
       p_busy_r      <= '0;
     end else begin
@@ -385,13 +396,9 @@ module tn_sch
       class_ptr_r   <= class_ptr_nxt;
       sel_r         <= sel_nxt;
       ret_r         <= sel_r;
-      min_charge_r  <= min_charge_nxt;
-      max_charge_r  <= max_charge_nxt;
-      port_charge_r <= port_charge_nxt;
+      p_charge_r    <= p_charge_nxt;
       q_busy_r      <= q_busy_nxt;
       p_busy_r      <= p_busy_nxt;
-      for (int q = 0; q < NUM_QUEUES; q++) max_on_r[q] <= i_sch_cfg[q].max_shaper.rate != '0;
-      for (int p = 0; p < NUM_PORTS; p++) port_on_r[p] <= i_port_shaper[p].rate != '0;
     end
   end
 

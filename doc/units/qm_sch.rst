@@ -229,10 +229,11 @@ packets of a port are waiting to begin.
 Deficits
 ~~~~~~~~
 
-Each queue has a signed 19-bit deficit in bytes. The bytes of a selected
+Each queue has a signed 18-bit deficit in bytes, enough for two quanta and a debt of two packets. The bytes of a selected
 packet are subtracted when its descriptor arrives on ``i_deq_desc``, two
 cycles after the grant, so a queue can be chosen once more before its charge
-is seen. A packet chosen in the minimum tier is not charged. A round ends
+is seen. The two lanes always hold different ports, so one subtractor per
+port does this on the deficit of the charged class. A packet chosen in the minimum tier is not charged. A round ends
 when the top key is not in the minimum tier and no queue of the served group
 holds a positive deficit while it has a backlog (``i_q_backlog``) and may be
 served. The round therefore stays open while a head is refetched in
@@ -249,30 +250,51 @@ window that ends inside a round sees a skewed mix.
 Token buckets
 ~~~~~~~~~~~~~
 
-``tn_sch_bucket`` holds one bucket: a signed 22-bit count of whole bytes and
-a 16-bit fraction. Every cycle the fraction adds the low 16 bits of the rate,
-and its carry is added to the whole bytes one cycle later together with the
-upper four bits of the rate and the charge. No token is lost to rounding. The
-new count and the test against the burst are formed as two separate sums of
-the same terms (count, refill and charge, and the same less the burst), so
-the burst compare does not wait for the count. A bucket whose rate is zero
-is held at its burst. The credit and debt outputs read whether the bucket is
-on from a register, so the rate compare is kept out of the path into the
-arbiter. A rate written to zero therefore ends a debt, and a minimum
-shaper's credit, one cycle after the commit. There are two buckets per queue
-and one per port.
+``tn_sch_bucket`` holds every bucket of the unit in flops. Each port owns
+``2 * NUM_CLASSES + 1`` of them (the minimum shapers, the maximum shapers
+and the port shaper), and each bucket is a signed 22-bit count of whole
+bytes and an on bit.
+
+================ ============================================================
+register         contents
+================ ============================================================
+``tokens_r``     whole bytes of every bucket
+``on_r``         rate not zero, taken at the refill
+``sweep_r``      one-hot port whose buckets are refilled in this cycle
+``pass_r``       passes of the sweep, ``16 - log2(NUM_PORTS)`` bits
+================ ============================================================
+
+The sweep refills the buckets of one port in every cycle, so a bucket is
+refilled once every ``NUM_PORTS`` cycles with ``NUM_PORTS`` times its rate.
+The whole bytes of that product are added, and one more byte when the low
+``16 - log2(NUM_PORTS)`` bits of the rate are above ``pass_r`` with its
+bits reversed. Over a full count of ``pass_r`` exactly the fraction is
+added, and over any run of passes it stays within the 8 bytes that the
+specification allows, so no bucket keeps a fraction of its own. The refill of the
+``2 * NUM_CLASSES + 1`` buckets of the swept port is done by as many shared
+adders behind a ``NUM_PORTS``-way multiplexer, and the new count and the
+test against the burst are two sums of the same terms. A bucket whose rate
+is zero is set to its burst when it is swept, and its on bit is taken at
+the same time.
+
+Charges are applied in the cycle they arrive. Each port has one charge
+engine that reads the minimum and maximum bucket of the charged class and
+the port bucket, and subtracts the wire bytes from those that apply and
+are on. A charge to the swept port is taken by the sweep adders instead,
+so every bucket has exactly one writer in a cycle. The credit and debt
+outputs read ``on_r``, so a rate written to zero ends a debt, and a minimum
+shaper's credit, at the bucket's next refill.
 
 A selection travels with its lane as ``sel_r`` (shown on ``o_deq``) and then
 ``ret_r``, carrying whether it was made in the minimum tier and whether the
 queue was being drained. The descriptor returned on ``i_deq_desc`` in the
-lane of ``ret_r`` is decoded to its buckets in the same cycle and registered
-as a charge bit per bucket and the wire bytes (``bytes + WIRE_OVERHEAD``) per
-port. The two lanes always hold different ports, so the queue buckets take
-the bytes of their port. In the next cycle the bytes are taken from the
-maximum and port buckets, and from the minimum bucket for a minimum-tier
-selection. A drained selection charges no bucket. Each bucket update
-therefore starts from flops, and no decode lies between them and the
-bucket.
+lane of ``ret_r`` is decoded to its port in the same cycle and registered
+per port as a charge bit, the class, the minimum-tier bit and the wire
+bytes (``bytes + WIRE_OVERHEAD``). The two lanes always hold different
+ports, so one register per port is enough. In the next cycle the bytes are
+taken from the maximum and port buckets, and from the minimum bucket for a
+minimum-tier selection. A drained selection charges no bucket. Each bucket
+update therefore starts from flops.
 
 The charge is seen four cycles after the grant, so a 2-bit count of
 selections in flight is kept per queue and per port. A selection is added to
@@ -285,14 +307,15 @@ from being selected twice. A queue is busy while either term is set, which
 gives the same bit as a grant-set register without a decode of the grant
 ahead of the 128 queue flops. While a busy bit is set, a queue with a
 maximum shaper, or any queue of a port with a port shaper, is not eligible.
-Whether a shaper is on is read from a register as well, so no configuration
-input lies ahead of the arbiter. A shaper that a commit turns on is therefore seen by this wait
-one cycle late, while its bucket already starts from a full burst. With the
-burst the specification asks for, one more selection in that cycle cannot
-take the bucket below the bound that its assertion checks. The request formed in the cycle of a grant is
-removed in the second stage by the same test. Apart from the commit case
-above, a maximum or port bucket is therefore never below zero by more than
-one packet, and a shaped queue or
+Whether a shaper is on is read from ``on_r`` of its bucket, so no
+configuration input lies ahead of the arbiter. A shaper that a commit turns
+on is seen by this wait from the refill that fills its bucket, and the
+selections made before it, at most ``SEL_DEPTH``, are charged to that full
+burst. With the burst the specification asks for, they cannot take the
+bucket below the bound that its assertion checks. The request formed in the
+cycle of a grant is removed in the second stage by the same test. Apart
+from the commit case above, a maximum or port bucket is therefore never
+below zero by more than one packet, and a shaped queue or
 port is selected at most once every four cycles, which is more than line
 rate for 64-byte packets. The minimum tier has no such wait, because it
 only orders the queues. Two of its selections can be in flight, so a
@@ -396,11 +419,13 @@ test                             check
                                  served but stays shaped, a drained queue is
                                  served at once regardless of its 1% shaper
                                  and the 2% port shaper, and the others wait
-``bucket_exact``                 ``tn_sch_bucket`` alone, its count compared
-                                 with the bucket rule in every cycle for
-                                 20,000 cycles, with rate and burst changes
-                                 in the cycle of a charge, bursts cut below
-                                 the count, and rates turned off and on
+``bucket_exact``                 ``tn_sch_bucket`` alone at 4 ports and 4
+                                 classes, every count compared with the
+                                 sweep rule in every cycle for 20,000
+                                 cycles, with charges on the swept port and
+                                 outside it, rate and burst changes in the
+                                 cycle of a charge, bursts cut below the
+                                 count, and rates turned off and on
 ================================ ============================================
 
 The last run gave these results, the worst over both sizes:
@@ -409,26 +434,32 @@ The last run gave these results, the worst over both sizes:
 quantity                                    result
 =========================================== ===============================
 worst share error over 256 KB windows       0.0152 (limit 0.02)
-worst share error inside a 50% port shaper  0.0139 (limit 0.02)
-maximum and port shaper rate error          below 0.0001 at 1%, 5%, 10%,
-                                            25%, 37%, 50%, 60%, 80% and
-                                            100% of line rate (limit 0.01)
-minimum rate error, 15% under a full queue  0.0021 (limit 0.01)
-shapers together (port, capped, guaranteed) 0.6000, 0.1993 to 0.2009,
-                                            0.1497 to 0.1503 of line rate
+worst share error inside a 50% port shaper  0.0136 (limit 0.02)
+maximum and port shaper rate error          at most 0.0003 at 1%, 5%, 10%,
+                                            25%, 37%, 60%, 80% and 100% of
+                                            line rate (limit 0.01)
+minimum rate error, 15% under a full queue  0.0015 (limit 0.01)
+shapers together (port, capped, guaranteed) 0.5999 to 0.6000, 0.1995 to
+                                            0.2012, 0.1498 to 0.1504 of
+                                            line rate
 most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
-``tn_sch`` setup slack, slow corner, 16     +324 ps, register to register
-ports and 8 classes, before placement       (target +300 ps)
 =========================================== ===============================
 
-The slack was measured with the flow's synthesis and ``syn/report_unit.tcl``
-on ``tn_sch`` alone, as ``make synth-units UNITS=tn_sch TN_SIZE=full`` runs
-them. The worst path, 56 cells deep, starts at ``sel_r`` and runs through
-the selected-last decode, the request offer and ``tn_arb`` into ``sel_r``.
-No path from an input is worse.
+At the small size, ``make synth-units UNITS=tn_sch`` gives 21,671 cells and
+1,390 flops, against 28,963 and 2,020 with a bucket update in every cycle.
+The worst setup slack in the slow corner before placement is +441 ps, from
+the shaper configuration through the sweep multiplexer into ``tokens_r``,
+and the register-to-register slack is +771 ps, from ``sweep_r`` to
+``tokens_r``. At full size, ``make synth-units UNITS=tn_sch TN_SIZE=full``
+gives 160,129 cells and 9,972 flops, against 239,045 and 14,888, and a
+worst setup slack of +220 ps, register to register, which misses the
+target of +300 ps. That path, 58 cells deep, starts at ``sel_r`` and runs
+through the selected-last decode, the request offer and ``tn_arb`` into
+``sel_r``.
 
-The mutants of ``tn_sch`` in ``dv/mutants/mutants.tsv`` (rows 21 to 23) were
-moved to the new lines and each is killed by the test named in its row.
+Rows 21 to 23 of ``dv/mutants/mutants.tsv`` name lines of ``tn_sch`` that
+have moved, and rows 90 and 91 name the charge decode per bucket, which no
+longer exists.
 
 Conservation proof of tn_qm
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
