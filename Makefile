@@ -37,7 +37,8 @@ PYTEST    := python3 -m pytest -q -n $(JOBS) --dist worksteal --durations=25
 test:
 	$(PYTEST) -m "not measure" dv
 
-# the full-length measurement runs that the README's figures name
+# the full-length measurement runs that the README's figures name, and the 16-port repeats
+# of testcases that make test runs at 4 ports
 measure:
 	$(PYTEST) -m measure dv
 

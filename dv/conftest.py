@@ -18,7 +18,7 @@ def pytest_pycollect_makeitem(collector, name, obj):
 # the longest single runs of make test, which start first so that none of them is left
 # running alone at the end
 LONGEST = ("test_profiles.py::test_default_alpha_incast[full]",
-           "test_admission.py::test_admission_full[test_exact_admission]",
+           "test_egress_gap.py::test_egress_gap[synchronized_release-full]",
            "test_overload.py::test_lossy_overload[full]")
 
 
@@ -34,6 +34,16 @@ def pytest_collection_modifyitems(config, items):
         return len(LONGEST) + 1
 
     items.sort(key=rank)
+
+
+@pytest.fixture(autouse=True)
+def run_length(request, monkeypatch):
+    """Give the simulator of a make measure run TN_MEASURE=1, which selects the full length
+    of a test that make test runs shortened."""
+    if request.node.get_closest_marker("measure"):
+        monkeypatch.setenv("TN_MEASURE", "1")
+    else:
+        monkeypatch.delenv("TN_MEASURE", raising=False)
 
 
 @pytest.hookimpl(hookwrapper=True)

@@ -156,7 +156,9 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
             if not named:
                 raise RuntimeError(f"TN_TESTCASE names none of {listed}")
         testcase = named
-    test_dir = build_dir / "runs" / test_name if test_name else build_dir
+    # the full-length runs of make measure keep their own folders and figures
+    runs = "measure" if os.environ.get("TN_MEASURE") == "1" else "runs"
+    test_dir = build_dir / runs / test_name if test_name else build_dir
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join(
         [str(ROOT / "dv")] + [str(d) for d in test_dirs]

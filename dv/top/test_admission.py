@@ -990,8 +990,10 @@ def test_admission_small(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_admission", "small", testcase)
 
 
+# make test runs the hot-spot incast at 16 ports and make measure the exact admission
 @pytest.mark.slow
-@pytest.mark.parametrize("testcase", ["test_exact_admission", "test_hot_spot_incast"])
+@pytest.mark.parametrize("testcase", [
+    pytest.param("test_exact_admission", marks=pytest.mark.measure), "test_hot_spot_incast"])
 def test_admission_full(monkeypatch, testcase):
     monkeypatch.setenv("TN_EXACT_COUNT", "120")
     run_top_module(monkeypatch, "test_admission", "full", testcase)

@@ -119,7 +119,13 @@ async def bus_rate_permutation(dut):
     env.assert_clean()
 
 
-@pytest.mark.parametrize("build", ("small", "full"))
-@pytest.mark.parametrize("testcase", ("synchronized_release", "bus_rate_permutation"))
+# make test runs the synchronized release at 16 ports, where the most ports meet on one
+# bank, and make measure the permutation
+@pytest.mark.parametrize("testcase,build", [
+    ("synchronized_release", "small"),
+    ("synchronized_release", "full"),
+    ("bus_rate_permutation", "small"),
+    pytest.param("bus_rate_permutation", "full", marks=pytest.mark.measure),
+], ids=lambda value: value)
 def test_egress_gap(monkeypatch, build, testcase):
     run_top_module(monkeypatch, "test_egress_gap", build, testcase)

@@ -395,7 +395,10 @@ def test_errors(monkeypatch, testcase):
     run_errors(monkeypatch, "small", [testcase], testcase)
 
 
-# one simulator per bit, so that the bits run side by side
-@pytest.mark.parametrize("testcase", CASES)
+# one simulator per bit, so that the bits run side by side; make test runs the free-list
+# bit at 16 ports, whose cell index is widest there, and make measure the other five
+@pytest.mark.parametrize("testcase", [name if name == "err_fl"
+                                      else pytest.param(name, marks=pytest.mark.measure)
+                                      for name in CASES])
 def test_errors_full(monkeypatch, testcase):
     run_errors(monkeypatch, "full", [testcase], testcase)

@@ -878,7 +878,13 @@ def test_mcast_small(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_mcast", "small", testcase)
 
 
+# make test runs these two at 16 ports and make measure the rest
+FULL_IN_TEST = ("mcast_random", "mcast_sixteen_copies")
+
+
 @pytest.mark.slow
-@pytest.mark.parametrize("testcase", FULL_TESTS)
+@pytest.mark.parametrize("testcase", [name if name in FULL_IN_TEST
+                                      else pytest.param(name, marks=pytest.mark.measure)
+                                      for name in FULL_TESTS])
 def test_mcast_full(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_mcast", "full", testcase)

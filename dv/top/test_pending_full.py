@@ -502,7 +502,10 @@ def test_pending_full_small(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_pending_full", "small", testcase)
 
 
+# make test runs the lossless case at 16 ports and make measure the other two
 @pytest.mark.slow
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", [name if name == "pending_full_lossless"
+                                      else pytest.param(name, marks=pytest.mark.measure)
+                                      for name in TESTS])
 def test_pending_full_full(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_pending_full", "full", testcase)

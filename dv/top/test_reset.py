@@ -336,7 +336,13 @@ def test_reset_new_state(monkeypatch, build):
     run_top_module(monkeypatch, "test_reset", build, "reset_clears_new_state")
 
 
-@pytest.mark.parametrize("build", ("small", "full"))
-@pytest.mark.parametrize("testcase", ("reset_restores_everything", "reset_pulses"))
+# make test runs the reset pulses at 16 ports, which time the sweep of the full cell count,
+# and make measure the register check
+@pytest.mark.parametrize("testcase,build", [
+    ("reset_restores_everything", "small"),
+    pytest.param("reset_restores_everything", "full", marks=pytest.mark.measure),
+    ("reset_pulses", "small"),
+    ("reset_pulses", "full"),
+], ids=lambda value: value)
 def test_reset(monkeypatch, build, testcase):
     run_top_module(monkeypatch, "test_reset", build, testcase)
