@@ -22,6 +22,8 @@ SMOKE_SIZES = (1, 2, 3, 4, 5, 6, 7, 8, 64, 65, 127, 128, 129, 1518, 9216)
 UNIFORM_SIZES = (64, 65, 128, 129, 256, 1518, 9216, "mix")
 WARMUP = 2000
 WINDOW = 20000
+# make test runs the random mix over a shorter window, make measure over the full one
+TEST_WINDOW = 8000
 TARGET = 0.995
 ID_VALUE = 0x544E0100
 READ_WAIT_STATES = 2
@@ -120,11 +122,12 @@ async def uniform(dut, size):
     env = Env(dut, seed=100 + (size if isinstance(size, int) else 0))
     env.watchdog(WARMUP + WINDOW + 60000)
     await env.start()
+    window = WINDOW if os.environ.get("TN_MEASURE") == "1" else TEST_WINDOW
     sizes = SizeDist(mix=traffic.RANDOM_MIX) if size == "mix" else SizeDist(fixed=size)
     start = env.cycle + 10
-    stop = start + WARMUP + WINDOW
+    stop = start + WARMUP + window
     count = env.send_uniform(start, stop, 1.0, sizes, classes=tuple(range(env.num_classes)))
-    env.open_window(start + WARMUP, WINDOW)
+    env.open_window(start + WARMUP, window)
     env.log.info("uniform %s: %d packets over %d ports", size, count, env.num_ports)
     await ClockCycles(dut.clk, stop - env.cycle + 1)
     await env.drain()
@@ -138,7 +141,7 @@ async def uniform(dut, size):
                   f"{figures['ratio']:.4f} (delivered {figures['delivered_bytes']} B, ideal "
                   f"{figures['ideal_bytes']} B, offered {figures['offered_bytes']} B, "
                   f"{figures['offered_gbps_per_port']:.2f} Gb/s per port, "
-                  f"window {WINDOW} cycles)")
+                  f"window {window} cycles)")
     record_result(f"uniform_{size}_{env.num_ports}ports", figures)
     env.assert_clean()
     assert figures["ratio"] >= TARGET, (
@@ -268,9 +271,9 @@ def test_smoke(build):
 
 
 # one simulator per size, so that xdist runs them side by side; make test keeps the random
-# mix at both sizes, make measure runs the fixed sizes
-UNIFORM_PARAMS = [size if size == "mix" else pytest.param(size, marks=pytest.mark.measure)
-                  for size in UNIFORM_SIZES]
+# mix over the short window at both sizes, make measure runs every size over the full window
+UNIFORM_PARAMS = ([pytest.param("mix", id="mix-short")]
+                  + [pytest.param(size, marks=pytest.mark.measure) for size in UNIFORM_SIZES])
 
 
 @pytest.mark.parametrize("size", UNIFORM_PARAMS)
