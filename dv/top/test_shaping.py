@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 import pytest
 from cocotb.triggers import ClockCycles
@@ -12,6 +14,8 @@ from model.tn_model import (CLOCK_HZ, LINE_RATE_BPS, PgCfg, QCfg, SchCfg, min_bu
 RATE_TOLERANCE = 0.01
 SHARE_TOLERANCE = 0.02
 WARMUP = 4000
+# make test runs each case at this fraction of the length that make measure runs
+LENGTH = 1.0 if os.environ.get("TN_MEASURE") == "1" else 0.4
 
 
 def roomy_profile(num_classes):
@@ -104,7 +108,7 @@ async def max_shaper_rates(dut):
     pg, q = roomy_profile(env.num_classes)
     await program(env, model, pg_cfg=pg, q_cfg=q)
     fractions = (0.01, 0.1, 0.5, 1.0)
-    length = 110000
+    length = int(110000 * LENGTH)
     begin = env.cycle + 10
     codes = {}
     for port, fraction in zip(range(env.num_ports), fractions):
@@ -143,7 +147,7 @@ async def min_guarantee(dut):
     await program(env, model, pg_cfg=pg, q_cfg=q, sch_cfg=sch)
     code = rate_code(0.2 * LINE_RATE_BPS)
     await set_queue_shaper(env, 0, 1, min_rate=code)
-    length = 60000
+    length = int(60000 * LENGTH)
     begin = env.cycle + 10
     feed(env, 1, 0, 1, begin, begin + length)
     feed(env, 2, 0, 2, begin, begin + length)
@@ -223,7 +227,7 @@ async def shaper_commit(dut):
     first = rate_code(0.2 * LINE_RATE_BPS)
     second = rate_code(0.4 * LINE_RATE_BPS)
     await set_queue_shaper(env, 0, 0, max_rate=first)
-    phase = 40000
+    phase = int(40000 * LENGTH)
     begin = env.cycle + 10
     feed(env, 1, 0, 0, begin, begin + 3 * phase)
 
@@ -299,3 +303,11 @@ def test_shaping(monkeypatch, testcase):
 
 def test_dwrr_line_rate(monkeypatch):
     run_top_module(monkeypatch, "test_shaping", "small", "dwrr_line_rate")
+
+
+# the DWRR cases run at full length in make test too, because a share or rate over a
+# shorter window can be off by a whole packet at each end
+@pytest.mark.measure
+@pytest.mark.parametrize("testcase", ("max_shaper_rates", "min_guarantee", "shaper_commit"))
+def test_shaping_full_length(monkeypatch, testcase):
+    run_top_module(monkeypatch, "test_shaping", "small", testcase)
