@@ -640,8 +640,17 @@ TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause",
          "shaper_reconfigured", "max_shaper_burst", "watchdog_actions"]
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-@pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
+# the long shaper measurements run at 4 ports in make test and at 16 ports in make measure
+LARGE_IN_MEASURE = ("max_shaper_rates", "port_shaper_shares", "minimum_guarantee",
+                    "shapers_together", "shaper_reconfigured")
+SCH_RUNS = [pytest.param(name, params, testcase, id=f"{name}-params{index}-{testcase}",
+                         marks=[pytest.mark.measure] if name == "large"
+                         and testcase in LARGE_IN_MEASURE else [])
+            for index, (name, params) in enumerate((("small", SMALL), ("large", LARGE)))
+            for testcase in TESTS]
+
+
+@pytest.mark.parametrize("name,params,testcase", SCH_RUNS)
 def test_sch(name, params, testcase):
     sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_arb.sv", "tn_sch_bucket.sv",
                                            "tn_sch.sv")]
