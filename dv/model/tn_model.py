@@ -830,10 +830,10 @@ def rate_bps(code):
     return code / RATE_ONE * 8 * CLOCK_HZ
 
 
-def min_burst(code):
+def min_burst(code, num_ports=16):
     """Smallest burst that keeps the long-run rate within 1%: one maximum packet plus
-    the tokens of 8 cycles."""
-    return MAX_WIRE_BYTES + -(-8 * code // RATE_ONE)
+    the tokens of 8 + NUM_PORTS cycles. The default of 16 ports serves every build."""
+    return MAX_WIRE_BYTES + -(-(8 + num_ports) * code // RATE_ONE)
 
 
 @dataclass
@@ -872,11 +872,12 @@ class TokenBucket:
         return self.cfg.rate != 0 and self.tokens > 0
 
 
-def shaped_bytes_bound(code, cycles, burst, packet_wire=MAX_WIRE_BYTES):
+def shaped_bytes_bound(code, cycles, burst, packet_wire=MAX_WIRE_BYTES, num_ports=16):
     """Wire bytes a backlogged queue may send in an interval under a maximum shaper,
-    as (lowest, highest)."""
+    as (lowest, highest): the burst, one packet, the tokens of NUM_PORTS cycles and
+    8 bytes either side of the rate."""
     expected = code * cycles / RATE_ONE
-    slack = burst + packet_wire
+    slack = burst + packet_wire + num_ports * code / RATE_ONE + 8
     return max(0.0, expected - slack), expected + slack
 
 
