@@ -1,16 +1,16 @@
 """Multicast packets through tn_top: a broadcast group, one copy per port."""
 
-import os
 import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
 import traffic  # noqa: E402
-from tn_env import SMALL, Env  # noqa: E402
+from tn_env import Env, run_top_module  # noqa: E402
 
 GROUP = 5
 SIZES = (100, 300)
@@ -45,19 +45,6 @@ async def broadcast(dut):
     assert free == env.num_cells, f"FREE_COUNT is {free}, expected {env.num_cells}"
 
 
-def test_mcast_smoke():
-    sys.path.insert(0, str(HERE.parent))
-    import tn_runner
-    from tn_env import top_sources
-
-    for name, value in SMALL.items():
-        os.environ[f"TN_{name}"] = str(value)
-    tn_runner.run(
-        toplevel="tn_tb",
-        sources=top_sources(),
-        test_module="test_mcast_smoke",
-        build_name="top_small",
-        parameters=SMALL,
-        test_dirs=[HERE],
-        test_name="top_mcast_smoke",
-    )
+@pytest.mark.parametrize("build", ("small", "full"))
+def test_mcast_smoke(monkeypatch, build):
+    run_top_module(monkeypatch, "test_mcast_smoke", build, "broadcast")
