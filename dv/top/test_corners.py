@@ -6,7 +6,7 @@ from regs import (DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, WD_CTRL_DROP,
                   WD_CTRL_ENABLE, default_shared_size)
 from model.tn_model import min_burst, rate_code, shaped_bytes_bound
 from tn_env import Env, run_top_module
-from traffic import WIRE_OVERHEAD
+from traffic import WIRE_OVERHEAD, wire_cycles
 
 LAST_CELL_CLASS = 2
 QUEUE_LIMIT = 8
@@ -234,10 +234,13 @@ async def queue_drops(env):
                                for _ in range(count)]
                 for pkt in packets:
                     env.send(pkt)
-                await wait_for(env, accepted(packets), 4000, f"{reason} packets")
+                # the descriptor count grows with NUM_CELLS, so the waits grow with the
+                # line-rate time of the packets
+                send_time = int(count * wire_cycles(64))
+                await wait_for(env, accepted(packets), 4000 + send_time, f"{reason} packets")
                 await ClockCycles(env.dut.clk, 100)
                 env.set_pause(egress, 0, 0)
-                await ClockCycles(env.dut.clk, 1000)
+                await ClockCycles(env.dut.clk, 1000 + send_time)
                 lost = [pkt for pkt in packets if not pkt.delivered]
                 for pkt in lost:
                     pkt.expect_drop = DROP_REASONS[reason]
@@ -401,6 +404,6 @@ async def corner_cases(dut):
     env.assert_clean()
 
 
-@pytest.mark.parametrize("build", ("small",))
+@pytest.mark.parametrize("build", ("small", "full"))
 def test_corner_cases(monkeypatch, build):
     run_top_module(monkeypatch, "test_corners", build, "corner_cases")
