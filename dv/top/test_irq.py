@@ -193,6 +193,6 @@ async def irq_status_mask_clear(dut):
     env.assert_clean()
 
 
-@pytest.mark.parametrize("build", ("small",))
+@pytest.mark.parametrize("build", ("small", "full"))
 def test_irq(monkeypatch, build):
     run_top_module(monkeypatch, "test_irq", build, "irq_status_mask_clear")
