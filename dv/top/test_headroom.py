@@ -123,6 +123,6 @@ async def headroom_tightness(dut):
     env.assert_clean()
 
 
-@pytest.mark.parametrize("build", ("small",))
+@pytest.mark.parametrize("build", ("small", "full"))
 def test_headroom_tightness(monkeypatch, build):
     run_top_module(monkeypatch, "test_headroom", build, "headroom_tightness")
