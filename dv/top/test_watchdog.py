@@ -303,3 +303,8 @@ WATCHDOG_TESTS = ("watchdog_drop", "watchdog_forward", "watchdog_short_pause",
 @pytest.mark.parametrize("testcase", WATCHDOG_TESTS)
 def test_watchdog(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_watchdog", "small", testcase)
+
+
+@pytest.mark.parametrize("testcase", WATCHDOG_TESTS)
+def test_watchdog_full(monkeypatch, testcase):
+    run_top_module(monkeypatch, "test_watchdog", "full", testcase)
