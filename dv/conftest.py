@@ -17,9 +17,13 @@ def pytest_pycollect_makeitem(collector, name, obj):
 
 # the longest single runs of make test, which start first so that none of them is left
 # running alone at the end
-LONGEST = ("test_profiles.py::test_default_alpha_incast[full]",
+LONGEST = ("test_admission.py::test_admission_full[test_hot_spot_incast]",
+           "test_flush.py::test_flush_isolation[full]",
+           "test_flush_release.py::test_flush_release[full]",
+           "test_overload.py::test_lossy_overload[full]",
            "test_egress_gap.py::test_egress_gap[synchronized_release-full]",
-           "test_overload.py::test_lossy_overload[full]")
+           "test_profiles.py::test_default_alpha_incast[full]",
+           "test_corners.py::test_corner_cases[full]")
 
 
 def pytest_collection_modifyitems(config, items):
