@@ -301,6 +301,12 @@ def test_shaping(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_shaping", "small", testcase)
 
 
+# the sweep refills every bucket once every NUM_PORTS cycles, so the rates are checked at
+# 16 ports as well
+def test_shaping_full(monkeypatch):
+    run_top_module(monkeypatch, "test_shaping", "full", "max_shaper_rates")
+
+
 def test_dwrr_line_rate(monkeypatch):
     run_top_module(monkeypatch, "test_shaping", "small", "dwrr_line_rate")
 
