@@ -50,6 +50,17 @@ def unit_figures(path):
     return arrival, required, through
 
 
+def no_path(unit_figures, port, side):
+    """True where the unit lists the port with no path and no path through it."""
+    arrival, required, through = unit_figures
+    listed = (arrival, required)[side]
+    if port not in listed or listed[port] is not None:
+        return False
+    if side:
+        return all(delay is None for delay in through.get(port, {}).values())
+    return all(outputs.get(port) is None for outputs in through.values())
+
+
 def connections(top):
     """Driver (instance, port) to sink (instance, port) pairs, traced through the glue gates.
 
@@ -156,12 +167,19 @@ def main():
     figures[TOP] = ({}, {}, {})
     arrival, required = propagate(pairs, units, figures)
 
-    rows = []
+    rows, unpathed = [], []
     for driver, sink in sorted(pairs):
         if TOP in (driver[0], sink[0]):
             continue
         name = f"{driver[0]}.{driver[1]} -> {sink[0]}.{sink[1]}"
         late, due = arrival.get(driver), required.get(sink)
+        # an end that its own unit reports as reaching no register or output has no budget
+        if late is not None and due is None and no_path(figures[units[sink[0]]], sink[1], 1):
+            unpathed.append(f"{name}: no path from the input inside {units[sink[0]]}")
+            continue
+        if due is not None and late is None and no_path(figures[units[driver[0]]], driver[1], 0):
+            unpathed.append(f"{name}: no path to the output inside {units[driver[0]]}")
+            continue
         if late is None or due is None:
             misses.append(f"no figure: {name}, arrival {'none' if late is None else late}, "
                           f"required {'none' if due is None else due}")
@@ -174,7 +192,10 @@ def main():
     print(f"{'slack':>6} {'arrival':>7} {'required':>8}  driver -> receiver")
     for slack, late, due, name in rows:
         print(f"{slack:>6} {late:>7} {due:>8}  {name}")
-    print(f"{len(rows)} connections timed, {len(misses)} misses")
+    print(f"{len(rows)} connections timed, {len(unpathed)} with no path at one end, "
+          f"{len(misses)} misses")
+    for line in unpathed:
+        print(line)
     for miss in misses:
         print(miss)
     if misses:
