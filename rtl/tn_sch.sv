@@ -46,67 +46,69 @@ module tn_sch
     logic                drain;
   } charge_t;
 
-  logic     [ NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_r;
-  logic     [ NUM_PORTS-1:0]                  flush_r;
-  logic     [NUM_QUEUES-1:0]                  wd_fwd_r;
-  logic     [NUM_QUEUES-1:0]                  wd_drop_r;
-  logic     [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_r;
-  logic     [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_nxt;
-  deficit_t [NUM_QUEUES-1:0]                  deficit_r;
-  deficit_t [NUM_QUEUES-1:0]                  deficit_nxt;
-  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_r;
-  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_nxt;
-  logic     [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_r;
-  logic     [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_nxt;
-  logic     [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_r;
-  logic     [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_nxt;
-  logic     [ NUM_PORTS-1:0]                  req_r;
-  logic     [ NUM_PORTS-1:0]                  req_nxt;
-  logic     [ NUM_PORTS-1:0]                  repeat_r;
-  logic     [ NUM_PORTS-1:0]                  repeat_nxt;
-  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_r;
-  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_nxt;
-  logic     [ NUM_PORTS-1:0]                  req_min_r;
-  logic     [ NUM_PORTS-1:0]                  req_min_nxt;
-  sel_t     [           1:0]                  sel_r;
-  sel_t     [           1:0]                  sel_nxt;
-  sel_t     [           1:0]                  ret_r;
-  charge_t  [           1:0]                  charge_r;
-  charge_t  [           1:0]                  charge_nxt;
+  logic           [ NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_r;
+  logic           [ NUM_PORTS-1:0]                  flush_r;
+  logic           [NUM_QUEUES-1:0]                  wd_fwd_r;
+  logic           [NUM_QUEUES-1:0]                  wd_drop_r;
+  logic           [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_r;
+  logic           [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_nxt;
+  deficit_t       [NUM_QUEUES-1:0]                  deficit_r;
+  deficit_t       [NUM_QUEUES-1:0]                  deficit_nxt;
+  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_r;
+  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_nxt;
+  logic           [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_r;
+  logic           [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_nxt;
+  logic           [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_r;
+  logic           [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_nxt;
+  logic           [ NUM_PORTS-1:0]                  req_r;
+  logic           [ NUM_PORTS-1:0]                  req_nxt;
+  logic           [ NUM_PORTS-1:0]                  granted_r;
+  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] granted_class_r;
+  logic           [ NUM_PORTS-1:0]                  repeated;
+  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_r;
+  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_nxt;
+  logic           [ NUM_PORTS-1:0]                  req_min_r;
+  logic           [ NUM_PORTS-1:0]                  req_min_nxt;
+  sel_t           [           1:0]                  sel_r;
+  sel_t           [           1:0]                  sel_nxt;
+  sel_t           [           1:0]                  ret_r;
+  charge_t        [           1:0]                  charge_r;
+  charge_t        [           1:0]                  charge_nxt;
 
-  logic     [NUM_QUEUES-1:0]                  drain;
-  logic     [NUM_QUEUES-1:0]                  allowed;
-  logic     [NUM_QUEUES-1:0]                  waiting;
-  logic     [NUM_QUEUES-1:0]                  selected_last;
-  logic     [NUM_QUEUES-1:0]                  eligible;
-  logic     [NUM_QUEUES-1:0]                  below_min;
-  logic     [NUM_QUEUES-1:0]                  top;
-  logic     [NUM_QUEUES-1:0]                  refill;
-  logic     [NUM_QUEUES-1:0]                  min_credit;
-  logic     [NUM_QUEUES-1:0]                  max_debt;
-  tn_shaper_cfg_t [NUM_QUEUES-1:0]            min_cfg;
-  tn_shaper_cfg_t [NUM_QUEUES-1:0]            max_cfg;
-  logic     [ NUM_PORTS-1:0]                  port_debt;
-  logic     [NUM_QUEUES-1:0]                  max_on;
-  logic     [ NUM_PORTS-1:0]                  port_on;
-  logic     [ NUM_PORTS-1:0]                  p_charge_nxt;
-  logic     [ NUM_PORTS-1:0]                  p_charge_r;
-  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_nxt;
-  logic     [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_r;
-  logic     [ NUM_PORTS-1:0]                  p_min_nxt;
-  logic     [ NUM_PORTS-1:0]                  p_min_r;
-  logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_nxt;
-  logic     [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_r;
-  logic     [NUM_QUEUES-1:0]                  q_busy_r;
-  logic     [NUM_QUEUES-1:0]                  q_busy_nxt;
-  logic     [ NUM_PORTS-1:0]                  p_busy_r;
-  logic     [ NUM_PORTS-1:0]                  p_busy_nxt;
-  logic     [ NUM_PORTS-1:0]                  req_drain;
-  logic     [ NUM_PORTS-1:0]                  offer;
-  logic     [           1:0][  NUM_PORTS-1:0] port_gnt;
-  logic     [           1:0]                  grant;
-  logic     [           1:0][ PORT_IDX_W-1:0] grant_port;
-  logic     [ NUM_PORTS-1:0]                  granted;
+  logic           [NUM_QUEUES-1:0]                  drain;
+  logic           [NUM_QUEUES-1:0]                  allowed;
+  logic           [NUM_QUEUES-1:0]                  waiting;
+  logic           [NUM_QUEUES-1:0]                  charge_wait;
+  logic           [NUM_QUEUES-1:0]                  selected_last;
+  logic           [NUM_QUEUES-1:0]                  eligible;
+  logic           [NUM_QUEUES-1:0]                  below_min;
+  logic           [NUM_QUEUES-1:0]                  top;
+  logic           [NUM_QUEUES-1:0]                  refill;
+  logic           [NUM_QUEUES-1:0]                  min_credit;
+  logic           [NUM_QUEUES-1:0]                  max_debt;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]                  min_cfg;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]                  max_cfg;
+  logic           [ NUM_PORTS-1:0]                  port_debt;
+  logic           [NUM_QUEUES-1:0]                  max_on;
+  logic           [ NUM_PORTS-1:0]                  port_on;
+  logic           [ NUM_PORTS-1:0]                  p_charge_nxt;
+  logic           [ NUM_PORTS-1:0]                  p_charge_r;
+  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_nxt;
+  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_r;
+  logic           [ NUM_PORTS-1:0]                  p_min_nxt;
+  logic           [ NUM_PORTS-1:0]                  p_min_r;
+  logic           [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_nxt;
+  logic           [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_r;
+  logic           [NUM_QUEUES-1:0]                  q_busy_r;
+  logic           [NUM_QUEUES-1:0]                  q_busy_nxt;
+  logic           [ NUM_PORTS-1:0]                  p_busy_r;
+  logic           [ NUM_PORTS-1:0]                  p_busy_nxt;
+  logic           [ NUM_PORTS-1:0]                  req_drain;
+  logic           [ NUM_PORTS-1:0]                  offer;
+  logic           [           1:0][  NUM_PORTS-1:0] port_gnt;
+  logic           [           1:0]                  grant;
+  logic           [           1:0][ PORT_IDX_W-1:0] grant_port;
+  logic           [ NUM_PORTS-1:0]                  granted;
 
   // token buckets
   always_comb begin
@@ -172,8 +174,8 @@ module tn_sch
         q = Q_W'(p * NUM_CLASSES + c);
         drain[q] = flush_r[p] || wd_drop_r[q];
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
-        waiting[q] = !drain[q] && ((max_on[q] && (q_busy_r[q] || selected_last[q]))
-            || (port_on[p] && p_busy_r[p]));
+        charge_wait[q] = !drain[q] && ((max_on[q] && q_busy_r[q]) || (port_on[p] && p_busy_r[p]));
+        waiting[q] = charge_wait[q] || (!drain[q] && max_on[q] && selected_last[q]);
         eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
@@ -239,12 +241,16 @@ module tn_sch
 
   // second stage: drop a request whose queue was just selected, whose class was just paused
   // or whose shaper waits for a charge, then grant two ports with rotating priority
+  // The offer reads registered state only. A queue selected in the last cycle is the one
+  // granted to its port then, so its class is compared with the registered grant instead of
+  // decoding sel_r, and the charge wait needs no sel_r term once that queue is left out.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      repeated[p] = granted_r[p] && (granted_class_r[p] == req_class_r[p]);
       req_drain[p] = drain[p*NUM_CLASSES+int'(req_class_r[p])];
-      offer[p] = req_r[p] && !repeat_r[p]
+      offer[p] = req_r[p] && !repeated[p]
           && (req_drain[p] || (allowed[p*NUM_CLASSES+int'(req_class_r[p])]
-          && !waiting[p*NUM_CLASSES+int'(req_class_r[p])]));
+          && !charge_wait[p*NUM_CLASSES+int'(req_class_r[p])]));
     end
   end
 
@@ -263,10 +269,19 @@ module tn_sch
   always_comb begin
     granted = port_gnt[0] | port_gnt[1];
     for (int k = 0; k < 2; k++) begin
-      sel_nxt[k].valid   = grant[k];
-      sel_nxt[k].qid     = QUEUE_W'({grant_port[k], req_class_r[grant_port[k]]});
-      sel_nxt[k].minimum = req_min_r[grant_port[k]];
-      sel_nxt[k].drain   = req_drain[grant_port[k]];
+      logic [CLASS_SH-1:0] grant_class;
+      grant_class = '0;
+      sel_nxt[k].minimum = 1'b0;
+      sel_nxt[k].drain = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_gnt[k][p]) begin
+          grant_class = grant_class | req_class_r[p];
+          sel_nxt[k].minimum = sel_nxt[k].minimum | req_min_r[p];
+          sel_nxt[k].drain = sel_nxt[k].drain | req_drain[p];
+        end
+      end
+      sel_nxt[k].valid = grant[k];
+      sel_nxt[k].qid   = QUEUE_W'({grant_port[k], grant_class});
     end
   end
 
@@ -290,7 +305,6 @@ module tn_sch
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p] - CREDIT_W'(granted[p]) + CREDIT_W'(i_desc_taken[p]);
       class_ptr_nxt[p] = granted[p] ? req_class_r[p] + CLASS_SH'(1) : class_ptr_r[p];
-      repeat_nxt[p] = granted[p] && (req_class_nxt[p] == req_class_r[p]);
       p_flight_nxt[p] = p_flight_r[p];
     end
     q_flight_nxt = q_flight_r;
@@ -317,11 +331,11 @@ module tn_sch
   // The two lanes always charge different ports, so one subtractor per port reads the deficit
   // of the charged class rather than one per queue.
   always_comb begin
-    logic     [ CLASS_SH-1:0] charge_class;
-    logic     [  BYTES_W-1:0] charge;
-    logic                     charge_hit;
-    deficit_t                 port_charged;
-    deficit_t                 charged;
+    logic     [CLASS_SH-1:0] charge_class;
+    logic     [ BYTES_W-1:0] charge;
+    logic                    charge_hit;
+    deficit_t                port_charged;
+    deficit_t                charged;
     for (int p = 0; p < NUM_PORTS; p++) begin
       charge_class = '0;
       charge = '0;
@@ -345,60 +359,60 @@ module tn_sch
       for (int c = 0; c < NUM_CLASSES; c++) begin
         charged = (charge_hit && (charge_class == CLASS_SH'(c))) ? port_charged
             : deficit_r[p*NUM_CLASSES+c];
-        if (!i_q_backlog[p*NUM_CLASSES+c]) deficit_nxt[p*NUM_CLASSES+c] = (charged < 0) ? charged
-            : '0;
+        if (!i_q_backlog[p*NUM_CLASSES+c])
+          deficit_nxt[p*NUM_CLASSES+c] = (charged < 0) ? charged : '0;
         else if (refill[p*NUM_CLASSES+c]) begin
-          deficit_nxt[p*NUM_CLASSES+c] = charged
-              + deficit_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum);
+          deficit_nxt[p*NUM_CLASSES+c] = charged + deficit_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum);
         end else deficit_nxt[p*NUM_CLASSES+c] = charged;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    req_class_r <= req_class_nxt;
-    req_min_r   <= req_min_nxt;
-    charge_r    <= charge_nxt;
-    p_class_r   <= p_class_nxt;
-    p_min_r     <= p_min_nxt;
-    p_bytes_r   <= p_bytes_nxt;
+    req_class_r     <= req_class_nxt;
+    granted_class_r <= req_class_r;
+    req_min_r       <= req_min_nxt;
+    charge_r        <= charge_nxt;
+    p_class_r       <= p_class_nxt;
+    p_min_r         <= p_min_nxt;
+    p_bytes_r       <= p_bytes_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pause_r       <= '0;
-      flush_r       <= '0;
-      wd_fwd_r      <= '0;
-      wd_drop_r     <= '0;
-      credit_r      <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
-      deficit_r     <= '0;
-      q_flight_r    <= '0;
-      p_flight_r    <= '0;
-      req_r         <= '0;
-      repeat_r      <= '0;
-      class_ptr_r   <= '0;
-      sel_r         <= '0;
-      ret_r         <= '0;
-      p_charge_r    <= '0;
-      q_busy_r      <= '0;
-      p_busy_r      <= '0;
+      pause_r     <= '0;
+      flush_r     <= '0;
+      wd_fwd_r    <= '0;
+      wd_drop_r   <= '0;
+      credit_r    <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
+      deficit_r   <= '0;
+      q_flight_r  <= '0;
+      p_flight_r  <= '0;
+      req_r       <= '0;
+      granted_r   <= '0;
+      class_ptr_r <= '0;
+      sel_r       <= '0;
+      ret_r       <= '0;
+      p_charge_r  <= '0;
+      q_busy_r    <= '0;
+      p_busy_r    <= '0;
     end else begin
-      pause_r       <= i_pause;
-      flush_r       <= i_flush;
-      wd_fwd_r      <= i_wd_fwd;
-      wd_drop_r     <= i_wd_drop;
-      credit_r      <= credit_nxt;
-      deficit_r     <= deficit_nxt;
-      q_flight_r    <= q_flight_nxt;
-      p_flight_r    <= p_flight_nxt;
-      req_r         <= req_nxt;
-      repeat_r      <= repeat_nxt;
-      class_ptr_r   <= class_ptr_nxt;
-      sel_r         <= sel_nxt;
-      ret_r         <= sel_r;
-      p_charge_r    <= p_charge_nxt;
-      q_busy_r      <= q_busy_nxt;
-      p_busy_r      <= p_busy_nxt;
+      pause_r     <= i_pause;
+      flush_r     <= i_flush;
+      wd_fwd_r    <= i_wd_fwd;
+      wd_drop_r   <= i_wd_drop;
+      credit_r    <= credit_nxt;
+      deficit_r   <= deficit_nxt;
+      q_flight_r  <= q_flight_nxt;
+      p_flight_r  <= p_flight_nxt;
+      req_r       <= req_nxt;
+      granted_r   <= granted;
+      class_ptr_r <= class_ptr_nxt;
+      sel_r       <= sel_nxt;
+      ret_r       <= sel_r;
+      p_charge_r  <= p_charge_nxt;
+      q_busy_r    <= q_busy_nxt;
+      p_busy_r    <= p_busy_nxt;
     end
   end
 

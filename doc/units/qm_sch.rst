@@ -204,6 +204,13 @@ ports with rotating priority. ``o_deq`` is registered and shows the grants
 in cycle *t+2*. A port whose request is not granted asks again in the next
 cycle.
 
+The second stage reads registered state only. A queue selected in cycle *t*
+was granted to its port in that cycle, so the request is compared with the
+port's grant bit and class of the previous cycle (``granted_r`` and
+``granted_class_r``) rather than with a decode of ``sel_r``. That compare
+also covers the cycle in which the queue's busy bit is not yet set, so the
+second stage's wait for a charge needs no ``sel_r`` term.
+
 A queue may be served when its port is flushed or the watchdog drains it, or
 else when its class is not paused (or the watchdog forwards it) and neither
 its maximum bucket nor its port bucket is in debt. It is eligible when it may
