@@ -83,7 +83,9 @@ module tn_sch
   logic           [NUM_QUEUES-1:0]                  eligible;
   logic           [NUM_QUEUES-1:0]                  below_min;
   logic           [NUM_QUEUES-1:0]                  top;
-  logic           [NUM_QUEUES-1:0]                  refill;
+  logic           [NUM_QUEUES-1:0]                  refill_r;
+  logic           [NUM_QUEUES-1:0]                  refill_nxt;
+  logic           [NUM_QUEUES-1:0]                  refill_done;
   logic           [NUM_QUEUES-1:0]                  min_credit;
   logic           [NUM_QUEUES-1:0]                  max_debt;
   tn_shaper_cfg_t [NUM_QUEUES-1:0]                  min_cfg;
@@ -191,8 +193,8 @@ module tn_sch
     logic [ NUM_LEVELS-1:0] level;
     logic [    CLASS_W-1:0] top_group;
     logic                   top_min;
+    logic                   round_end;
     top = '0;
-    refill = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       top_min = (eligible[p*NUM_CLASSES+:NUM_CLASSES] & below_min[p*NUM_CLASSES+:NUM_CLASSES])
           != '0;
@@ -216,14 +218,13 @@ module tn_sch
       end
 
       // a round ends when no queue of the group that may be served holds a positive deficit,
-      // which keeps it open while a head is refetched; the cap of one quantum keeps a paused
-      // queue from growing its deficit without bound
-      if ((top[p*NUM_CLASSES+:NUM_CLASSES] != '0) && !top_min && (open == '0)) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          refill[p*NUM_CLASSES+c] = (i_sch_cfg[p*NUM_CLASSES+c].group == top_group)
-              && i_q_backlog[p*NUM_CLASSES+c]
-              && (deficit_r[p*NUM_CLASSES+c] <= deficit_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum));
-        end
+      // which keeps it open while a head is refetched, and never while refills are pending
+      round_end = (top[p*NUM_CLASSES+:NUM_CLASSES] != '0) && !top_min && (open == '0)
+          && (refill_r[p*NUM_CLASSES+:NUM_CLASSES] == '0);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        refill_nxt[p*NUM_CLASSES+c] = i_q_backlog[p*NUM_CLASSES+c]
+            && ((round_end && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group))
+            || (refill_r[p*NUM_CLASSES+c] && !refill_done[p*NUM_CLASSES+c]));
       end
 
       // the request still waiting for the arbiter may take the last credit
@@ -329,13 +330,24 @@ module tn_sch
 
   // deficits
   // The two lanes always charge different ports, so one subtractor per port reads the deficit
-  // of the charged class rather than one per queue.
+  // of the charged class rather than one per queue. The quanta of a round are added by one
+  // adder per port, one pending queue per cycle in the order of the class pointer, and the
+  // cap of one quantum, which keeps a paused queue from growing its deficit without bound,
+  // is tested there.
   always_comb begin
-    logic     [CLASS_SH-1:0] charge_class;
-    logic     [ BYTES_W-1:0] charge;
-    logic                    charge_hit;
-    deficit_t                port_charged;
-    deficit_t                charged;
+    logic     [   CLASS_SH-1:0] charge_class;
+    logic     [    BYTES_W-1:0] charge;
+    logic                       charge_hit;
+    deficit_t                   port_charged;
+    deficit_t                   charged;
+    logic     [NUM_CLASSES-1:0] pending;
+    logic     [   CLASS_SH-1:0] pick;
+    logic                       pick_hit;
+    deficit_t                   pick_deficit;
+    logic     [  QUANTUM_W-1:0] pick_quantum;
+    deficit_t                   refilled;
+    logic                       refill_on;
+    refill_done = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       charge_class = '0;
       charge = '0;
@@ -354,16 +366,36 @@ module tn_sch
       end
       port_charged = port_charged - deficit_t'(charge);
 
-      // the refill decision arrives late, so both sums are formed ahead of it; an empty queue
-      // gives up a positive deficit but keeps a debt
+      // refill of the first pending queue from the class pointer
+      pending = refill_r[p*NUM_CLASSES+:NUM_CLASSES];
+      pick = '0;
+      for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+        if (pending[c]) pick = CLASS_SH'(c);
+      end
+      for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+        if (pending[c] && (CLASS_SH'(c) >= class_ptr_r[p])) pick = CLASS_SH'(c);
+      end
+      pick_hit = charge_hit && (charge_class == pick);
+      pick_deficit = '0;
+      pick_quantum = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (pick == CLASS_SH'(c)) begin
+          pick_deficit = pick_deficit | deficit_r[p*NUM_CLASSES+c];
+          pick_quantum = pick_quantum | i_sch_cfg[p*NUM_CLASSES+c].quantum;
+        end
+      end
+      refill_on = (pending != '0) && (pick_deficit <= deficit_t'(pick_quantum));
+      refilled = (pick_hit ? port_charged : pick_deficit) + deficit_t'(pick_quantum);
+      refill_done[p*NUM_CLASSES+int'(pick)] = pending != '0;
+
+      // an empty queue gives up a positive deficit but keeps a debt
       for (int c = 0; c < NUM_CLASSES; c++) begin
         charged = (charge_hit && (charge_class == CLASS_SH'(c))) ? port_charged
             : deficit_r[p*NUM_CLASSES+c];
         if (!i_q_backlog[p*NUM_CLASSES+c])
           deficit_nxt[p*NUM_CLASSES+c] = (charged < 0) ? charged : '0;
-        else if (refill[p*NUM_CLASSES+c]) begin
-          deficit_nxt[p*NUM_CLASSES+c] = charged + deficit_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum);
-        end else deficit_nxt[p*NUM_CLASSES+c] = charged;
+        else if (refill_on && (pick == CLASS_SH'(c))) deficit_nxt[p*NUM_CLASSES+c] = refilled;
+        else deficit_nxt[p*NUM_CLASSES+c] = charged;
       end
     end
   end
@@ -386,6 +418,7 @@ module tn_sch
       wd_drop_r   <= '0;
       credit_r    <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
       deficit_r   <= '0;
+      refill_r    <= '0;
       q_flight_r  <= '0;
       p_flight_r  <= '0;
       req_r       <= '0;
@@ -403,6 +436,7 @@ module tn_sch
       wd_drop_r   <= i_wd_drop;
       credit_r    <= credit_nxt;
       deficit_r   <= deficit_nxt;
+      refill_r    <= refill_nxt;
       q_flight_r  <= q_flight_nxt;
       p_flight_r  <= p_flight_nxt;
       req_r       <= req_nxt;

@@ -245,9 +245,12 @@ when the top key is not in the minimum tier and no queue of the served group
 holds a positive deficit while it has a backlog (``i_q_backlog``) and may be
 served. The round therefore stays open while a head is refetched in
 ``tn_qm``, and a paused or shaped queue cannot hold it. At the end of a
-round, every backlogged queue of the group whose deficit is at most its
-quantum gets its quantum added. The limit of one quantum stops a paused
-queue from collecting quanta without bound. A queue whose backlog bit is
+round, every backlogged queue of the group is marked in ``refill_r``. From
+the next cycle one adder per port takes one marked queue per cycle, the
+first from the class pointer, and adds its quantum when its deficit is at
+most one quantum. No round of the port ends while a queue is marked, and a
+mark is dropped when the queue loses its backlog. The limit of one quantum
+stops a paused queue from collecting quanta without bound. A queue whose backlog bit is
 low loses a positive deficit and keeps a negative one, and a backlogged
 queue never loses its deficit.
 
