@@ -438,38 +438,57 @@ test                             check
                                  count, and rates turned off and on
 ================================ ============================================
 
-The last run gave these results, the worst over both sizes:
+``dwrr_shares``, ``port_shaper_shares``, ``pause_bound`` and
+``shapers_together`` gave these results with the refill of a round spread
+over cycles, the worst over both sizes. The rows for the maximum shaper
+rates and the minimum guarantee were measured before that change, and both
+tests pass with it.
 
 =========================================== ===============================
 quantity                                    result
 =========================================== ===============================
-worst share error over 256 KB windows       0.0152 (limit 0.02)
-worst share error inside a 50% port shaper  0.0136 (limit 0.02)
-maximum and port shaper rate error          at most 0.0003 at 1%, 5%, 10%,
+worst share error over 256 KB windows       0.0173 (limit 0.02)
+worst share error inside a 50% port shaper  0.0149 (limit 0.02)
+port shaper rate error at 50% of line rate  at most 0.0001 (limit 0.01)
+maximum shaper rate error                   at most 0.0003 at 1%, 5%, 10%,
                                             25%, 37%, 60%, 80% and 100% of
                                             line rate (limit 0.01)
 minimum rate error, 15% under a full queue  0.0015 (limit 0.01)
-shapers together (port, capped, guaranteed) 0.5999 to 0.6000, 0.1995 to
-                                            0.2012, 0.1498 to 0.1504 of
+shapers together (port, capped, guaranteed) 0.5999 to 0.6001, 0.1994 to
+                                            0.2006, 0.1497 to 0.1505 of
                                             line rate
 most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
 =========================================== ===============================
 
-At the small size, ``make synth-units UNITS=tn_sch`` gives 21,671 cells and
-1,390 flops, against 28,963 and 2,020 with a bucket update in every cycle.
-The worst setup slack in the slow corner before placement is +441 ps, from
-the shaper configuration through the sweep multiplexer into ``tokens_r``,
-and the register-to-register slack is +771 ps, from ``sweep_r`` to
-``tokens_r``. At full size, ``make synth-units UNITS=tn_sch TN_SIZE=full``
-gives 160,129 cells and 9,972 flops, against 239,045 and 14,888, and a
-worst setup slack of +220 ps, register to register, which misses the
-target of +300 ps. That path, 58 cells deep, starts at ``sel_r`` and runs
-through the selected-last decode, the request offer and ``tn_arb`` into
-``sel_r``.
+The figures below were measured in the slow corner before placement with
+``make synth-units UNITS=tn_sch`` (small) and ``make synth-units
+UNITS=tn_sch TN_SIZE=full`` (full). The targets at full size are 79,700
+cells and a setup slack of at least +300 ps.
 
-Rows 21 to 23 of ``dv/mutants/mutants.tsv`` name lines of ``tn_sch`` that
-have moved, and rows 90 and 91 name the charge decode per bucket, which no
-longer exists.
+============================== ============== ==============
+quantity                       small          full
+============================== ============== ==============
+cells                          21,176         132,928
+flops                          1,414          10,148
+worst setup slack              +447 ps        +457 ps
+register-to-register slack     +770 ps        +626 ps
+============================== ============== ==============
+
+The worst path at both sizes runs from the shaper configuration through the
+sweep multiplexer into ``tokens_r``, 39 cells at full size. The worst path
+between registers at full size, 44 cells, runs from an on bit of a port
+bucket through the second stage's wait for a charge and ``tn_arb`` into
+``sel_r``. Full size gave 160,129 cells and +220 ps while the second stage
+decoded ``sel_r``, over a 58-cell path through that decode and ``tn_arb``
+back into ``sel_r``. With the offer taken from registered state and an
+adder per queue for the quanta, it gave 161,263 cells, 10,020 flops,
++460 ps and +648 ps register to register. The cell target is still missed
+by 53,228 cells.
+
+Rows 21 and 23 of ``dv/mutants/mutants.tsv`` name lines of ``tn_sch`` that
+have moved, row 22 names the second-stage offer, which now reads
+``repeated`` instead of ``repeat_r``, and rows 90 and 91 name the charge
+decode per bucket, which no longer exists.
 
 Conservation proof of tn_qm
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
