@@ -451,3 +451,162 @@ by a second look at earlier decisions.
      - The target passes ``TN_SIZE`` through, small by default.
      - ``make synth-units UNITS=tn_qm TN_SIZE=full`` and
        ``UNITS=tn_adm`` (full-size work folders)
+
+Full-size redesign review
+-------------------------
+
+These faults were left by the closure above at full size, where four paths
+missed the clock margin, the per-entry logic of three units set their size,
+and two cases of the release path had no test. The fix of each was built
+and reviewed against the same rules as the plan. Figures name the make
+target that measured them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 26
+     - The address of a packet data bank drives ``addr_in`` of its 64
+       ``fakeram7_256x256`` macros from one gate, so ``tn_buf`` fails setup
+       at full size by 1,475 ps.
+     - high
+     - The bank request (bank, row, lane) is chosen a cycle before the RAM
+       cycle, and ``tn_ram_sp`` registers its read and write requests once
+       per group of at most eight macros, with the address multiplexer
+       after the copies. The read latency seen by ``tn_egr`` is unchanged.
+     - ``dv/unit/test_buf.py`` on the behavioral and the macro build;
+       ``make synth SYNTH_UNITS=tn_buf`` (+580 ps)
+   * - 27
+     - The refetch choice of ``tn_qm`` runs from the written flags of the
+       queues through the pick of each bank into the row enables of the
+       pool RAM in one cycle, 103 cells, and fails setup by 994 ps.
+     - high
+     - Each bank's pick is registered and served by one of two read lanes,
+       and the head slot is read in the next stage. One queue can be
+       dequeued at most once every seven cycles, within the required one in
+       eight.
+     - ``dv/unit/test_qm.py`` (``one_queue_rate``);
+       ``make synth-units UNITS=tn_qm TN_SIZE=full`` (+746 ps)
+   * - 28
+     - The second admission lane is resolved from the registered pending
+       count into ``out_admit`` in one cycle, 60 cells, +189 ps at full
+       size, below the 300 ps margin.
+     - medium
+     - The limit compares are made a stage early for every way the two
+       previous decisions can land on a queue, and the decision only picks
+       the results.
+     - ``dv/unit/test_adm.py``; the admission top-level tests at both ends;
+       ``make synth-units UNITS=tn_adm TN_SIZE=full`` (see the known
+       issues for the margin)
+   * - 29
+     - The write grant runs from the offer of ``tn_fl`` through the request
+       of ``tn_ing``, the arbiter and the take of ``tn_ing`` back into
+       ``tn_fl`` in one cycle, across three unit boundaries, with +28 ps
+       before wires.
+     - high
+     - ``tn_ing`` requests from its own flops, ``tn_arb`` registers its
+       grant, and ``tn_fl`` promises an allocation a cycle ahead, so no
+       path crosses more than one boundary. The XOFF bound seen from the
+       ports rises from 28 to 30 cycles.
+     - ``dv/unit/test_arb.py``, ``test_fl.py`` (``promised_takes``),
+       ``test_ing.py``; ``tn_arb`` and ``tn_fl`` proofs;
+       ``dv/top/test_contention.py``, ``test_top.py``,
+       ``test_admission.py``, ``test_headroom.py``
+   * - 30
+     - The connection check between units had no figures for ``tn_adm``
+       and no timed path into or out of the 16 port modules of ``tn_ing``
+       and ``tn_egr``, which were black boxes, so 53 connections were not
+       checked.
+     - medium
+     - ``tn_ing`` and ``tn_egr`` are synthesized with their port modules,
+       each mapped once. Every unit writes the arrival of its outputs, the
+       required time of its inputs and the delay of every input to output
+       path, and the check adds them along each path through the units.
+       ``tn_ing_port`` takes its port number as an input, so that one
+       module serves every port.
+     - ``make synth`` (``syn/port_budget.py``)
+   * - 31
+     - Every one of the 272 token buckets of ``tn_sch`` adds its rate in
+       every cycle, so the scheduler has 239,045 cells at full size.
+     - medium
+     - The buckets of one port are refilled per cycle by a sweep with
+       shared adders, a charge is applied by one engine per port, and the
+       deficits are charged per port. The specification gives the refill
+       period, the burst floor and the accuracy bound.
+     - ``dv/unit/test_sch.py`` (``bucket_exact`` and the shaper rates);
+       ``dv/top/test_shaping.py``; ``make synth-units UNITS=tn_sch
+       TN_SIZE=full`` (see the known issues for the budget)
+   * - 32
+     - Every (port, priority group) counter of ``tn_adm`` computes every
+       threshold and check in every cycle, about 3,300 cells each, so the
+       unit has 700,551 cells at full size.
+     - medium
+     - Egress thresholds are computed once per profile and cycle, the
+       ingress profile select is one-hot per (port, group) and the doom
+       threshold is chosen once per profile. The saturating count update
+       is one function with unsigned inputs.
+     - ``dv/unit/test_adm.py``; the admission top-level tests;
+       ``make synth-units UNITS=tn_adm TN_SIZE=full`` (see the known
+       issues for the budget)
+   * - 33
+     - The own logic of ``tn_qm`` is 366,099 cells at full size, most of it
+       eight 128-way head reads and a head cache written from twelve lanes
+       per queue, each lane compared against every queue.
+     - medium
+     - Two read lanes serve the registered bank picks, the head cache is
+       written from six lanes, and each lane is decoded once.
+     - ``dv/unit/test_qm.py`` at both sizes; ``make synth-units
+       UNITS=tn_qm TN_SIZE=full`` (see the known issues for the budget)
+   * - 34
+     - Port 0 flushes a backlog of 9,216-byte packets while every port runs
+       at line rate and two overloaded ports drop at admission. The long
+       chains hold the release walkers, ``o_pkt_ready`` is low in 3,810 of
+       8,000 cycles, and the other ports deliver 0.53 to 0.71 of the ideal
+       switch at 16 ports.
+     - high
+     - Chains dropped at admission and chains of finished multicast packets
+       have their own release queue and walkers and go first. Discarded
+       chains take at least one in eight release steps, and a port holds at
+       most two of them ahead of the walkers.
+     - ``dv/top/test_flush_release.py`` (4 and 16 ports);
+       ``dv/unit/test_egr.py`` (``flush_long_chains``)
+   * - 35
+     - The wait bound of a finished-copy record counts only cycles in which
+       the release path has room, so admission's own chains can hold a
+       record, and the next packet of its port, without a bound.
+     - high
+     - Discarded chains are reserved by release credits when they are
+       discarded, and answer chains go to the admission queue, so a record
+       waits at most ``NUM_PORTS`` - 1 cycles, counting every cycle.
+     - assertion ``a_fin_wait`` in every test; ``dv/unit/test_egr.py``
+       (``record_rotation``); ``dv/top/test_finish_fair.py``
+   * - 36
+     - The specification gave no discard rate for a flush, so a flush of
+       any speed passed its test.
+     - medium
+     - The specification states one packet in 16 cycles and one cell in 4,
+       whichever is slower, with the load it assumes.
+     - ``dv/top/test_flush.py`` (both terms, 4 and 16 ports)
+   * - 37
+     - The reference model floored the shaper burst at one packet plus 8
+       cycles of tokens and bounded the shaped bytes without the refill
+       period, after the sweep changed both in the specification.
+     - low
+     - The model takes the burst floor of 8 + ``NUM_PORTS`` cycles and the
+       bound of the specification.
+     - ``dv/model/test_model.py``; ``dv/top/test_shaping.py``;
+       ``dv/top/test_corners.py``
+   * - 38
+     - ``make check`` needed at least 76 minutes on two cores, beyond the
+       60 minutes in which it must fit, and six top-level tests ran at the
+       small end only.
+     - medium
+     - Each top-level test keeps one or two 16-port runs in ``make test``,
+       the other 16-port repeats and the full-length windows move to
+       ``make measure``, and the six tests gained a 16-port run.
+     - ``taskset -c 0,1 make check JOBS=2`` (time in the README)

@@ -12,9 +12,9 @@ PG_MIN = 16
 PG_XOFF = 40
 PG_HEADROOM = 400
 
-# XOFF latency, the charge up to 20 cycles after the cell's last beat when every port
+# XOFF latency, the charge up to 22 cycles after the cell's last beat when every port
 # waits for a write grant, and one cycle of sampling in the monitor
-XOFF_BOUND = 8 + 20 + 1
+XOFF_BOUND = 8 + 22 + 1
 
 # (frame size, start offset of port p in cycles); offset 0 completes a cell on every port
 # in the same cycle, 16 requests for 2 write grants

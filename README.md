@@ -39,7 +39,9 @@ read back and sent on 64-bit AXI4-Stream egress ports with an ECN mark bit.
   (parameters of `tn_top`; the defaults are the largest).
 - Two cell writes and two cell reads per cycle in eight banks, free lists with
   two allocations and two frees per cycle, writes steered away from banks
-  being read.
+  being read. Write requests come from flops, the arbiter registers its
+  grants, and the free lists promise their allocations a cycle ahead, so no
+  path of the write grant crosses more than one unit boundary.
 - The cyclic-priority write arbiter of "Multicast Packet Switching:
   Scheduling, Contention Resolution, Modeling, and Architecture" (1992
   thesis), Chapter 3, Section 3.2, with a proven grant bound.
@@ -56,14 +58,18 @@ read back and sent on 64-bit AXI4-Stream egress ports with an ECN mark bit.
   so that order is kept.
 - 128 queues in a banked descriptor pool, four enqueue lanes and two dequeues
   per cycle. Per-port scheduling with minimum and maximum token buckets per
-  queue and a port shaper, minimum rates first, then strict priority between
-  groups and DWRR by bytes; pause with at most two packets started after it.
+  queue and a port shaper, refilled by a sweep of one port per cycle,
+  minimum rates first, then strict priority between groups and DWRR by
+  bytes; pause with at most two packets started after it.
 - PFC watchdog per (port, class) with a prescaled timer, drop or forward
   action, recovery time, counter and interrupts.
 - Egress with two reads in flight per packet and no gap inside a packet,
   inline frees, shared copies that only update their reference count, a
   multi-chain release engine with a reserved free slot in every four cycles,
-  finished copies served two per cycle in rotating priority, and port flush.
+  finished copies served two per cycle in rotating priority, and port flush
+  at a stated discard rate. Chains dropped at admission are released on
+  walkers of their own ahead of flushed chains, so a flush never stalls
+  admission on another port.
 - Detected errors in six units (accounting counts, free lists, link queues,
   descriptor lists, pending queue and reference counts, returns with no
   owner) reported in a sticky `ERROR_STATUS` with an interrupt.
@@ -99,9 +105,9 @@ Outside `make check`, each with the reason it was left out:
 
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
-| `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants to bring `make check` towards 60 minutes on two cores |
+| `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 34 CPU-minutes |
-| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports (`make test` keeps the random mix at both ends) | measurement-length runs |
+| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, five of the six error bits, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
 | `make formal-qm` | the `tn_qm` conservation proof | it does not finish (see the known issues) |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
@@ -169,10 +175,10 @@ Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm`
 
 | proof | property | engine, depth | CPU s |
 |---|---|---|---|
-| `tn_arb_n4`, `tn_arb_n16` | write grant within 8 cycles (16 requesters, 2 grants) | smtbmc yices, k-induction | 1, 7 |
+| `tn_arb_n4`, `tn_arb_n16` | write grant within 8 cycles (16 requesters, 2 grants), with the grant registered | smtbmc yices, k-induction | 1, 8 |
 | `tn_buf_grant_n4`, `tn_buf_grant_n16` | data read granted within `NUM_PORTS` cycles, link-only reads within one | abc pdr | 41, 73 |
 | `tn_buf_link_n4`, `tn_buf_link_n16` | link and skip write queues hold at most 16 and 32 entries | smtbmc yices, k-induction depth 3 | 0, 4 |
-| `tn_fl` | no cell allocated twice, free count plus cells handed out equals `NUM_CELLS` (64 cells) | smtbmc bitwuzla, k-induction depth 2 | 273 |
+| `tn_fl` | no cell allocated twice, free count plus cells handed out equals `NUM_CELLS`, a promised lane is offered in the next cycle (64 cells) | smtbmc bitwuzla, k-induction depth 2 | 303 |
 | `tn_mcr_ref` | reference counts never underflow, count plus finished copies equals admitted copies (64 cells) | smtbmc bitwuzla, k-induction depth 1 | 11 |
 
 `make formal-qm` checks descriptor conservation in `tn_qm` at 16 slots and 4
@@ -186,18 +192,18 @@ The harness's count assertion `a_slots_conserved` runs in every `tn_qm` unit
 test.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
-faults applied to a copy of the RTL): of the 89 drawn one-line faults, 78
-are killed by the named testcases of their unit tests (rows 47, 50, 54, 55
-and 58 by the whole unit test at one size), 4 are proved equivalent with eqy
-(rows 1, 20, 26 and 36), 5 are proved equivalent by a miter of both copies in
-SymbiYosys (rows 60, 65 and 74 combinationally, rows 59 and 73 by k-induction
-from reset with a relation between the copies' registers), and 2 are waived
-as equivalent with the reason written in the table (rows 5 and 11). None is
-open. Every unit has at least 5 rows, and `tn_adm`, `tn_mcr`, `tn_egr`,
-`tn_qm` and `tn_buf` have at least 10. `make mutants` on the final RTL
-(5 jobs, 8 minutes, 34 CPU-minutes) killed or proved all 87 rows it runs.
-Row 13 names a new testcase, because the split of `tn_adm` moved the
-registers it reaches into another block.
+faults applied to a copy of the RTL): on the previous build, of the 89 drawn
+one-line faults, 78 were killed by the named testcases of their unit tests,
+4 proved equivalent with eqy (rows 1, 20, 26 and 36), 5 proved equivalent by
+a miter of both copies in SymbiYosys (rows 60, 65 and 74 combinationally,
+rows 59 and 73 by k-induction from reset with a relation between the
+copies' registers), and 2 were waived as equivalent with the reason written
+in the table (rows 5 and 11). `make mutants` was not run on this build. The
+redesign of this build removed the lines of rows 7, 12, 15, 19, 60, 86, 90
+and 91, so those rows leave the table's count and new rows must be drawn for
+their units, and the other rows of `tn_adm`, `tn_buf`, `tn_egr`, `tn_ing`,
+`tn_fl`, `tn_qm` and `tn_sch` point at lines that moved (the runner finds a
+moved line by its text).
 
 Synthesis at full size (`make synth`, 16 ports, 32,768 cells, 8 classes,
 4,096 groups, each unit mapped on its own, ASAP7 WC corner, 2,353 ps clock,
