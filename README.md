@@ -130,13 +130,14 @@ gap per packet), uniform destinations, 20,000-cycle window after a
 2,000-cycle warm-up. The ratio is the window's delivered bytes over those of
 an ideal output-queued switch fed the same arrivals, and the target is at
 least 0.995. Every offered byte left after the drain in every run
-(`dv/top/test_top.py`, the fixed sizes in `make measure`, the random mix in
-`make test`). The fixed sizes were measured before this build's changes to
-`tn_sch`, `tn_adm`, the RAM wrappers and the test environment, and
-`make measure` was not run again. The mix gave 0.9999 at 4 ports and 0.9992
-at 16 ports on this build.
+(`dv/top/test_top.py`). The fixed sizes and the 20,000-cycle mix are run by
+`make measure`, which was not run on this build, so the fixed sizes below
+are those of an earlier build, before the changes to `tn_sch`, `tn_adm`, the
+write grant and the RAM wrappers. `make test` runs the random mix over an
+8,000-cycle window at both ends, and on this build it gave 0.9994 at 4 ports
+and 0.9986 at 16 ports.
 
-| packet size (bytes) | 4 ports, 4,096 cells (`make measure`) | 16 ports, 32,768 cells (`make measure`) |
+| packet size (bytes) | 4 ports, 4,096 cells (`make measure`, earlier build) | 16 ports, 32,768 cells (`make measure`, earlier build) |
 |---|---|---|
 | 64 | 0.9997 | 1.0000 |
 | 65 | 1.0000 | 0.9999 |
@@ -145,30 +146,32 @@ at 16 ports on this build.
 | 256 | 0.9998 | 1.0001 |
 | 1,518 | 0.9997 | 0.9999 |
 | 9,216 | 1.0001 | 0.9996 |
-| random mix | 0.9999 (`make test`) | 0.9992 (`make test`) |
+| random mix, 8,000-cycle window (this build) | 0.9994 (`make test`) | 0.9986 (`make test`) |
 
 | measurement | target | result | make target, test |
 |---|---|---|---|
 | four ports incast onto one, lossy and lossless classes, 16 ports | other ports at least 99% of offered, lossless loses nothing | passes; the test requires at least 0.99 of the ideal switch on every other port and no lossless drop | `make test`, `dv/top/test_admission.py` (`test_hot_spot_incast`) |
 | 16-port lossy overload, 1,518-byte frames, 80% to port 0 | other ports at least 99% of offered | passes at both parameter ends; the test requires 0.99 of offered on every other port | `make test`, `dv/top/test_overload.py` (`test_lossy_overload`) |
-| default-alpha incast, 4 and 16 ports | other ports at least 99% of offered | worst other port 1.0000 of offered at 16 ports, hot queue watermark 14,832 cells against a bound of 14,931; the hot port's backlog is flushed at the end and every discarded packet is counted | `make test`, `dv/top/test_profiles.py` (`test_default_alpha_incast`) |
+| default-alpha incast, 4 and 16 ports | other ports at least 99% of offered | worst other port 1.0000 of offered at both ends, hot queue watermark 14,832 cells against a bound of 14,931 at 16 ports and 1,800 against 1,827 at 4; the hot port's backlog is flushed at the end and every discarded packet is counted | `make test`, `dv/top/test_profiles.py` (`test_default_alpha_incast`) |
 | multicast mixed with unicast, Bernoulli arrivals, copy sets per output, constant fanout, broadcast | every admitted copy leaves once, in order per flow, counters as the model | passes at both parameter ends | `make test`, `dv/top/test_mcast.py` (`mcast_random`) |
-| requirements' corner cases (paused and unpaused copies, group rewrite with copies pending, error flag after cells written, two admissions into the last free cell, flush beside shared copies) | as the model | passes | `make test`, `dv/top/test_corners.py` |
+| requirements' corner cases (paused and unpaused copies, group rewrite with copies pending, error flag after cells written, two admissions into the last free cell, flush beside shared copies) | as the model | passes at both parameter ends | `make test`, `dv/top/test_corners.py` |
 | lossless incast of 129-byte frames, back to back at line rate, headroom at the formula (351 cells) | no drop | no drop, 231, 231 and 230 frames from three senders | `make test`, `dv/top/test_admission.py` (`test_lossless_incast_129`) |
-| lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells; at most 342 used, so 350 does not drop either (see known issues) | `make test`, `dv/top/test_headroom.py` |
-| DWRR byte shares, backlogged queues, weights up to 1:16 across eight queues, 64 to 1,518 bytes, every 256 KB window | error at most 0.02 | passes (the test requires 0.02) | `make test`, `dv/unit/test_sch.py` |
-| maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | below 0.01% | `make test`, `dv/unit/test_sch.py`, `dv/top/test_shaping.py` |
-| watchdog storm entry and restore, queues visited one per cycle | inside the window the specification gives | entry at 2,011 cycles (window 1,903 to 2,034), restore at 470 (403 to 534), forward entry at 511 (453 to 534), 4 ports | `make test`, `dv/top/test_watchdog.py` |
-| XOFF after the counter update | at most 8 cycles | 1 cycle (static or descriptor threshold), 3 cycles (alpha threshold) | `make test`, `dv/unit/test_adm.py` (`test_xoff_latency_alpha`, `test_xoff_hysteresis`) |
-| XOFF seen from the ports, every port completing cells at once | at most 28 cycles after the beat (specification, XOFF) | worst 19 cycles as sampled at 16 ports (129-byte frames), 7 at 4 ports | `make test`, `dv/top/test_contention.py` |
+| lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells at both ends; at most 342 used, so 350 does not drop either, and the first drop comes at 339 (see known issues) | `make test`, `dv/top/test_headroom.py` |
+| DWRR byte shares, backlogged queues, weights up to 1:16 across eight queues, 64 to 1,518 bytes, every 256 KB window | error at most 0.02 | worst 0.0173 over both sizes | `make test`, `dv/unit/test_sch.py` (`dwrr_shares`) |
+| maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | at most 0.02% (queue maximum shaper at 1%, 16 ports) | `make test`, `dv/unit/test_sch.py`, `dv/top/test_shaping.py` |
+| watchdog storm entry and restore, queues visited one per cycle | inside the window the specification gives | 4 ports: entry at 2,011 cycles (window 1,903 to 2,034), restore at 470 (403 to 534), forward entry at 511 (453 to 534); 16 ports: entry at 2,091 (1,903 to 2,258), restore at 614 (403 to 758), forward entry at 559 (453 to 758) | `make test`, `dv/top/test_watchdog.py` |
+| XOFF after the counter update | at most 8 cycles | passes (the tests require 8 cycles) | `make test`, `dv/unit/test_adm.py` (`test_xoff_latency_alpha`, `test_xoff_hysteresis`) |
+| XOFF seen from the ports, every port completing cells at once | at most 30 cycles after the beat (specification, XOFF) | worst 20 cycles as sampled at 16 ports, 8 at 4 ports | `make test`, `dv/top/test_contention.py` |
 | packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `make test`, `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
 | egress gap, every port reading one bank | no gap inside a packet | no gap | `make test`, `dv/unit/test_egr.py` (`same_bank_reads`), `dv/top/test_egress_gap.py` |
-| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9985, longest record wait 1 cycle (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
-| flush of one port with a full backlog while the others run at line rate | other ports at least 99% of offered | at least 0.9983 (4 ports) and 0.9959 (16 ports) of the ideal switch | `make test`, `dv/top/test_flush.py` |
+| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9981, longest record wait 1 cycle counting every cycle (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
+| flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush) | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9960; 16 ports: 1,113 packets in 4,486 cells in 5,023 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
+| flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 1.0001, never low | `make test`, `dv/top/test_flush_release.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
-| time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | at most 470 cycles against 600 | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
-| pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model; 144 of 2,425 (4 ports) and 636 of 1,945 (16 ports) lossless packets dropped against 137 and 638 from the model; no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` |
-| every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 and 16 ports | `make test`, `dv/top/test_errors.py` |
+| time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
+| pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
+| every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 ports and for `ERR_FL` at 16 ports; the other five bits at 16 ports are in `make measure` | `make test`, `dv/top/test_errors.py` |
+| interrupt status, mask and clear of `FLUSH_DONE`, `HEADROOM_DROP` and `INIT_DONE` | as the register description says | `o_irq` follows each status change after 2 edges, and a flush write after 7, at both ends | `make test`, `dv/top/test_irq.py` |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
 
 Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` does not finish and is listed below the table):
@@ -198,169 +201,159 @@ one-line faults, 78 were killed by the named testcases of their unit tests,
 a miter of both copies in SymbiYosys (rows 60, 65 and 74 combinationally,
 rows 59 and 73 by k-induction from reset with a relation between the
 copies' registers), and 2 were waived as equivalent with the reason written
-in the table (rows 5 and 11). `make mutants` was not run on this build. The
-redesign of this build removed the lines of rows 7, 12, 15, 19, 60, 86, 90
-and 91, so those rows leave the table's count and new rows must be drawn for
-their units, and the other rows of `tn_adm`, `tn_buf`, `tn_egr`, `tn_ing`,
-`tn_fl`, `tn_qm` and `tn_sch` point at lines that moved (the runner finds a
-moved line by its text).
+in the table (rows 5 and 11). `make mutants` was not run on this build (see
+the known issues).
 
-Synthesis at full size (`make synth`, 16 ports, 32,768 cells, 8 classes,
-4,096 groups, each unit mapped on its own, ASAP7 WC corner, 2,353 ps clock,
-ideal clock, no wires, ports at 20% of the period; the full tables, the
-largest structures of each unit and the connection check are in
-`syn/README`):
+Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
+each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
+corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period).
+Every row describes the RTL of this build. `tn_arb`, `tn_fl`, `tn_ing` and
+`tn_egr` were run with `make synth SYNTH_UNITS="tn_arb tn_fl tn_ing tn_egr"`,
+`tn_buf`, `tn_wd`, `tn_mcr` and `tn_csr` with `make synth` on unchanged RTL,
+and `tn_sch`, `tn_qm` and `tn_adm` with `make synth-units UNITS=<unit>
+TN_SIZE=full`. The full tables, the largest structures of each unit and the
+connection check are in `syn/README`.
 
 | unit | cells | flops | macros | worst setup slack (ps) | note |
 |---|---|---|---|---|---|
-| tn_arb | 715 | 16 | 0 | +304 | |
-| tn_wd | 5,265 | 679 | 1 regfile | +1,030 | timers in a RAM, was 46,930 cells |
-| tn_fl | 23,566 | 2,614 | 64 regfile | +1,051 | registered RAM writes |
-| tn_sch | 239,045 | 14,888 | 0 | +324 | `make synth-units UNITS=tn_sch TN_SIZE=full` |
-| tn_csr | 216,029 | 39,089 | 1 regfile | +981 | queue counters in a RAM, was 264,785 cells |
-| tn_ing_port | 16,803 | 3,322 | 0 | +972 | one of 16 |
-| tn_ing without its ports | 46,772 | 2,300 | 0 | +1,071 | |
-| tn_egr_port | 27,838 | 5,724 | 0 | +1,375 | one of 16, before the fairness change |
-| tn_egr without its ports | 88,156 | 3,798 | 0 | +826 | |
-| tn_mcr | 28,661 | 5,058 | 64 regfile | +1,070 | registered RAM writes |
-| tn_qm | 531,389 | 42,802 | 576 regfile | -994 | `make synth-units UNITS=tn_qm TN_SIZE=full`, was -5,507 |
-| tn_buf | 535,164 | 31,326 | 512 ram, 192 regfile | -1,475 | packet bank address fanout, was -2,132 |
-| tn_adm | 700,551 | 28,219 | 0 | +189 | `make synth-units UNITS=tn_adm TN_SIZE=full`, split per port |
+| tn_arb | 912 | 58 | 0 | +608 | grant registered, was +304 |
+| tn_wd | 5,736 | 771 | 1 regfile | +1,011 | |
+| tn_fl | 23,418 | 2,704 | 64 regfile | +1,053 | allocation promised a cycle ahead |
+| tn_sch | 132,928 | 10,148 | 0 | +457 | bucket sweep, was 239,045 cells and +324 ps |
+| tn_csr | 216,976 | 39,229 | 1 regfile | +975 | |
+| tn_adm | 577,905 | 26,103 | 0 | +100 | was 700,551 cells and +189 ps |
+| tn_mcr | 28,551 | 5,182 | 64 regfile | +1,066 | |
+| tn_qm | 355,225 | 42,263 | 576 regfile | +746 | was 531,389 cells and -994 ps |
+| tn_egr with 16 `tn_egr_port` | 539,650 | 96,848 | 0 | +901 | |
+| tn_buf | 540,818 | 33,086 | 512 ram, 192 regfile | +580 | was -1,475 ps |
+| tn_ing with 16 `tn_ing_port` | 303,123 | 55,565 | 0 | +945 | |
 
-Layout (`make pnr`, small size, through detailed route): two partitions are
-routed, both before the port delays were referred to the clock tree
-(`syn/layout_io.tcl`).
+CONNECTION_RESULT
+
+Layout (`make pnr`, small size, through detailed route): three partitions
+are routed with no router violation and no negative slack at either corner.
+`tn_fl` was laid out on its RTL before the write grant was registered.
 
 | partition | cells | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | wire (um) |
 |---|---|---|---|---|---|---|---|
 | tn_wd | 4,503 | 629 | 42% | +1,383 | +51 | 0 | 13,176 |
 | tn_arb | 138 | 15 | 49% | +1,036 | +80 | 0 | 315 |
+| tn_fl | 12,304 | 4,158 | 31% | +1,048 | +3 | 0 | 87,000 |
 
-`tn_egr_port` reached global route with no overflow, +696 ps of setup slack
-and no hold violation (4,408 um^2, 42% utilization, 209,683 um of wire), but
-detailed route did not finish. Its first pass left 8,542 violations after
-47 minutes on two threads, and the run was stopped. Its first
-attempt had stopped in clock tree synthesis on 5,523 hold violations, because
-the port delays counted from an ideal clock. The split of the units above
-50,000 cells into partitions is planned in `syn/README`.
+`tn_egr_port` reached global route with no overflow and +696 ps of setup
+slack, but detailed route did not finish in two attempts: its first pass
+left 8,542 violations at 42% utilization and 8,287 at 30% (`make pnr
+PARTITIONS=tn_egr_port`), and both runs were stopped. The split of the units
+above 50,000 cells into partitions is planned in `syn/README`.
 
 Gate level (`make gate`, Icarus Verilog with the ASAP7 cell models, every
-flop starting at X with reset the only initialization, an unknown read by
-the testbench is a failure): the `tn_sch` netlist passes the reset check and
-7 testcases (`lone_queue` to `dwrr_shares`, up to 45,004 cycles), and
-`tn_egr_port` inside a generic netlist of the rest of `tn_egr` passes the
-reset check and 13 of its 14 testcases without random X resolution. The
-RTL of both units is unchanged since the netlists were made.
+flop starting at X with reset the only initialization): on the previous
+build the `tn_sch` netlist passed the reset check and 7 testcases and
+`tn_egr_port` passed the reset check and 13 of its 14 testcases. Both units
+changed in this build and `make gate` was not run again (see the known
+issues).
 
-`make check` was run through `.ci/run` on a clean clone of this build with an
-empty HOME on the shared build machine, on eight cores and on six for its
-last part. It took 31 minutes and 152 CPU-minutes. Lint, elaboration and the
-proofs passed, and 219 of the 220 tests passed. The one failure was the
-model's own check of the watchdog window, which still called the window
-function without the number of queues. It was fixed afterwards, and the 56
-model checks pass.
+CHECK_RESULT
 
 ## Known issues
 
 One list holds unbuilt features, missed targets, failing tests and
 weaknesses found by review, by the tests' authors or by reasoning. Because
-of items 1 to 5 and 8 to 12 this build is not named release 1.0.
+of items 1 to 10 this build is not named release 1.0.
 
 Unbuilt or not run:
 
-1. The whole netlist of `tn_top` was not timed, and the connection check
-   between units (`syn/port_budget.py`) fails, because the unit figures come
-   from different versions of the RTL and the connections into and out of
-   the port modules inside `tn_ing` and `tn_egr` have no timed path. The
-   rows of `tn_fl`, `tn_mcr` and `tn_buf` were measured on a RAM wrapper
-   whose copied register bits Yosys partly merged, and the final wrapper was
-   synthesized at full size in `tn_qm` only. The row of `tn_egr_port`
-   predates its fairness change, and `tn_adm` was measured before the fix of
-   its descriptor total (one adder input).
-2. `make pnr` has routed `tn_wd` and `tn_arb` only, both before the port
-   delays were referred to the clock tree. `tn_egr_port` stopped in detailed
-   route after a clean global route. `tn_ing_port`, `tn_egr_rel` and
-   `tn_sch` were not laid out, and `tn_fl` was not run again with its new
-   macro settings. The units above 50,000 cells are not split: `tn_buf` and
-   `tn_qm` need RTL changes first (a bank module, a module for the per-queue
-   state), and the partition sizes given for `tn_buf`, `tn_qm` and `tn_adm`
-   are estimates from generic gate counts. The top assembly is not set up.
-3. The gate-level runs (`make gate`) leave out four long `tn_sch` testcases
-   (`shapers_together`, `shaper_reconfigured`, `port_shaper_shares`,
-   `minimum_guarantee`), and `max_shaper_rates` and the `tn_egr_port`
-   testcase `long_read_waits` were stopped at the run's deadline. No
-   top-level test has run on a netlist.
-4. `make check` does not fit in 60 minutes on two cores. The last run on
-   eight cores used 152 CPU-minutes, so two cores need at least 76 minutes.
-   A run under `taskset -c 0,1 make check JOBS=2` on a clean clone of this
-   build was started beside other work and had not finished when this build
-   was closed. An earlier run, before the test environment drove all ports
-   from one loop and before the end backlogs were flushed, was stopped after
-   94 minutes. Coverage and mutants were taken out of `make check` for time.
+1. The whole netlist of `tn_top` was not timed with OpenSTA. CONNECTION_ISSUE
+2. `make pnr` has routed `tn_wd`, `tn_arb` and `tn_fl`. `tn_wd` and `tn_arb`
+   were laid out before the port delays were referred to the clock tree, and
+   `tn_fl` on its RTL before the write grant was registered. `tn_egr_port`
+   failed detailed route twice after a clean global route (8,542 and 8,287
+   violations after the first pass, mostly M2 end-of-line rules) and has no
+   routed figures. `tn_ing_port`, `tn_egr_rel` and `tn_sch` were not laid
+   out. The units above 50,000 cells are not split (`tn_buf` and `tn_qm` need
+   a bank module and a module for the per-queue state first), and the top
+   assembly is not set up.
+3. `make gate` was not run on this build. The netlists it last simulated
+   predate the bucket sweep, the registered offer and the DWRR refill of
+   `tn_sch` and the release credits of `tn_egr_port`. On the previous build
+   four long `tn_sch` testcases were left out and two testcases were stopped
+   at the run's deadline. No top-level test has run on a netlist.
+4. CHECK_ISSUE
 5. `tn_qm` descriptor conservation is not proven. Three of the six invariant
-   groups of `make formal-qm` were undecided after 4 to 10 CPU-minutes each,
-   and even the groups that pass need more than the budget of `make formal`,
-   so the proof has its own target. Conservation rests on simulation,
-   `ERR_QM` and the harness's count assertion in the unit test.
-6. `make coverage` was not run on this build. On the previous build every
-   unit reached at least 93.5% of lines and 95.7% of branches and 73 of the
-   76 top-level cover points were hit. The three points then unhit (the
-   pending queue full for diverted lossy unicast, lossless unicast and
-   lossless multicast) are hit by `dv/top/test_pending_full.py` in a
-   coverage run of that file at 4 ports. Toggle coverage is reported but not
-   gated. Cover points credit a congestion drop to a class only when the
-   drop counters cannot be explained by the lost packets of other classes,
-   and scheduler outcomes are inferred from the waiting classes and the
-   active settings, not read from the scheduler.
-7. `make mutants` runs outside `make check`, so a change that lets a
-   mutant survive is found only when the target is run.
+   groups of `make formal-qm` were undecided after 4 to 10 CPU-minutes each
+   on the previous build, and the target was not run on this build, whose
+   harness adds the registered bank pick and the read lanes. Conservation
+   rests on simulation, `ERR_QM` and the harness's count assertion
+   `a_slots_conserved`, which runs in every `tn_qm` unit test.
+6. `make coverage` was not run on this build. On an earlier build every unit
+   reached at least 93.5% of lines and 95.7% of branches and 73 of the 76
+   top-level cover points were hit (the other three by a coverage run of
+   `dv/top/test_pending_full.py`). Some cover points may now be reached only
+   by the 16-port runs that moved to `make measure`. Toggle coverage is
+   reported but not gated. Cover points credit a congestion drop to a class
+   only when the drop counters cannot be explained by the lost packets of
+   other classes, and scheduler outcomes are inferred from the waiting
+   classes and the active settings, not read from the scheduler.
+7. `make mutants` was not run on this build, and it runs outside
+   `make check`, so a change that lets a mutant survive is found only when
+   the target is run. The lines of rows 7, 12, 15, 19, 22, 60, 86, 90 and 91
+   were removed or rewritten by this build's redesign, so these rows leave
+   the count and new rows must be drawn for `tn_buf`, `tn_ing`, `tn_adm`,
+   `tn_qm`, `tn_egr` and `tn_sch`. Rows 5 and 11 are waived as equivalent
+   without a proof. The miter proofs of rows 60 and 65 ran at 4 ports and
+   4,096 cells, that of row 59 covers the 16-entry link queue only, and the
+   miter leaves out assertions.
+8. `make measure` was not run on this build. It holds the fixed-size uniform
+   sweeps and the 20,000-cycle random mix at both ends, three shaping cases
+   at full length, twelve 16-port repeats of top-level testcases and five
+   16-port `tn_sch` shaper measurements. The default-alpha incast and the
+   shaping tests flush their backlogs at the end instead of sending them, so
+   they check that every discarded packet is counted rather than delivered.
 
 Missed targets and failing checks:
 
-8. `tn_qm` fails setup at full size by 994 ps before placement
-   (`make synth-units UNITS=tn_qm TN_SIZE=full`), after two attempts that
-   took it from -5,507 ps. The worst path runs from the written flags of the
-   queues through the choice of a bank's next head read into the registered
-   row enables of the bank RAM, 103 cells, and needs a pipeline stage in the
-   refetch choice.
-9. `tn_buf` fails setup at full size by 1,475 ps (`make synth`), after two
-   attempts that took it from -2,132 ps. The address of each packet data
-   bank drives the 64 `fakeram7_256x256` macros of `tn_ram_sp` from one gate.
-   Registering it needs `tn_buf` to present bank and row a stage earlier,
-   because the interface fixes its read latency.
-10. `tn_adm` meets timing at full size with +189 ps only, short of the
-    300 ps margin, after two attempts (`make synth-units UNITS=tn_adm
-    TN_SIZE=full`). The path runs from the registered pending count through
-    the resolution of the second admission lane into `out_admit`, 60 cells.
-11. The write grant path from `tn_ing` through `tn_arb` and back through
-    `tn_ing` into `tn_fl` is combinational across three units and has +28 ps
-    before wires at full size (`make synth`, `syn/port_budget.py`).
-12. The units are far larger than anything that routes here: `tn_adm`
-    700,551 cells, `tn_buf` 535,164, `tn_qm` 531,389, `tn_sch` 239,045 and
-    `tn_csr` 216,029 at full size. The watchdog timers and the queue drop and
-    mark counters now sit in RAMs. The scheduler's token buckets and deficits
-    (8,064 flops), the shadow configuration (15,915 flops, kept in flops for
-    an atomic commit), the per-(port, group) counters of `tn_adm` (about
-    3,300 cells each, every counter compared in every cycle) and the rings
-    and head caches of `tn_qm` (22,112 flops) were not restructured.
-13. The headroom formula is not tight. With a line-rate partner sending
+9. ADM_ISSUE
+10. AREA_ISSUE
+11. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
+    own stimulus check and is marked as an expected failure: no probe of
+    port 0 is dropped while the pending queue is full (144 flood packets
+    dropped against 137 from the model, PEND_USED at 1,022). With the probes
+    queued shortly before the queue fills, so that they overlap the cycles in
+    which flood packets are dropped, none of them is dropped either, while the
+    other ports' flood packets keep finding free entries (44, 22 and 83 in
+    those cycles). The case passes at 16 ports. See item 33 for the fairness
+    of freed entries.
+12. The headroom formula is not tight. With a line-rate partner sending
     129-byte frames, a lossless group used at most 342 cells of the formula's
-    351, so a headroom of 350 cells drops nothing, and the first drops appear
-    at 339 (`dv/top/test_headroom.py`). The formula is safe but about 9 cells
-    generous.
+    351 at both ends, so a headroom of 350 cells drops nothing, and the first
+    drops appear at 339 (`dv/top/test_headroom.py`). The formula is safe but
+    about 9 cells generous.
 
 Weaknesses:
 
-14. Under bus-rate reads on every port, a flush of long packets can occupy
-    the release walkers, and chains dropped at admission on another port are
-    then released at the long chains' rate. Admission stalls if such drops
-    arrive faster. This case is not tested.
-15. The wait bound of a finished-copy record counts only cycles in which the
-    release engine has room, so admission's own chains can hold records, and
-    the next packet of their port, without a bound.
-16. A flush discards single-cell packets at about one per 6 cycles at 16
-    ports, so a 2,775-cell backlog takes about 16,000 cycles. The
-    specification gives no discard rate.
+13. The flush rate of the specification holds only while admission drops
+    nothing. Chains dropped at admission are released first, and discarded
+    chains then get at least one in eight release steps per lane. A port
+    holds at most two discarded chains ahead of a walker, so a watchdog drop
+    of long packets holds back the other classes of its own port at its
+    release rate.
+14. `tn_fl` promises an allocation only while at least three banks will
+    still hold a cell after a pop (four for both lanes), so up to about 12
+    free cells are not offered when the buffer is nearly full
+    (`dv/unit/test_fl.py`, `promised_takes`). Its input `i_bank_free` is read
+    by an assertion only.
+15. The DWRR quanta of a round are added one queue per port per cycle, so a
+    round's refill is spread over up to 8 cycles. The worst byte-share error
+    rose from 0.0152 to 0.0173 of the 0.02 allowed (`dv/unit/test_sch.py`).
+16. The specification's cases that no test checks definitely: a multicast
+    packet dropped by the ingress limit, the lane 0 and lane 1 decision of
+    two admissions into the last free cell at the top level (checked in
+    `dv/unit/test_adm.py` only), the three-record limit per egress port and
+    the 3 x NUM_PORTS hold-back of another port's packet, the 7 cycles per
+    cell of other chains ahead in release, `o_rx_tready` low no longer than
+    the write grant latency under plain uniform traffic, a flush held by
+    `i_tx_tready` low, a metadata word held long before its packet, and a
+    free and a charge to one ingress group in the same cycle.
 17. The start hold of egress slows one-beat packets at the bus rate to about
     1.5 reads per cycle while release has work, more than the reserved slot
     needs, because the hold has no hysteresis.
@@ -391,12 +384,12 @@ Weaknesses:
 24. A queue or port with a shaper on can be selected at most once every
     four cycles, which is above line rate for 64-byte packets but leaves no
     margin at the bus rate. Shaper accuracy assumes a burst of at least one
-    maximum packet plus eight cycles of tokens.
+    maximum packet plus the tokens of 8 + NUM_PORTS cycles.
 25. The descriptor free list of `tn_qm` is one list striped over four RAMs
-    rather than banked with the pool, and a head refetch has no read bypass,
-    so one queue can be dequeued at most once every six cycles, one more
-    than before because the pool banks are now read with a latency of two
-    cycles.
+    rather than banked with the pool, and a head refetch takes a registered
+    bank pick and one of two read lanes with no read bypass, so one queue can
+    be dequeued at most once every seven cycles, within the one in eight
+    required (`dv/unit/test_qm.py`, `one_queue_rate`).
 26. The link and skip write-queue bounds of `tn_buf` are proven over an
     abstract ingress model that counts ports, not over the real cellizers.
 27. The top-level scoreboard identifies frames shorter than 7 bytes by
@@ -404,26 +397,21 @@ Weaknesses:
 28. The `PENDING_FULL` interrupt and counter saturation are tested in the
     register block's unit test only, because a saturating 32-bit counter is
     out of reach of a top-level run.
-29. The fixed-size uniform sweeps at both ends run in `make measure` only.
-    The default-alpha incast and the shaping tests flush their backlogs at
-    the end instead of sending them, so they check that every discarded
-    packet is counted rather than delivered. Other tests still drain their
-    backlogs.
-30. The `tn_mcr_ref` proof harness has a formal-only environment and is not
+29. The `tn_mcr_ref` proof harness has a formal-only environment and is not
     run in Verilator. The unit's own no-underflow assertion runs in every
     simulation.
-31. The watchdog visits one queue per cycle, so storm entry and restore can
+30. The watchdog visits one queue per cycle, so storm entry and restore can
     come up to 2 x NUM_QUEUES - 2 cycles (254 cycles, 0.6 us) later than an
     exact timer would give. The specification gives the window.
-32. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
+31. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
     2 x NUM_QUEUES cycles after the counter reaches its top, because these
     counters are folded into their RAM by a sweep.
-33. `tn_ram_1r1w` with a latency of one cycle still takes its read address
+32. `tn_ram_1r1w` with a latency of one cycle still takes its read address
     from the user's logic to every macro (up to 16), and its write copies
     have no reset, so a random row can be written in the first cycle after
     power-up. Every user sweeps the RAM or forms entries before reading
     them.
-34. A lossless packet can be dropped as `DROP_PENDING_FULL` while
+33. A lossless packet can be dropped as `DROP_PENDING_FULL` while
     `PEND_WATERMARK` reads 1,022 at 4 ports, because a decision sees a
     released entry up to two cycles late. With the pending queue full under
     periodic traffic, freed entries can go to the same ports in every grant
@@ -432,13 +420,9 @@ Weaknesses:
     entries. At 4 ports the lossless fill of `test_pending_full` keeps a thin
     margin to the descriptor pool, so a change of egress rate could turn its
     drops into `DROP_DESC_POOL`.
-35. Full-size synthesis of the split `tn_adm` relies on slang's instance
-    caching (`--disable-instance-caching=false`), which upstream calls
-    experimental. Without it each of the 16 port blocks is mapped on its own.
-36. The miter proofs of mutant rows 60 and 65 run at 4 ports and 4,096 cells,
-    that of row 59 covers the 16-entry link queue only, and the miter leaves
-    out assertions. Rows 5 and 11 are waived as equivalent without a proof.
-    Several rows of `tn_wd` and `tn_adm` were rewritten or moved with the
-    code they mutate.
-37. The `tn_qm` proof harness has 684 lines and a local macro, above the
+34. Full-size synthesis of `tn_adm`, `tn_ing` and `tn_egr` relies on
+    slang's instance caching (`--disable-instance-caching=false`), which
+    upstream calls experimental. Without it each of the 16 port blocks is
+    mapped on its own.
+35. The `tn_qm` proof harness has 684 lines and a local macro, above the
     size at which a file is split.
