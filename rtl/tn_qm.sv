@@ -160,11 +160,36 @@ module tn_qm
   tn_enq_t  [           1:0]                  deq_desc_r;
   tn_enq_t  [           1:0]                  deq_desc_nxt;
 
-  // lowest set bit, from a log-depth prefix or
+  // bit masks of the prefix or, one row per level of the up and down sweeps
+  localparam int unsigned SCAN_LEVELS = $clog2(NUM_QUEUES);
+
+  typedef logic [SCAN_LEVELS-1:0][NUM_QUEUES-1:0] scan_mask_t;
+
+  function automatic scan_mask_t scan_masks(input bit down);
+    scan_mask_t masks;
+    masks = '0;
+    for (int l = 0; l < SCAN_LEVELS; l++) begin
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        if (down) masks[l][i] = ((i & ((2 << l) - 1)) == (1 << l) - 1) && (i >= (2 << l));
+        else masks[l][i] = ((i & ((2 << l) - 1)) == (2 << l) - 1);
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam scan_mask_t UP_MASK = scan_masks(1'b0);
+  localparam scan_mask_t DOWN_MASK = scan_masks(1'b1);
+
+  // lowest set bit
+  // The prefix or takes the Brent-Kung form to avoid the three times larger Kogge-Stone
+  // network, because eight of them sit in the bank picks.
   function automatic logic [NUM_QUEUES-1:0] first_set(input logic [NUM_QUEUES-1:0] bits);
     logic [NUM_QUEUES-1:0] below;
     below = bits << 1;
-    for (int s = 1; s < NUM_QUEUES; s = s * 2) below = below | (below << s);
+    for (int l = 0; l < SCAN_LEVELS; l++) below = below | ((below << (1 << l)) & UP_MASK[l]);
+    for (int l = SCAN_LEVELS - 1; l >= 0; l--) begin
+      below = below | ((below << (1 << l)) & DOWN_MASK[l]);
+    end
     return bits & ~below;
   endfunction
 
@@ -331,10 +356,10 @@ module tn_qm
     pick_ptr_nxt = pick_ptr_r;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        want[q]  = fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b));
-        ahead[q] = want[q] && (Q_W'(q) >= pick_ptr_r[b]);
+        want[q] = fetch_r[q] && written_r[q] && (head_r[q][BANK_W-1:0] == BANK_W'(b));
       end
-      pick = (ahead != '0) ? first_set(ahead) : first_set(want);
+      ahead = want & ({NUM_QUEUES{1'b1}} << pick_ptr_r[b]);
+      pick = first_set((ahead != '0) ? ahead : want);
       pick_queue = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (pick[q]) pick_queue = pick_queue | Q_W'(q);
