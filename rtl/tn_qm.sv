@@ -32,6 +32,7 @@ module tn_qm
   localparam int unsigned WRITE_DEPTH = 16;
   localparam int unsigned WRITE_CNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned SEQ_W = 6;
+  localparam int unsigned WAIT_W = $clog2(WRITE_DEPTH + 4 + 1);
   localparam int unsigned HELD_W = $clog2(IN_DEPTH + 4 + 1);
   localparam int unsigned READ_LANES = 2;
 
@@ -126,7 +127,9 @@ module tn_qm
   logic     [           3:0][ NUM_QUEUES-1:0] arrive_hit;
   logic     [           1:0][ NUM_QUEUES-1:0] deq_hit;
   logic     [READ_LANES-1:0][ NUM_QUEUES-1:0] return_hit;
-  logic     [           1:0][      SEQ_W-1:0] deq_wait_seq;
+  logic     [ NUM_BANKS-1:0]                  bank_write;
+  logic     [ NUM_BANKS-1:0][     WAIT_W-1:0] bank_pending;
+  logic     [           1:0][     WAIT_W-1:0] deq_wait;
   logic     [NUM_QUEUES-1:0][            2:0] enq_count;
   logic     [NUM_QUEUES-1:0]                  len_zero;
 
@@ -147,8 +150,8 @@ module tn_qm
   logic     [NUM_QUEUES-1:0]                  fetch_nxt;
   logic     [NUM_QUEUES-1:0]                  written_r;
   logic     [NUM_QUEUES-1:0]                  written_nxt;
-  logic     [NUM_QUEUES-1:0][      SEQ_W-1:0] wait_seq_r;
-  logic     [NUM_QUEUES-1:0][      SEQ_W-1:0] wait_seq_nxt;
+  logic     [NUM_QUEUES-1:0][     WAIT_W-1:0] wait_count_r;
+  logic     [NUM_QUEUES-1:0][     WAIT_W-1:0] wait_count_nxt;
   logic     [      SLOT_W:0]                  desc_count_r;
   logic     [      SLOT_W:0]                  desc_count_nxt;
   logic     [NUM_QUEUES-1:0][     HELD_W-1:0] held_r;
@@ -338,9 +341,13 @@ module tn_qm
       end
     end
 
-    // a refetch waits for the push count of the new head's bank, read once per dequeue lane
+    // a refetch waits for the entries queued in the new head's bank, read once per dequeue lane
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_write[b]   = (bank_count[b] != '0);
+      bank_pending[b] = WAIT_W'(bank_push_seq[b] - bank_write_seq[b] - SEQ_W'(bank_write[b]));
+    end
     for (int k = 0; k < 2; k++) begin
-      deq_wait_seq[k] = bank_push_seq[cache_next_r[i_deq[k].qid[Q_W-1:0]][BANK_W-1:0]];
+      deq_wait[k] = bank_pending[cache_next_r[i_deq[k].qid[Q_W-1:0]][BANK_W-1:0]];
     end
   end
 
@@ -417,10 +424,10 @@ module tn_qm
   // Every update is an and-or over lanes that match the queue, because at most one lane of
   // each kind writes a queue in a cycle.
   always_comb begin
-    logic             deq;
-    logic             fill;
-    logic             fill_append;
-    logic [SEQ_W-1:0] lag;
+    logic       deq;
+    logic       fill;
+    logic       fill_append;
+    logic [3:0] len_step;
 
     tail_nxt = tail_r;
     head_nxt = head_r;
@@ -430,7 +437,7 @@ module tn_qm
     cache_next_nxt = cache_next_r;
     fetch_nxt = fetch_r;
     written_nxt = written_r;
-    wait_seq_nxt = wait_seq_r;
+    wait_count_nxt = wait_count_r;
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
       len_zero[q]  = (len_r[q] == '0);
@@ -446,7 +453,15 @@ module tn_qm
           if (append_hit[k][q] && append_last[k]) tail_nxt[q] = tail_nxt[q] | append_slot_r[k];
         end
       end
-      len_nxt[q] = len_r[q] + LEN_W'(enq_count[q]) - LEN_W'(deq);
+      len_step   = 4'(enq_count[q]) - 4'(deq);
+      len_nxt[q] = len_r[q] + {{(LEN_W - 4) {len_step[3]}}, len_step};
+
+      // a refetch waits until the entries ahead of the head's pool write have left its bank
+      // queue, counting down on every write of the bank
+      if (fetch_r[q] && !written_r[q] && (wait_count_r[q] == '0)) written_nxt[q] = 1'b1;
+      if ((wait_count_r[q] != '0) && bank_write[head_r[q][BANK_W-1:0]]) begin
+        wait_count_nxt[q] = wait_count_r[q] - WAIT_W'(1);
+      end
 
       if (deq) begin
         head_nxt[q]   = cache_next_r[q];
@@ -454,7 +469,7 @@ module tn_qm
         if (len_r[q] > LEN_W'(1)) begin
           fetch_nxt[q] = 1'b1;
           written_nxt[q] = 1'b0;
-          wait_seq_nxt[q] = deq_hit[0][q] ? deq_wait_seq[0] : deq_wait_seq[1];
+          wait_count_nxt[q] = deq_hit[0][q] ? deq_wait[0] : deq_wait[1];
         end
       end
 
@@ -479,10 +494,6 @@ module tn_qm
           end
         end
       end
-
-      // a refetch waits until the head's own pool write has left its bank queue
-      lag = bank_write_seq[head_r[q][BANK_W-1:0]] - wait_seq_r[q];
-      if (fetch_r[q] && !written_r[q] && !lag[SEQ_W-1]) written_nxt[q] = 1'b1;
 
       if (picked[q]) fetch_nxt[q] = 1'b0;
     end
@@ -533,7 +544,7 @@ module tn_qm
     write_entry_r  <= write_entry_nxt;
     cache_desc_r   <= cache_desc_nxt;
     cache_next_r   <= cache_next_nxt;
-    wait_seq_r     <= wait_seq_nxt;
+    wait_count_r   <= wait_count_nxt;
     pick_queue_r   <= pick_queue_nxt;
     read_queue_r   <= lane_queue;
     read_bank_r    <= lane_bank;

@@ -32,8 +32,8 @@ register         contents
 ``cache_next_r`` index of the entry after the head
 ``fetch_r``      the head entry must be read from the pool
 ``written_r``    the pool write of the head entry has completed
-``wait_seq_r``   push count of the head entry's bank that the write must
-                 reach before the head is read
+``wait_count_r`` entries of the head entry's bank write queue that must be
+                 written before the head is read
 ================ ========================================================
 
 Every update of these registers is an and-or over the lanes that match the
@@ -42,8 +42,8 @@ write a queue's head cache, tail or wait count in a cycle. Lane matches are
 decoded once per lane: whether an append lane is the first or the last of
 its queue in the cycle, and how many lanes of its queue it leads. The first
 lane gives the head cache and the count, and the last lane gives the tail.
-A dequeue lane reads the push count of the new head's bank once for the
-queue it names.
+A dequeue lane reads the number of entries queued in the new head's bank
+once for the queue it names.
 
 Enqueue pipeline
 ~~~~~~~~~~~~~~~~
@@ -95,13 +95,19 @@ queue number, wrapping after the last queue, so every waiting queue of the
 bank is read before any of them is read a second time.
 
 A head read must not pass the pool write of the same entry, which may still
-wait in a bank write queue. Each bank counts the writes pushed and the writes
-done. The dequeue records the push count of the new head's bank, and the
-queue asks for a read only when the done count has reached it.
+wait in a bank write queue. The dequeue records how many entries the new
+head's bank still has to write, counting the pushes of the same cycle. The
+queue's count falls by one on every write of that bank, and the queue asks
+for a read only when the count is zero. A 5-bit count per queue replaces a
+compare against the bank's write counter, which took a multiplexer and a
+subtractor per queue.
 
 The read takes two stages. In the first, each bank picks one of its waiting
 queues with rotating priority, from the queues' registered fetch and written
-flags and the bank bits of their registered head index. The queue number is
+flags and the bank bits of their registered head index. A single search for
+the lowest set bit runs over the waiting queues at or above the bank's
+pointer, or over all of them when none is, and its prefix or takes the
+Brent-Kung form. The queue number is
 held in a register until a read lane takes it, and the bank picks again in
 the cycle it is taken. In the second, two read lanes take the held picks of
 up to two banks, in rotating order over the banks, read the head index of

@@ -549,7 +549,7 @@ module tn_qm_formal
         if (u_qm.fetch_r[q] && u_qm.written_r[q])
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
         if (u_qm.fetch_r[q] && !u_qm.written_r[q]) begin
-          wait_gap  = u_qm.wait_seq_r[q] - u_qm.bank_write_seq[bank];
+          wait_gap  = SEQ_W'(u_qm.wait_count_r[q]);
           write_gap = seq_r[head] - u_qm.bank_write_seq[bank];
           `TN_QM_HOLDS(ok_heads, 4, 32'(wait_gap) <= 32'(u_qm.bank_count[bank]))
           `TN_QM_HOLDS(
