@@ -181,23 +181,23 @@ lane matches. The bank picks search all queues once per bank. The figures
 below were measured with ``make synth-units UNITS=tn_qm TN_SIZE=full``. With
 a read lane per bank, each queue's head cache was written from twelve lanes
 and each bank read the head index of its own pick, and the own logic was
-366,099 cells.
+366,099 cells. With two read lanes, two Kogge-Stone searches per bank and a
+compare of every waiting queue against its bank's write counter, the unit
+was 355,225 cells with 189,684 of own logic and +746 ps of slack.
 
 ========================================== ==================================
 quantity                                   result
 ========================================== ==================================
-cells of ``tn_qm``                         355,225
-own logic                                  189,684 (target 183,000)
-nine ``tn_qm_fifo`` instances              91,910
+cells of ``tn_qm``                         344,911
+own logic                                  179,555 (target 183,000)
+nine ``tn_qm_fifo`` instances              91,808
 twelve ``tn_ram_1r1w`` wrappers            68,869
-flops                                      42,263
-setup slack, slow corner, before placement +746 ps (target +300 ps)
+flops                                      42,119
+setup slack, slow corner, before placement +764 ps (target +300 ps)
 ========================================== ==================================
 
-The worst path runs from ``i_deq`` through the length update into
-``o_port_empty``, 29 cells. The worst path between registers, +752 ps and
-39 cells, runs from the read lanes' bank pointer through the lane's head
-index into a row enable of a pool bank.
+The worst path, 38 cells, runs from the read lanes' bank pointer through
+the lane's head index into a row enable of a pool bank.
 
 Scheduler
 ---------
