@@ -491,7 +491,7 @@ target that measured them.
        dequeued at most once every seven cycles, within the required one in
        eight.
      - ``dv/unit/test_qm.py`` (``one_queue_rate``);
-       ``make synth-units UNITS=tn_qm TN_SIZE=full`` (+746 ps)
+       ``make synth-units UNITS=tn_qm TN_SIZE=full`` (+764 ps)
    * - 28
      - The second admission lane is resolved from the registered pending
        count into ``out_admit`` in one cycle, 60 cells, +189 ps at full
@@ -559,9 +559,12 @@ target that measured them.
        per queue, each lane compared against every queue.
      - medium
      - Two read lanes serve the registered bank picks, the head cache is
-       written from six lanes, and each lane is decoded once.
+       written from six lanes, each lane is decoded once, each bank pick is
+       one search, and a countdown per queue replaces the compare of its
+       write sequence.
      - ``dv/unit/test_qm.py`` at both sizes; ``make synth-units
-       UNITS=tn_qm TN_SIZE=full`` (see the known issues for the budget)
+       UNITS=tn_qm TN_SIZE=full`` (own logic 179,555 cells, budget
+       183,000)
    * - 34
      - Port 0 flushes a backlog of 9,216-byte packets while every port runs
        at line rate and two overloaded ports drop at admission. The long

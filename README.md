@@ -223,7 +223,7 @@ connection check are in `syn/README`.
 | tn_csr | 216,976 | 39,229 | 1 regfile | +975 | |
 | tn_adm | 577,905 | 26,103 | 0 | +100 | was 700,551 cells and +189 ps |
 | tn_mcr | 28,551 | 5,182 | 64 regfile | +1,066 | |
-| tn_qm | 355,225 | 42,263 | 576 regfile | +746 | was 531,389 cells and -994 ps |
+| tn_qm | 344,911 | 42,119 | 576 regfile | +764 | own logic 179,555 cells, was 366,099; unit was 531,389 cells and -994 ps |
 | tn_egr with 16 `tn_egr_port` | 539,650 | 96,848 | 0 | +901 | |
 | tn_buf | 540,818 | 33,086 | 512 ram, 192 regfile | +580 | was -1,475 ps |
 | tn_ing with 16 `tn_ing_port` | 303,123 | 55,565 | 0 | +945 | |
