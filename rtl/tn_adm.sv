@@ -66,6 +66,11 @@ module tn_adm
   localparam int unsigned PEND_ROOM_N = 4;
   localparam int unsigned NUM_HITS = 4;
   localparam int unsigned POOL_N = 3 * NUM_PORTS + 1;
+  localparam int unsigned SHIFT_N = 3 * NUM_PORTS + NUM_LANES + 1;
+  localparam int unsigned SHIFT_W = $clog2(SHIFT_N);
+  localparam int unsigned POOL_EARLY_N = POOL_N + SHIFT_N - 1;
+  localparam int unsigned POOL_SLICE_W = 8;
+  localparam int unsigned POOL_SLICES = (POOL_N + POOL_SLICE_W - 1) / POOL_SLICE_W;
 
   typedef logic [NUM_PORTS-1:0] port_mask_t;
 
@@ -100,9 +105,8 @@ module tn_adm
   adm_info_t     [   NUM_LANES-1:0]                                   look_info_r;
   adm_info_t     [   NUM_LANES-1:0]                                   look_info_nxt;
   port_mask_t    [   NUM_LANES-1:0]                                   look_lossless_r;
-  logic          [     COUNT_W-1:0]                                   look_pool_r;
-  logic signed   [     DELTA_W-1:0]                                   look_pool_delta_r;
-  logic signed   [      FREE_W-1:0]                                   look_pool_thr_r;
+  logic signed   [     SLACK_W-1:0]                                   look_room_cap_r;
+  logic signed   [     SLACK_W-1:0]                                   look_room_thr_r;
   logic          [   NUM_LANES-1:0][  PEND_CNT_W-1:0]                 look_pcnt_r;
   logic signed   [   NUM_LANES-1:0][     DELTA_W-1:0]                 look_pcnt_delta_r;
   adm_info_t     [   NUM_LANES-1:0]                                   slack_info_r;
@@ -113,7 +117,8 @@ module tn_adm
   logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_over_cells_first;
   logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_marked_first;
   logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_over_desc_first;
-  logic signed   [   NUM_LANES-1:0][     SLACK_W-1:0]                 slack_pool_nxt;
+  logic          [   NUM_LANES-1:0][POOL_EARLY_N-1:0]                 slack_pool_early;
+  logic          [   NUM_LANES-1:0][      POOL_N-1:0]                 slack_pool_short_nxt;
   logic          [   NUM_LANES-1:0][      POOL_N-1:0]                 slack_pool_short_r;
   logic          [   NUM_LANES-1:0]                                   slack_pcnt_r;
   logic          [   NUM_LANES-1:0]                                   slack_pcnt_nxt;
@@ -449,24 +454,23 @@ module tn_adm
   end
 
   // slack stage
-  // The lookup missed the pool updates of its own cycle and of this one, so both are added
-  // here. Slack is the room left under a limit, a copy is over it when slack <= pending.
+  // The pool room after the updates of the lookup cycle comes from registers. It is compared
+  // against every value that the packet's own copies, the updates of this cycle and the
+  // decisions of the next cycle can add, and the first two then shift the results.
   always_comb begin
-    logic signed [SLACK_W-1:0] pool_before;
-    pool_before = $signed(SLACK_W'(look_pool_r)) + SLACK_W'(look_pool_delta_r) +
-        SLACK_W'(now_pool_delta);
     for (int l = 0; l < NUM_LANES; l++) begin
-      logic signed [SLACK_W-1:0] pool_thr;
+      logic signed [SLACK_W-1:0] pool_room;
       logic signed [PEND_CNT_W+1:0] pcnt_now;
 
       // the reserve is open only when every copy goes to a lossless queue
       if ((look_info_r[l].copies & ~look_lossless_r[l]) == '0) begin
-        pool_thr = SLACK_W'(DESC_CAP);
+        pool_room = look_room_cap_r;
       end else begin
-        pool_thr = SLACK_W'(look_pool_thr_r);
+        pool_room = look_room_thr_r;
       end
-      slack_pool_nxt[l] = pool_thr - pool_before -
-          $signed(SLACK_W'(count_copies(look_info_r[l].copies)));
+      for (int j = 0; j < POOL_EARLY_N; j++) begin
+        slack_pool_early[l][j] = pool_room < $signed(SLACK_W'(j));
+      end
 
       pcnt_now = $signed((PEND_CNT_W + 2)'(look_pcnt_r[l])) + (PEND_CNT_W + 2)
           '($signed(look_pcnt_delta_r[l])) + (PEND_CNT_W + 2)'($signed(now_pcnt_delta[l]));
@@ -564,17 +568,92 @@ module tn_adm
           cfg_info_r[l].desc.port, tc, out_info_r, out_admit, pend_done_r
       );
     end
-    look_pool_r <= dused_r;
-    look_pool_delta_r <= now_pool_delta;
-    look_pool_thr_r <= cfg_pool_thr_r;
+    // offset by NUM_LANES, so that the shift of the slack stage is never negative
+    look_room_cap_r <= $signed(
+        SLACK_W'(DESC_CAP + NUM_LANES)
+    ) - $signed(
+        SLACK_W'(dused_r)
+    ) - SLACK_W'(now_pool_delta);
+    look_room_thr_r <= SLACK_W'(cfg_pool_thr_r) + $signed(
+        SLACK_W'(NUM_LANES)
+    ) - $signed(
+        SLACK_W'(dused_r)
+    ) - SLACK_W'(now_pool_delta);
     slack_lossless_r <= look_lossless_r;
-    // pool compared here against every copy count the decisions can add
-    for (int l = 0; l < NUM_LANES; l++) begin
-      for (int t = 0; t < POOL_N; t++) begin
-        slack_pool_short_r[l][t] <= $signed(slack_pool_nxt[l]) < $signed(SLACK_W'(t));
-      end
-    end
+    slack_pool_short_r <= slack_pool_short_nxt;
     slack_pcnt_r <= slack_pcnt_nxt;
+  end
+
+  // pool shift
+  // The shift would drive every pool compare of a lane and arrives late, so each slice of
+  // eight results counts it from register copies of its own. The copies are marked keep
+  // because Yosys merges registers with the same input.
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_pool_lane
+    for (genvar g = 0; g < POOL_SLICES; g++) begin : g_pool_slice
+      localparam int unsigned FIRST = g * POOL_SLICE_W;
+      localparam int unsigned WIDTH = FIRST + POOL_SLICE_W > POOL_N ? POOL_N - FIRST : POOL_SLICE_W;
+      localparam int unsigned WINDOW = WIDTH + SHIFT_N - 1;
+
+      port_mask_t                 own_copy;
+      logic       [NUM_LANES-1:0] admit_copy;
+      logic       [NUM_LANES-1:0] deq_copy;
+      port_mask_t [NUM_LANES-1:0] decided_copy;
+      logic       [  SHIFT_W-1:0] shift;
+
+      for (genvar b = 0; b < NUM_PORTS; b++) begin : g_own_bit
+        logic own_r;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) own_r <= 1'b0;
+          else own_r <= look_info_nxt[l].copies[b];
+        end
+
+        assign own_copy[b] = own_r;
+      end
+
+      for (genvar k = 0; k < NUM_LANES; k++) begin : g_update
+        logic admit_r;
+        logic deq_valid_r;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) admit_r <= 1'b0;
+          else admit_r <= out_admit_nxt[k];
+        end
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) deq_valid_r <= 1'b0;
+          else deq_valid_r <= i_deq[k].valid;
+        end
+
+        assign admit_copy[k] = admit_r;
+        assign deq_copy[k]   = deq_valid_r;
+
+        for (genvar b = 0; b < NUM_PORTS; b++) begin : g_decided_bit
+          logic decided_r;
+
+          (* keep *)
+          always_ff @(posedge i_clk) begin
+            decided_r <= out_copies[k][b];
+          end
+
+          assign decided_copy[k][b] = decided_r;
+        end
+      end
+
+      always_comb begin
+        shift = SHIFT_W'(NUM_LANES) + SHIFT_W'(count_copies(own_copy));
+        for (int k = 0; k < NUM_LANES; k++) begin
+          if (admit_copy[k]) shift = shift + SHIFT_W'(count_copies(decided_copy[k]));
+          if (deq_copy[k]) shift = shift - 1'b1;
+        end
+      end
+
+      assign slack_pool_short_nxt[l][FIRST+:WIDTH] =
+          WIDTH'(slack_pool_early[l][FIRST+:WINDOW] >> shift);
+    end
   end
 
   // outputs

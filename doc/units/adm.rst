@@ -96,7 +96,16 @@ and one descriptor each. The decision stage then picks one result per port
 by the hit bits. In the same way the pool room is compared against every copy
 count the two decisions can add (0 to ``3 * NUM_PORTS`` with lane 0's copies
 for lane 1), and Pused after the updates of the slack cycle against
-the pending limit for 0 to 3 added entries. The decision loop from one cycle's
+the pending limit for 0 to 3 added entries.
+
+The descriptor-pool room is registered in the lookup stage, once with the
+reserve and once without, after the updates of that cycle. The slack stage
+compares the room of the lane's reserve against every value from 0 to
+``6 * NUM_PORTS + 2`` and shifts the results by the lane's own copy count plus
+the copies and dequeues of the output stage, so that the copy counts, which
+arrive late, drive a shift and not the compares. Each slice of eight results
+takes its shift from register copies of its own (marked keep), which keeps
+the fanout of the late count small. The decision loop from one cycle's
 decisions to the next thus holds selects, lane 0's copy count and the lane 1
 resolution, and no adder or magnitude compare.
 
