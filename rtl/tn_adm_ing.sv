@@ -26,41 +26,41 @@ module tn_adm_ing
   localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
   localparam int unsigned FREE_W = COUNT_W + 2;
 
-  tn_pg_cfg_t [NUM_PROFILES-1:0] pg_cfg_r;
-  tn_charge_t [NUM_LANES-1:0] charge_r;
-  tn_free_t [NUM_LANES-1:0] free_r;
-  tn_charge_t [NUM_LANES-1:0] free_cell;
+  tn_pg_cfg_t [NUM_PROFILES-1:0]                  pg_cfg_r;
+  tn_charge_t [   NUM_LANES-1:0]                  charge_r;
+  tn_free_t   [   NUM_LANES-1:0]                  free_r;
+  tn_charge_t [   NUM_LANES-1:0]                  free_cell;
 
-  logic [COUNT_W-1:0] shared_r;
-  logic [COUNT_W-1:0] shared_nxt;
-  logic [COUNT_W-1:0] headroom_r;
-  logic [COUNT_W-1:0] headroom_nxt;
+  logic       [     COUNT_W-1:0]                  shared_r;
+  logic       [     COUNT_W-1:0]                  shared_nxt;
+  logic       [     COUNT_W-1:0]                  headroom_r;
+  logic       [     COUNT_W-1:0]                  headroom_nxt;
 
   // per-lane parts taken by the ingress updates, for S and H one cycle later
-  logic [NUM_PORTS-1:0][NUM_LANES-1:0] charge_shared_hit;
-  logic [NUM_PORTS-1:0][NUM_LANES-1:0] charge_headroom_hit;
-  logic [NUM_PORTS-1:0][NUM_LANES-1:0] free_shared_hit;
-  logic [NUM_PORTS-1:0][NUM_LANES-1:0] free_headroom_hit;
-  logic [NUM_PORTS-1:0] ing_wrap;
-  logic [1:0] pool_wrap;
-  logic wrapped_r;
-  logic [NUM_LANES-1:0] charge_shared_r;
-  logic [NUM_LANES-1:0] charge_shared_nxt;
-  logic [NUM_LANES-1:0] charge_headroom_r;
-  logic [NUM_LANES-1:0] charge_headroom_nxt;
-  logic [NUM_LANES-1:0] free_shared_r;
-  logic [NUM_LANES-1:0] free_shared_nxt;
-  logic [NUM_LANES-1:0] free_headroom_r;
-  logic [NUM_LANES-1:0] free_headroom_nxt;
+  logic       [   NUM_PORTS-1:0][  NUM_LANES-1:0] charge_shared_hit;
+  logic       [   NUM_PORTS-1:0][  NUM_LANES-1:0] charge_headroom_hit;
+  logic       [   NUM_PORTS-1:0][  NUM_LANES-1:0] free_shared_hit;
+  logic       [   NUM_PORTS-1:0][  NUM_LANES-1:0] free_headroom_hit;
+  logic       [   NUM_PORTS-1:0]                  ing_wrap;
+  logic       [             1:0]                  pool_wrap;
+  logic                                           wrapped_r;
+  logic       [   NUM_LANES-1:0]                  charge_shared_r;
+  logic       [   NUM_LANES-1:0]                  charge_shared_nxt;
+  logic       [   NUM_LANES-1:0]                  charge_headroom_r;
+  logic       [   NUM_LANES-1:0]                  charge_headroom_nxt;
+  logic       [   NUM_LANES-1:0]                  free_shared_r;
+  logic       [   NUM_LANES-1:0]                  free_shared_nxt;
+  logic       [   NUM_LANES-1:0]                  free_headroom_r;
+  logic       [   NUM_LANES-1:0]                  free_headroom_nxt;
 
   // free count and group thresholds
-  logic [COUNT_W-1:0] free_cells_r;
-  logic [COUNT_W-1:0] free_cells_nxt;
-  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_alpha_r;
-  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_alpha_nxt;
-  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_r;
-  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_xoff_thr_nxt;
-  logic [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_doom_thr;
+  logic       [     COUNT_W-1:0]                  free_cells_r;
+  logic       [     COUNT_W-1:0]                  free_cells_nxt;
+  logic       [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_alpha_r;
+  logic       [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] pg_alpha_nxt;
+  logic       [NUM_PROFILES-1:0][    COUNT_W-1:0] pg_xoff_thr_r;
+  logic       [NUM_PROFILES-1:0][    COUNT_W-1:0] pg_xoff_thr_nxt;
+  logic       [NUM_PROFILES-1:0][      COUNT_W:0] pg_doom_thr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,8 +178,8 @@ module tn_adm_ing
 
   always_comb begin
     for (int i = 0; i < NUM_PROFILES; i++) begin
-      pg_xoff_thr_nxt[i] = ALPHA_VAL_W'(i_pg_cfg[i].xoff) < pg_alpha_nxt[i] ?
-          ALPHA_VAL_W'(i_pg_cfg[i].xoff) : pg_alpha_nxt[i];
+      pg_xoff_thr_nxt[i] = pg_alpha_nxt[i] < ALPHA_VAL_W'(i_pg_cfg[i].xoff) ?
+          COUNT_W'(pg_alpha_nxt[i]) : i_pg_cfg[i].xoff;
     end
   end
 
@@ -196,9 +196,16 @@ module tn_adm_ing
   end
 
   // doom compares the headroom part of a lossless group and the shared part of a lossy one
+  // An alpha term past the count range is held just above it, where no count reaches it.
   always_comb begin
     for (int i = 0; i < NUM_PROFILES; i++) begin
-      pg_doom_thr[i] = pg_cfg_r[i].lossless ? ALPHA_VAL_W'(pg_cfg_r[i].headroom) : pg_alpha_r[i];
+      if (pg_cfg_r[i].lossless) begin
+        pg_doom_thr[i] = (COUNT_W + 1)'(pg_cfg_r[i].headroom);
+      end else if (pg_alpha_r[i] > ALPHA_VAL_W'({COUNT_W{1'b1}})) begin
+        pg_doom_thr[i] = (COUNT_W + 1)'(1) << COUNT_W;
+      end else begin
+        pg_doom_thr[i] = (COUNT_W + 1)'(pg_alpha_r[i]);
+      end
     end
   end
 

@@ -1,32 +1,31 @@
 module tn_adm_ing_port
   import tn_pkg::*;
 #(
-    parameter  int unsigned NUM_CLASSES = 8,
-    localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE
+    parameter int unsigned NUM_CLASSES = 8
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic       [      PORT_W-1:0]                  i_port,
-    input  tn_pg_cfg_t [NUM_PROFILES-1:0]                  i_pg_cfg,
-    input  logic       [ NUM_CLASSES-1:0][  PROFILE_W-1:0] i_pg_profile,
-    input  tn_charge_t [             1:0]                  i_charge,
-    input  tn_charge_t [             1:0]                  i_free,
-    input  logic       [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] i_doom_thr,
-    input  logic       [NUM_PROFILES-1:0][ALPHA_VAL_W-1:0] i_xoff_thr,
-    input  logic       [ NUM_CLASSES-1:0][    COUNT_W-1:0] i_desc,
-    input  logic       [ NUM_CLASSES-1:0][ PEND_CNT_W-1:0] i_pend,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic       [      PORT_W-1:0]                 i_port,
+    input  tn_pg_cfg_t [NUM_PROFILES-1:0]                 i_pg_cfg,
+    input  logic       [ NUM_CLASSES-1:0][ PROFILE_W-1:0] i_pg_profile,
+    input  tn_charge_t [             1:0]                 i_charge,
+    input  tn_charge_t [             1:0]                 i_free,
+    input  logic       [NUM_PROFILES-1:0][     COUNT_W:0] i_doom_thr,
+    input  logic       [NUM_PROFILES-1:0][   COUNT_W-1:0] i_xoff_thr,
+    input  logic       [ NUM_CLASSES-1:0][   COUNT_W-1:0] i_desc,
+    input  logic       [ NUM_CLASSES-1:0][PEND_CNT_W-1:0] i_pend,
     /* verilator lint_off UNUSEDSIGNAL */
     // read by the assertions only
-    input  logic                                           i_wrapped,
+    input  logic                                          i_wrapped,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [ NUM_CLASSES-1:0]                  o_xoff,
-    output logic       [ NUM_CLASSES-1:0]                  o_doom,
-    output logic       [ NUM_CLASSES-1:0][    COUNT_W-1:0] o_cells,
-    output logic       [             1:0]                  o_charge_shared,
-    output logic       [             1:0]                  o_charge_headroom,
-    output logic       [             1:0]                  o_free_shared,
-    output logic       [             1:0]                  o_free_headroom,
-    output logic                                           o_wrap
+    output logic       [ NUM_CLASSES-1:0]                 o_xoff,
+    output logic       [ NUM_CLASSES-1:0]                 o_doom,
+    output logic       [ NUM_CLASSES-1:0][   COUNT_W-1:0] o_cells,
+    output logic       [             1:0]                 o_charge_shared,
+    output logic       [             1:0]                 o_charge_headroom,
+    output logic       [             1:0]                 o_free_shared,
+    output logic       [             1:0]                 o_free_headroom,
+    output logic                                          o_wrap
 );
 
   localparam int unsigned NUM_LANES = 2;
@@ -34,15 +33,15 @@ module tn_adm_ing_port
 
   // selected profile fields, the alpha and xoff terms are kept per profile
   typedef struct packed {
-    logic                   lossless;
-    logic [COUNT_W-1:0]     minimum;
-    logic [ALPHA_VAL_W-1:0] xoff_thr;
-    logic [ALPHA_VAL_W-1:0] doom_thr;
-    logic [COUNT_W-1:0]     xon;
-    logic [COUNT_W-1:0]     desc_xoff;
-    logic [COUNT_W-1:0]     desc_xon;
-    logic [PEND_CNT_W-1:0]  pend_xoff;
-    logic [PEND_CNT_W-1:0]  pend_xon;
+    logic                  lossless;
+    logic [COUNT_W-1:0]    minimum;
+    logic [COUNT_W-1:0]    xoff_thr;
+    logic [COUNT_W:0]      doom_thr;
+    logic [COUNT_W-1:0]    xon;
+    logic [COUNT_W-1:0]    desc_xoff;
+    logic [COUNT_W-1:0]    desc_xon;
+    logic [PEND_CNT_W-1:0] pend_xoff;
+    logic [PEND_CNT_W-1:0] pend_xon;
   } adm_pg_sel_t;
 
   // a part's count plus this cycle's charges to it, capped at the lane count
@@ -210,14 +209,14 @@ module tn_adm_ing_port
       logic [COUNT_W-1:0] doom_count;
       cfg = pg_sel[g];
       above_min = imin_r[g] >= cfg.minimum;
-      set_xoff = (above_min && ALPHA_VAL_W'(ishr_r[g]) >= cfg.xoff_thr)
+      set_xoff = (above_min && ishr_r[g] >= cfg.xoff_thr)
                || i_desc[g] >= cfg.desc_xoff || i_pend[g] >= cfg.pend_xoff;
       clear_xoff = ishr_r[g] < cfg.xon && ihdr_r[g] == '0
                  && i_desc[g] < cfg.desc_xon && i_pend[g] < cfg.pend_xon;
       xoff_nxt[g] = cfg.lossless && (set_xoff || (xoff_r[g] && !clear_xoff));
       doom_count = cfg.lossless ? ihdr_r[g] : ishr_r[g];
       doom_nxt[g] = (cfg.lossless ? xoff_r[g] : above_min)
-          && ALPHA_VAL_W'(doom_count) >= cfg.doom_thr;
+          && (COUNT_W + 1)'(doom_count) >= cfg.doom_thr;
     end
   end
 
