@@ -76,9 +76,8 @@ module tn_adm_queue_port
   logic        [  NUM_LANES-1:0][ALPHA_VAL_W:0] thr_desc_r;
   logic        [  NUM_LANES-1:0][  COUNT_W-1:0] thr_mark_r;
 
-  logic        [  NUM_LANES-1:0][  COUNT_W-1:0] look_cells_r;
-  logic        [  NUM_LANES-1:0][  COUNT_W-1:0] look_desc_r;
-  adm_delta_t  [  NUM_LANES-1:0]                look_delta_r;
+  logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] look_cells_r;
+  logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] look_desc_r;
   adm_delta_t  [  NUM_LANES-1:0]                now_delta;
   logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] slack_cells_nxt;
   logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] slack_mark_nxt;
@@ -172,34 +171,30 @@ module tn_adm_queue_port
     end
   end
 
-  // thresholds and counts, lookup stage
+  // thresholds and counts, lookup stage, with the counter updates of the lookup cycle
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
+      adm_delta_t delta;
+      delta = queue_delta(i_port, i_cfg_tc[l], i_admit, i_copy, i_tc, i_cells, i_deq);
       lossless_r[l]   <= i_lossless[profile_r[l]];
       thr_cells_r[l]  <= i_thr_cells[l][profile_r[l]];
       thr_desc_r[l]   <= i_thr_desc[profile_r[l]];
       thr_mark_r[l]   <= i_thr_mark[profile_r[l]];
-      look_cells_r[l] <= qcells_r[i_cfg_tc[l]];
-      look_desc_r[l]  <= qdesc_r[i_cfg_tc[l]];
-      look_delta_r[l] <= queue_delta(i_port, i_cfg_tc[l], i_admit, i_copy, i_tc, i_cells, i_deq);
+      look_cells_r[l] <= $signed(SLACK_W'(qcells_r[i_cfg_tc[l]])) + SLACK_W'(delta.cells);
+      look_desc_r[l]  <= $signed(SLACK_W'(qdesc_r[i_cfg_tc[l]])) + SLACK_W'(delta.desc);
     end
   end
 
   // slack stage
-  // The lookup missed the counter updates of its own cycle and of this one, so both are added
-  // here. Slack is the room left under a limit, a copy is over it when slack <= pending.
+  // Slack is the room left under a limit after the updates of the lookup cycle, and it comes
+  // from registers. A copy is over the limit when the slack is at most the updates of this
+  // cycle plus the pending copies, which are narrow and arrive late.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      logic signed [SLACK_W-1:0] cells_before;
-      logic signed [SLACK_W-1:0] desc_before;
       now_delta[l] = queue_delta(i_port, i_look_tc[l], i_admit, i_copy, i_tc, i_cells, i_deq);
-      cells_before = $signed(SLACK_W'(look_cells_r[l])) + SLACK_W'(look_delta_r[l].cells) +
-          SLACK_W'(now_delta[l].cells);
-      desc_before = $signed(SLACK_W'(look_desc_r[l])) + SLACK_W'(look_delta_r[l].desc) +
-          SLACK_W'(now_delta[l].desc);
-      slack_cells_nxt[l] = $signed(SLACK_W'(thr_cells_r[l])) - cells_before;
-      slack_mark_nxt[l] = $signed(SLACK_W'(thr_mark_r[l])) - cells_before;
-      slack_desc_nxt[l] = $signed(SLACK_W'(thr_desc_r[l])) - desc_before;
+      slack_cells_nxt[l] = $signed(SLACK_W'(thr_cells_r[l])) - $signed(look_cells_r[l]);
+      slack_mark_nxt[l] = $signed(SLACK_W'(thr_mark_r[l])) - $signed(look_cells_r[l]);
+      slack_desc_nxt[l] = $signed(SLACK_W'(thr_desc_r[l])) - $signed(look_desc_r[l]);
     end
   end
 
@@ -221,13 +216,23 @@ module tn_adm_queue_port
       end
       cells_first = cells + PEND_W'(i_look_first_cells);
       for (int l = 0; l < NUM_LANES; l++) begin
-        over_cells_r[l][v] <= $signed(slack_cells_nxt[l]) <= $signed(SLACK_W'(cells));
-        marked_r[l][v]     <= $signed(slack_mark_nxt[l]) <= $signed(SLACK_W'(cells));
-        over_desc_r[l][v]  <= $signed(slack_desc_nxt[l]) <= $signed(SLACK_W'(desc));
+        logic signed [SLACK_W-1:0] cells_after;
+        logic signed [SLACK_W-1:0] desc_after;
+        cells_after = $signed(SLACK_W'(cells)) + SLACK_W'(now_delta[l].cells);
+        desc_after  = $signed(SLACK_W'(desc)) + SLACK_W'(now_delta[l].desc);
+        over_cells_r[l][v] <= $signed(slack_cells_nxt[l]) <= cells_after;
+        marked_r[l][v]     <= $signed(slack_mark_nxt[l]) <= cells_after;
+        over_desc_r[l][v]  <= $signed(slack_desc_nxt[l]) <= desc_after;
       end
-      over_cells_first_r[v] <= $signed(slack_cells_nxt[1]) <= $signed(SLACK_W'(cells_first));
-      marked_first_r[v]     <= $signed(slack_mark_nxt[1]) <= $signed(SLACK_W'(cells_first));
-      over_desc_first_r[v]  <= $signed(slack_desc_nxt[1]) <= $signed(SLACK_W'(desc + 1'b1));
+      begin
+        logic signed [SLACK_W-1:0] cells_after;
+        logic signed [SLACK_W-1:0] desc_after;
+        cells_after = $signed(SLACK_W'(cells_first)) + SLACK_W'(now_delta[1].cells);
+        desc_after  = $signed(SLACK_W'(desc + 1'b1)) + SLACK_W'(now_delta[1].desc);
+        over_cells_first_r[v] <= $signed(slack_cells_nxt[1]) <= cells_after;
+        marked_first_r[v]     <= $signed(slack_mark_nxt[1]) <= cells_after;
+        over_desc_first_r[v]  <= $signed(slack_desc_nxt[1]) <= desc_after;
+      end
     end
   end
 
