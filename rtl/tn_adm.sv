@@ -585,20 +585,61 @@ module tn_adm
   end
 
   // pool shift
-  // The shift would drive every pool compare of a lane and arrives late, so each slice of
-  // eight results counts it from register copies of its own. The copies are marked keep
-  // because Yosys merges registers with the same input.
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_pool_lane
-    for (genvar g = 0; g < POOL_SLICES; g++) begin : g_pool_slice
-      localparam int unsigned FIRST = g * POOL_SLICE_W;
-      localparam int unsigned WIDTH = FIRST + POOL_SLICE_W > POOL_N ? POOL_N - FIRST : POOL_SLICE_W;
-      localparam int unsigned WINDOW = WIDTH + SHIFT_N - 1;
+  // The shift would drive every pool compare and arrives late, so each slice of eight results
+  // counts it from register copies of its own, shared by the two lanes. The copies are marked
+  // keep because Yosys merges registers with the same input.
+  for (genvar g = 0; g < POOL_SLICES; g++) begin : g_pool_slice
+    localparam int unsigned FIRST = g * POOL_SLICE_W;
+    localparam int unsigned WIDTH = FIRST + POOL_SLICE_W > POOL_N ? POOL_N - FIRST : POOL_SLICE_W;
+    localparam int unsigned WINDOW = WIDTH + SHIFT_N - 1;
 
-      port_mask_t                 own_copy;
-      logic       [NUM_LANES-1:0] admit_copy;
-      logic       [NUM_LANES-1:0] deq_copy;
-      port_mask_t [NUM_LANES-1:0] decided_copy;
-      logic       [  SHIFT_W-1:0] shift;
+    logic       [NUM_LANES-1:0] admit_copy;
+    logic       [NUM_LANES-1:0] deq_copy;
+    port_mask_t [NUM_LANES-1:0] decided_copy;
+    logic       [  SHIFT_W-1:0] updates;
+
+    for (genvar k = 0; k < NUM_LANES; k++) begin : g_update
+      logic admit_r;
+      logic deq_valid_r;
+
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) admit_r <= 1'b0;
+        else admit_r <= out_admit_nxt[k];
+      end
+
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) deq_valid_r <= 1'b0;
+        else deq_valid_r <= i_deq[k].valid;
+      end
+
+      assign admit_copy[k] = admit_r;
+      assign deq_copy[k]   = deq_valid_r;
+
+      for (genvar b = 0; b < NUM_PORTS; b++) begin : g_decided_bit
+        logic decided_r;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          decided_r <= out_copies[k][b];
+        end
+
+        assign decided_copy[k][b] = decided_r;
+      end
+    end
+
+    always_comb begin
+      updates = SHIFT_W'(NUM_LANES);
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (admit_copy[k]) updates = updates + SHIFT_W'(count_copies(decided_copy[k]));
+        if (deq_copy[k]) updates = updates - 1'b1;
+      end
+    end
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+      port_mask_t               own_copy;
+      logic       [SHIFT_W-1:0] shift;
 
       for (genvar b = 0; b < NUM_PORTS; b++) begin : g_own_bit
         logic own_r;
@@ -612,45 +653,7 @@ module tn_adm
         assign own_copy[b] = own_r;
       end
 
-      for (genvar k = 0; k < NUM_LANES; k++) begin : g_update
-        logic admit_r;
-        logic deq_valid_r;
-
-        (* keep *)
-        always_ff @(posedge i_clk) begin
-          if (!i_rst_n) admit_r <= 1'b0;
-          else admit_r <= out_admit_nxt[k];
-        end
-
-        (* keep *)
-        always_ff @(posedge i_clk) begin
-          if (!i_rst_n) deq_valid_r <= 1'b0;
-          else deq_valid_r <= i_deq[k].valid;
-        end
-
-        assign admit_copy[k] = admit_r;
-        assign deq_copy[k]   = deq_valid_r;
-
-        for (genvar b = 0; b < NUM_PORTS; b++) begin : g_decided_bit
-          logic decided_r;
-
-          (* keep *)
-          always_ff @(posedge i_clk) begin
-            decided_r <= out_copies[k][b];
-          end
-
-          assign decided_copy[k][b] = decided_r;
-        end
-      end
-
-      always_comb begin
-        shift = SHIFT_W'(NUM_LANES) + SHIFT_W'(count_copies(own_copy));
-        for (int k = 0; k < NUM_LANES; k++) begin
-          if (admit_copy[k]) shift = shift + SHIFT_W'(count_copies(decided_copy[k]));
-          if (deq_copy[k]) shift = shift - 1'b1;
-        end
-      end
-
+      assign shift = updates + SHIFT_W'(count_copies(own_copy));
       assign slack_pool_short_nxt[l][FIRST+:WIDTH] =
           WIDTH'(slack_pool_early[l][FIRST+:WINDOW] >> shift);
     end

@@ -48,12 +48,12 @@ config     c+1     profiles selected, packet checks 1 and 2 (known reason,
                    destination range), egress profile of every queue (e, tc)
 lookup     c+2     group mask taken from ``i_grp_ports``, copy checks 3 and 4
                    (flush, watchdog), thresholds per profile and their select
-                   per port, Qc and Qd of every queue (e, tc), Pcnt of
-                   (port, tc)
-slack      c+3     room left under each limit, per port, with every update
-                   missed by the lookup, descriptor-pool room less ``|D'|``,
-                   each room compared for every way the decisions in the
-                   decision stage can add to it
+                   per port, Qc and Qd of every queue (e, tc) and the
+                   descriptor-pool room, each with the updates of the cycle,
+                   Pcnt of (port, tc)
+slack      c+3     room left under each limit, per port, compared against
+                   the updates of the cycle plus every way the decisions in
+                   the decision stage can add to it
 decision   c+4     compare results picked by the decisions of the cycle before,
                    packet checks 5 and 6, queue checks per port, marks, lane 1
                    resolved against lane 0
@@ -89,7 +89,10 @@ cycle, and the decision stage adds the copies decided in the cycle before.
 For port *e* of lane *l* an update counts when its copy mask holds *e* and its
 class equals the lane's class.
 
-The copies decided in the cycle before are still being decided while the
+In the queue blocks the room under each limit is taken in the slack stage
+from registers, and the updates of the slack cycle, which are narrow, are
+added to the right side of each compare instead of being subtracted from the
+room. The copies decided in the cycle before are still being decided while the
 slack stage runs, so the slack stage makes every compare for each of the four
 patterns in which the two decided lanes can hit the queue, with their cells
 and one descriptor each. The decision stage then picks one result per port
@@ -169,7 +172,10 @@ Profiles
 The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
 ``tn_adm_ing`` the alpha term, the XOFF threshold ``min(xoff, alpha * FSc)``
 and the doom threshold (headroom of a lossless profile, alpha term of a lossy
-one) are held once per profile. The profiles are registered once in
+one) are held once per profile. The XOFF threshold never passes ``xoff``, and
+the doom threshold of a lossy profile is held at ``2^COUNT_W`` when its alpha
+term passes the count range, so both fit ``COUNT_W + 1`` bits and every group
+compare is as wide as the counts. The profiles are registered once in
 ``tn_adm_ing`` and the profile select once per (port, group) in one-hot form,
 so the select input and its fanout end at flops. Each port block then takes
 every field (lossless, min, xon, the XOFF and doom thresholds and the
