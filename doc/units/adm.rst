@@ -326,15 +326,15 @@ Known limitations
 * A decision ignores dequeues and pending-entry releases of the last two
   cycles before it, as described above.
 * At full size (``make synth-units UNITS=tn_adm TN_SIZE=full``) the RTL
-  before the precomputed compares had 700,473 cells and 28,219 flops, and its
-  worst path (+191 ps, 60 cells) ran from the decisions of the cycle before
-  through the lane 1 resolution into the registered admit bit, short of the
-  300 ps margin. The present RTL was not synthesized at full size. At the
-  small size (``make synth-units UNITS=tn_adm``), with the precomputed
-  compares and the per-profile egress thresholds but before the one-hot
-  ingress select, the worst path had +572 ps and ran from the output
-  registers into the slack-stage compares.
-* The cell count is not yet within half of the 700,473 above. The one-hot
-  ingress select and the per-profile egress thresholds leave the per-group
-  counters, their XOFF compares and the per-queue counters as the bulk of
-  the block.
+  before the pool room registers had 577,905 cells and a worst path of
+  +100 ps, short of the 300 ps margin. It ran from the copy masks of the
+  output stage through the pool sum into the pool compares, with one stage of
+  368 ps at fanout 66. The present RTL has not been measured at full size. At
+  the small size (``make synth-units UNITS=tn_adm``) it has 84,741 cells and
+  6,031 flops, and its worst path (+825 ps) runs from ``i_pg_cfg`` into the
+  XOFF thresholds, with +950 ps from register to register.
+* The cell count is not yet within the budget of 350,000. The per-group
+  counters with their XOFF compares (``tn_adm_ing_port``, 54 % of the block
+  before this change) and the per-queue counters (``tn_adm_queue_port``,
+  35 %) are the bulk of the block, because every (port, group) entry computes
+  the charge split and every check for both lanes.
