@@ -48,12 +48,12 @@ config     c+1     profiles selected, packet checks 1 and 2 (known reason,
                    destination range), egress profile of every queue (e, tc)
 lookup     c+2     group mask taken from ``i_grp_ports``, copy checks 3 and 4
                    (flush, watchdog), thresholds per profile and their select
-                   per port, Qc and Qd of every queue (e, tc), Pcnt of
-                   (port, tc)
-slack      c+3     room left under each limit, per port, with every update
-                   missed by the lookup, descriptor-pool room less ``|D'|``,
-                   each room compared for every way the decisions in the
-                   decision stage can add to it
+                   per port, Qc and Qd of every queue (e, tc) and the
+                   descriptor-pool room, each with the updates of the cycle,
+                   Pcnt of (port, tc)
+slack      c+3     room left under each limit, per port, compared against
+                   the updates of the cycle plus every way the decisions in
+                   the decision stage can add to it
 decision   c+4     compare results picked by the decisions of the cycle before,
                    packet checks 5 and 6, queue checks per port, marks, lane 1
                    resolved against lane 0
@@ -89,14 +89,26 @@ cycle, and the decision stage adds the copies decided in the cycle before.
 For port *e* of lane *l* an update counts when its copy mask holds *e* and its
 class equals the lane's class.
 
-The copies decided in the cycle before are still being decided while the
+In the queue blocks the room under each limit is taken in the slack stage
+from registers, and the updates of the slack cycle, which are narrow, are
+added to the right side of each compare instead of being subtracted from the
+room. The copies decided in the cycle before are still being decided while the
 slack stage runs, so the slack stage makes every compare for each of the four
 patterns in which the two decided lanes can hit the queue, with their cells
 and one descriptor each. The decision stage then picks one result per port
 by the hit bits. In the same way the pool room is compared against every copy
 count the two decisions can add (0 to ``3 * NUM_PORTS`` with lane 0's copies
 for lane 1), and Pused after the updates of the slack cycle against
-the pending limit for 0 to 3 added entries. The decision loop from one cycle's
+the pending limit for 0 to 3 added entries.
+
+The descriptor-pool room is registered in the lookup stage, once with the
+reserve and once without, after the updates of that cycle. The slack stage
+compares the room of the lane's reserve against every value from 0 to
+``6 * NUM_PORTS + 2`` and shifts the results by the lane's own copy count plus
+the copies and dequeues of the output stage, so that the copy counts, which
+arrive late, drive a shift and not the compares. Each slice of eight results
+takes its shift from register copies of its own (marked keep), which keeps
+the fanout of the late count small. The decision loop from one cycle's
 decisions to the next thus holds selects, lane 0's copy count and the lane 1
 resolution, and no adder or magnitude compare.
 
@@ -160,7 +172,10 @@ Profiles
 The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
 ``tn_adm_ing`` the alpha term, the XOFF threshold ``min(xoff, alpha * FSc)``
 and the doom threshold (headroom of a lossless profile, alpha term of a lossy
-one) are held once per profile. The profiles are registered once in
+one) are held once per profile. The XOFF threshold never passes ``xoff``, and
+the doom threshold of a lossy profile is held at ``2^COUNT_W`` when its alpha
+term passes the count range, so both fit ``COUNT_W + 1`` bits and every group
+compare is as wide as the counts. The profiles are registered once in
 ``tn_adm_ing`` and the profile select once per (port, group) in one-hot form,
 so the select input and its fanout end at flops. Each port block then takes
 every field (lossless, min, xon, the XOFF and doom thresholds and the
@@ -311,15 +326,19 @@ Known limitations
 * A decision ignores dequeues and pending-entry releases of the last two
   cycles before it, as described above.
 * At full size (``make synth-units UNITS=tn_adm TN_SIZE=full``) the RTL
-  before the precomputed compares had 700,473 cells and 28,219 flops, and its
-  worst path (+191 ps, 60 cells) ran from the decisions of the cycle before
-  through the lane 1 resolution into the registered admit bit, short of the
-  300 ps margin. The present RTL was not synthesized at full size. At the
-  small size (``make synth-units UNITS=tn_adm``), with the precomputed
-  compares and the per-profile egress thresholds but before the one-hot
-  ingress select, the worst path had +572 ps and ran from the output
-  registers into the slack-stage compares.
-* The cell count is not yet within half of the 700,473 above. The one-hot
-  ingress select and the per-profile egress thresholds leave the per-group
-  counters, their XOFF compares and the per-queue counters as the bulk of
-  the block.
+  before the pool room registers had 577,905 cells and a worst path of
+  +100 ps, from the copy masks of the output stage through the pool sum into
+  the pool compares, with one stage of 368 ps at fanout 66. The present RTL
+  has 629,759 cells and 25,973 flops, and its worst path (+192 ps, 35 cells) is
+  still short of the 300 ps margin. It runs from the copy masks of the output
+  stage through their copy count, which drives the Dpg counters of every
+  queue block at fanout 97 (one stage of 450 ps), into the error flag. At the
+  small size (``make synth-units UNITS=tn_adm``) the present RTL has 84,741
+  cells and 6,031 flops, and its worst path (+825 ps) runs from ``i_pg_cfg``
+  into the XOFF thresholds, with +950 ps from register to register.
+* The cell count is not within the budget of 350,000. At full size
+  ``tn_adm_ing_port`` takes 19,974 cells and ``tn_adm_queue_port`` 14,706,
+  each sixteen times, because every (port, group) entry computes the charge
+  split and every check for both lanes. The queue compares against the
+  updates of the slack cycle cost about 2,200 cells per queue block over the
+  compares against the pending copies alone.
