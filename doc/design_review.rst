@@ -499,10 +499,11 @@ target that measured them.
      - medium
      - The limit compares are made a stage early for every way the two
        previous decisions can land on a queue, and the decision only picks
-       the results.
+       the results. The pool room is registered and compared against
+       constants, and the late copy counts select among the results.
      - ``dv/unit/test_adm.py``; the admission top-level tests at both ends;
-       ``make synth-units UNITS=tn_adm TN_SIZE=full`` (see the known
-       issues for the margin)
+       ``make synth-units UNITS=tn_adm TN_SIZE=full`` (+192 ps, still below
+       the margin, see the known issues)
    * - 29
      - The write grant runs from the offer of ``tn_fl`` through the request
        of ``tn_ing``, the arbiter and the take of ``tn_ing`` back into

@@ -221,7 +221,7 @@ connection check are in `syn/README`.
 | tn_fl | 23,418 | 2,704 | 64 regfile | +1,053 | allocation promised a cycle ahead |
 | tn_sch | 132,928 | 10,148 | 0 | +457 | bucket sweep, was 239,045 cells and +324 ps |
 | tn_csr | 216,976 | 39,229 | 1 regfile | +975 | |
-| tn_adm | 577,905 | 26,103 | 0 | +100 | was 700,551 cells and +189 ps |
+| tn_adm | 629,759 | 25,973 | 0 | +192 | was 700,551 cells and +189 ps; below the 300 ps margin |
 | tn_mcr | 28,551 | 5,182 | 64 regfile | +1,066 | |
 | tn_qm | 344,911 | 42,119 | 576 regfile | +764 | own logic 179,555 cells, was 366,099; unit was 531,389 cells and -994 ps |
 | tn_egr with 16 `tn_egr_port` | 539,650 | 96,848 | 0 | +901 | |
@@ -312,8 +312,26 @@ Unbuilt or not run:
 
 Missed targets and failing checks:
 
-9. ADM_ISSUE
-10. AREA_ISSUE
+9. `tn_adm` meets setup at full size with +192 ps only, short of the 300 ps
+   margin, after two attempts (`make synth-units UNITS=tn_adm
+   TN_SIZE=full`; +100 ps after the first). The worst path runs from the copy
+   count of the output stage through one unbuffered AND3 that drives the
+   descriptor counters of all 16 `tn_adm_queue_port` blocks (fanout 97,
+   450 ps) into the error flag, 35 cells. Kept copies of the copy masks per
+   block should remove that stage.
+10. Two area budgets are missed after two attempts each (`make synth-units
+    UNITS=<unit> TN_SIZE=full`): `tn_sch` has 132,928 cells against 79,700
+    (was 239,045; 160,129 after the first attempt), most of it the 16-way
+    multiplexers of the bucket sweep, and `tn_adm` has 629,759 against
+    350,000 (was 700,551). `tn_adm` had 577,905 cells after its first
+    attempt, and the timing fix of the second added about 35,000 in the
+    queue compares. Its per (port, priority group) and per-queue counters
+    still compute every check in every entry, and one lookup per lane was not
+    built. The units add up to about 2.8 million cells at full size, of which
+    `tn_buf` (540,818, mostly the 704 macros), `tn_egr` (539,650),
+    `tn_adm`, `tn_qm` (344,911), `tn_ing` (303,123) and `tn_csr` (216,976)
+    are the largest. The shadow configuration of `tn_csr` (15,915 flops) is
+    kept in flops for an atomic commit.
 11. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
     own stimulus check and is marked as an expected failure: no probe of
     port 0 is dropped while the pending queue is full (144 flood packets
