@@ -253,7 +253,18 @@ build the `tn_sch` netlist passed the reset check and 7 testcases and
 changed in this build and `make gate` was not run again (see the known
 issues).
 
-CHECK_RESULT
+`make check` was run through `.ci/run` on a clean clone with an empty HOME on
+the shared build machine, on eight cores, before the last changes to
+`tn_qm` and `tn_adm` of this build. It took 20 minutes and 89 CPU-minutes
+(78 of them in the tests). Lint, elaboration and the proofs passed, and 211
+tests passed with the one expected failure of the known issues. After those
+changes `dv/unit/test_qm.py` and `dv/unit/test_adm.py` at both ends, the
+uniform mix and the multicast tests of `make test` at 16 ports and
+`dv/top/test_admission.py` at 4 ports were run again and passed. On two cores
+(`taskset -c 0,1 make check JOBS=2`, clean clone) an earlier state of the
+test set, before the 16-port runs of six top-level tests, the flush of long
+packets and the write-grant tests were added, took 47 minutes and 69
+CPU-minutes.
 
 ## Known issues
 
@@ -278,7 +289,13 @@ Unbuilt or not run:
    `tn_sch` and the release credits of `tn_egr_port`. On the previous build
    four long `tn_sch` testcases were left out and two testcases were stopped
    at the run's deadline. No top-level test has run on a netlist.
-4. CHECK_ISSUE
+4. `make check` was not measured on two cores on this build. It used 89
+   CPU-minutes on eight cores, where an earlier state of the test set used
+   69 CPU-minutes and took 47 minutes on two cores, so this build needs
+   about 61 minutes there, above the 60-minute target. The runs added since
+   that measurement (16-port runs of six top-level tests, the flush of long
+   packets, the promised allocations of `dv/unit/test_fl.py`) account for the
+   difference.
 5. `tn_qm` descriptor conservation is not proven. Three of the six invariant
    groups of `make formal-qm` were undecided after 4 to 10 CPU-minutes each
    on the previous build, and the target was not run on this build, whose
