@@ -120,10 +120,10 @@ OpenROAD-flow-scripts.
 ## Measured results
 
 Each figure below names the make target and the test that measured it.
-Unless a row says otherwise, the figures were measured on the RTL of this
-build by the tests named, at both parameter ends, and every test of
-`make test` passed in the last run of `make check` (see the end of this
-section).
+Unless a row says otherwise, the figures were measured by the tests named,
+at both parameter ends, in the last run of `make check` (see the end of this
+section), in which every test of `make test` passed apart from the expected
+failure listed in the known issues.
 
 Uniform unicast at 25GbE line rate on every port (20 bytes of preamble and
 gap per packet), uniform destinations, 20,000-cycle window after a
@@ -164,9 +164,9 @@ and 0.9986 at 16 ports.
 | XOFF seen from the ports, every port completing cells at once | at most 30 cycles after the beat (specification, XOFF) | worst 20 cycles as sampled at 16 ports, 8 at 4 ports | `make test`, `dv/top/test_contention.py` |
 | packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `make test`, `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
 | egress gap, every port reading one bank | no gap inside a packet | no gap | `make test`, `dv/unit/test_egr.py` (`same_bank_reads`), `dv/top/test_egress_gap.py` |
-| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9981, longest record wait 1 cycle counting every cycle (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
-| flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush) | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9960; 16 ports: 1,113 packets in 4,486 cells in 5,023 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
-| flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 1.0001, never low | `make test`, `dv/top/test_flush_release.py` |
+| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9983, longest record wait 1 cycle counting every cycle (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
+| flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush) | 4 ports: 547 packets in 2,058 cells flushed in 2,719 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 5,083 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
+| flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 0.9996, never low | `make test`, `dv/top/test_flush_release.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
 | pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
