@@ -497,7 +497,7 @@ async def pending_xoff_guard(dut):
 TESTS = ["pending_full_lossy_unicast", "pending_full_lossless", "pending_xoff_guard"]
 
 
-# no probe of port 0 is dropped at 4 ports, even when it overlaps the drops of the flood
+# at 4 ports the probes of port 0 always find a free entry
 @pytest.mark.parametrize("testcase", [
     pytest.param(name, marks=pytest.mark.xfail(
         reason="no probe of port 0 is dropped while the pending queue is full at 4 ports",
