@@ -228,7 +228,14 @@ connection check are in `syn/README`.
 | tn_buf | 540,818 | 33,086 | 512 ram, 192 regfile | +580 | was -1,475 ps |
 | tn_ing with 16 `tn_ing_port` | 303,123 | 55,565 | 0 | +945 | |
 
-CONNECTION_RESULT
+The connection check (`syn/port_budget.py`, the last step of `make synth`)
+was run over these unit runs. Of the 103 connections between units, 92 are
+timed and every one of them has at least 971 ps to spare, the least on
+`u_buf.o_wr_bank_free_next` to `u_fl.i_bank_free_next` (arrival 959 ps,
+required 1,930 ps), and one ends at an input that reaches no register
+(`u_fl.i_bank_free`, read by an assertion only). The 10 connections into and
+out of `tn_sch` have no figures, because the port-figure step of its report
+had not finished after 35 minutes, so the check fails.
 
 Layout (`make pnr`, small size, through detailed route): three partitions
 are routed with no router violation and no negative slack at either corner.
@@ -274,7 +281,11 @@ of items 1 to 10 this build is not named release 1.0.
 
 Unbuilt or not run:
 
-1. The whole netlist of `tn_top` was not timed with OpenSTA. CONNECTION_ISSUE
+1. The whole netlist of `tn_top` was not timed with OpenSTA, and the
+   connection check between units (`syn/port_budget.py`) fails because the
+   10 connections of `tn_sch` have no figures (its port-figure report had
+   not finished after 35 minutes). The other 92 connections are timed with
+   at least 971 ps to spare.
 2. `make pnr` has routed `tn_wd`, `tn_arb` and `tn_fl`. `tn_wd` and `tn_arb`
    were laid out before the port delays were referred to the clock tree, and
    `tn_fl` on its RTL before the write grant was registered. `tn_egr_port`
