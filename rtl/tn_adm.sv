@@ -57,7 +57,6 @@ module tn_adm
   localparam int unsigned ALPHA_VAL_W = COUNT_W + ALPHA_MAX - ALPHA_ONE;
   localparam int unsigned FREE_W = COUNT_W + 2;
   localparam int unsigned DELTA_W = NCELL_W + 4;
-  localparam int unsigned SLACK_W = ALPHA_VAL_W + 4;
   localparam int unsigned LIMIT_W = PEND_CNT_W + 2;
   localparam int unsigned COPY_CNT_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned PIPE_CYCLES = 5;
@@ -66,11 +65,6 @@ module tn_adm
   localparam int unsigned PEND_ROOM_N = 4;
   localparam int unsigned NUM_HITS = 4;
   localparam int unsigned POOL_N = 3 * NUM_PORTS + 1;
-  localparam int unsigned SHIFT_N = 3 * NUM_PORTS + NUM_LANES + 1;
-  localparam int unsigned SHIFT_W = $clog2(SHIFT_N);
-  localparam int unsigned POOL_EARLY_N = POOL_N + SHIFT_N - 1;
-  localparam int unsigned POOL_SLICE_W = 8;
-  localparam int unsigned POOL_SLICES = (POOL_N + POOL_SLICE_W - 1) / POOL_SLICE_W;
 
   typedef logic [NUM_PORTS-1:0] port_mask_t;
 
@@ -105,8 +99,6 @@ module tn_adm
   adm_info_t     [   NUM_LANES-1:0]                                   look_info_r;
   adm_info_t     [   NUM_LANES-1:0]                                   look_info_nxt;
   port_mask_t    [   NUM_LANES-1:0]                                   look_lossless_r;
-  logic signed   [     SLACK_W-1:0]                                   look_room_cap_r;
-  logic signed   [     SLACK_W-1:0]                                   look_room_thr_r;
   logic          [   NUM_LANES-1:0][  PEND_CNT_W-1:0]                 look_pcnt_r;
   logic signed   [   NUM_LANES-1:0][     DELTA_W-1:0]                 look_pcnt_delta_r;
   adm_info_t     [   NUM_LANES-1:0]                                   slack_info_r;
@@ -117,9 +109,7 @@ module tn_adm
   logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_over_cells_first;
   logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_marked_first;
   logic          [   NUM_PORTS-1:0][    NUM_HITS-1:0]                 slack_over_desc_first;
-  logic          [   NUM_LANES-1:0][POOL_EARLY_N-1:0]                 slack_pool_early;
-  logic          [   NUM_LANES-1:0][      POOL_N-1:0]                 slack_pool_short_nxt;
-  logic          [   NUM_LANES-1:0][      POOL_N-1:0]                 slack_pool_short_r;
+  logic          [   NUM_LANES-1:0][      POOL_N-1:0]                 slack_pool_short;
   logic          [   NUM_LANES-1:0]                                   slack_pcnt_r;
   logic          [   NUM_LANES-1:0]                                   slack_pcnt_nxt;
   logic          [   NUM_LANES-1:0][ PEND_ROOM_N-1:0]                 slack_pend_full_r;
@@ -454,29 +444,34 @@ module tn_adm
   end
 
   // slack stage
-  // The pool room after the updates of the lookup cycle comes from registers. It is compared
-  // against every value that the packet's own copies, the updates of this cycle and the
-  // decisions of the next cycle can add, and the first two then shift the results.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      logic signed [SLACK_W-1:0] pool_room;
       logic signed [PEND_CNT_W+1:0] pcnt_now;
-
-      // the reserve is open only when every copy goes to a lossless queue
-      if ((look_info_r[l].copies & ~look_lossless_r[l]) == '0) begin
-        pool_room = look_room_cap_r;
-      end else begin
-        pool_room = look_room_thr_r;
-      end
-      for (int j = 0; j < POOL_EARLY_N; j++) begin
-        slack_pool_early[l][j] = pool_room < $signed(SLACK_W'(j));
-      end
 
       pcnt_now = $signed((PEND_CNT_W + 2)'(look_pcnt_r[l])) + (PEND_CNT_W + 2)
           '($signed(look_pcnt_delta_r[l])) + (PEND_CNT_W + 2)'($signed(now_pcnt_delta[l]));
       slack_pcnt_nxt[l] = pcnt_now != '0;
     end
   end
+
+  tn_adm_pool #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_pool (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_desc_used     (dused_r),
+      .i_used_delta    (now_pool_delta),
+      .i_pool_thr      (cfg_pool_thr_r),
+      .i_look_copies   ({look_info_r[1].copies, look_info_r[0].copies}),
+      .i_look_lossless (look_lossless_r),
+      .i_own_copies_nxt({look_info_nxt[1].copies, look_info_nxt[0].copies}),
+      .i_admit_nxt     (out_admit_nxt),
+      .i_decided_nxt   (out_copies),
+      .i_deq_nxt       ({i_deq[1].valid, i_deq[0].valid}),
+      .o_short         (slack_pool_short)
+  );
 
   // Pused in the decision stage is the count after this cycle's updates, so its compares are
   // made here, once for every number of entries the decisions before it can add.
@@ -508,7 +503,7 @@ module tn_adm
       .i_over_cells_first(slack_over_cells_first),
       .i_marked_first    (slack_marked_first),
       .i_over_desc_first (slack_over_desc_first),
-      .i_pool_short      (slack_pool_short_r),
+      .i_pool_short      (slack_pool_short),
       .i_pcnt_busy       (slack_pcnt_r),
       .i_prev_admit      (out_admit),
       .i_prev_entry      ({out_info_r[1].entry, out_info_r[0].entry}),
@@ -568,95 +563,8 @@ module tn_adm
           cfg_info_r[l].desc.port, tc, out_info_r, out_admit, pend_done_r
       );
     end
-    // offset by NUM_LANES, so that the shift of the slack stage is never negative
-    look_room_cap_r <= $signed(
-        SLACK_W'(DESC_CAP + NUM_LANES)
-    ) - $signed(
-        SLACK_W'(dused_r)
-    ) - SLACK_W'(now_pool_delta);
-    look_room_thr_r <= SLACK_W'(cfg_pool_thr_r) + $signed(
-        SLACK_W'(NUM_LANES)
-    ) - $signed(
-        SLACK_W'(dused_r)
-    ) - SLACK_W'(now_pool_delta);
     slack_lossless_r <= look_lossless_r;
-    slack_pool_short_r <= slack_pool_short_nxt;
     slack_pcnt_r <= slack_pcnt_nxt;
-  end
-
-  // pool shift
-  // The shift would drive every pool compare and arrives late, so each slice of eight results
-  // counts it from register copies of its own, shared by the two lanes. The copies are marked
-  // keep because Yosys merges registers with the same input.
-  for (genvar g = 0; g < POOL_SLICES; g++) begin : g_pool_slice
-    localparam int unsigned FIRST = g * POOL_SLICE_W;
-    localparam int unsigned WIDTH = FIRST + POOL_SLICE_W > POOL_N ? POOL_N - FIRST : POOL_SLICE_W;
-    localparam int unsigned WINDOW = WIDTH + SHIFT_N - 1;
-
-    logic       [NUM_LANES-1:0] admit_copy;
-    logic       [NUM_LANES-1:0] deq_copy;
-    port_mask_t [NUM_LANES-1:0] decided_copy;
-    logic       [  SHIFT_W-1:0] updates;
-
-    for (genvar k = 0; k < NUM_LANES; k++) begin : g_update
-      logic admit_r;
-      logic deq_valid_r;
-
-      (* keep *)
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) admit_r <= 1'b0;
-        else admit_r <= out_admit_nxt[k];
-      end
-
-      (* keep *)
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) deq_valid_r <= 1'b0;
-        else deq_valid_r <= i_deq[k].valid;
-      end
-
-      assign admit_copy[k] = admit_r;
-      assign deq_copy[k]   = deq_valid_r;
-
-      for (genvar b = 0; b < NUM_PORTS; b++) begin : g_decided_bit
-        logic decided_r;
-
-        (* keep *)
-        always_ff @(posedge i_clk) begin
-          decided_r <= out_copies[k][b];
-        end
-
-        assign decided_copy[k][b] = decided_r;
-      end
-    end
-
-    always_comb begin
-      updates = SHIFT_W'(NUM_LANES);
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (admit_copy[k]) updates = updates + SHIFT_W'(count_copies(decided_copy[k]));
-        if (deq_copy[k]) updates = updates - 1'b1;
-      end
-    end
-
-    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      port_mask_t               own_copy;
-      logic       [SHIFT_W-1:0] shift;
-
-      for (genvar b = 0; b < NUM_PORTS; b++) begin : g_own_bit
-        logic own_r;
-
-        (* keep *)
-        always_ff @(posedge i_clk) begin
-          if (!i_rst_n) own_r <= 1'b0;
-          else own_r <= look_info_nxt[l].copies[b];
-        end
-
-        assign own_copy[b] = own_r;
-      end
-
-      assign shift = updates + SHIFT_W'(count_copies(own_copy));
-      assign slack_pool_short_nxt[l][FIRST+:WIDTH] =
-          WIDTH'(slack_pool_early[l][FIRST+:WINDOW] >> shift);
-    end
   end
 
   // outputs

@@ -16,6 +16,7 @@ rtl/tn_adm_pend.sv
 rtl/tn_adm_queue.sv
 rtl/tn_adm_queue_port.sv
 rtl/tn_adm_dec.sv
+rtl/tn_adm_pool.sv
 rtl/tn_adm.sv
 rtl/tn_qm_fifo.sv
 rtl/tn_qm_bank.sv

@@ -10,8 +10,10 @@ is built from these modules:
 ====================== ==========================================================
 module                 contents
 ====================== ==========================================================
-``tn_adm``             decision pipeline, packet checks, forwarding, pool and
-                       pending slack, outputs and the error flag
+``tn_adm``             decision pipeline, packet checks, forwarding, pending
+                       slack, outputs and the error flag
+``tn_adm_pool``        descriptor-pool room, its compares for every shift and the
+                       shift by the copies decided meanwhile
 ``tn_adm_queue_port``  one per port: Qc and Qd of the port's queues, Dpg of its
                        (port, group) pairs, the egress profile of queue (port, tc)
                        for each lane, the counter lookup and the limit compares of

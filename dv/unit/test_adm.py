@@ -1050,7 +1050,8 @@ def test_adm(name, monkeypatch):
     monkeypatch.setenv("TN_ADM_GROUPS", str(params["NUM_GROUPS"]))
     sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_adm_alpha.sv", "tn_adm_ing_port.sv",
                                            "tn_adm_ing.sv", "tn_adm_pend.sv", "tn_adm_queue.sv",
-                                           "tn_adm_queue_port.sv", "tn_adm_dec.sv", "tn_adm.sv")]
+                                           "tn_adm_queue_port.sv", "tn_adm_dec.sv", "tn_adm_pool.sv",
+                                           "tn_adm.sv")]
     tn_runner.run("tn_adm", sources, "test_adm", f"adm/{name}", parameters=params,
                   testcase=os.environ.get("TN_ADM_TESTCASE"),
                   test_dirs=[tn_runner.ROOT / "dv" / "unit"])
