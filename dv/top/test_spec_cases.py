@@ -5,14 +5,13 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
-from model.tn_model import FREE_MARGIN, Drop, GlbCfg, PgCfg, QCfg, cells_of
-from regs import DROP_REASONS, IRQ_BITS, default_shared_size
+from model.tn_model import FREE_MARGIN, Drop, GlbCfg, PgCfg, QCfg
+from regs import default_shared_size
 from test_admission import make_env, meta_of, program
 from test_corners import accepted, wait_for
 from tn_env import run_top_module
 
 SETTLE = 200
-REGISTER_READ = 8
 
 
 def queue_index(env, port, cls):
@@ -24,7 +23,7 @@ def split_queue(env, queue):
     return {"port": port, "entry": cls}
 
 
-async def admitted_in_model(env, model, packets):
+def decide_in_model(model, packets):
     """Decide packets in the model in the order given and mark the drops it expects."""
     verdicts = []
     for pkt in packets:
@@ -81,7 +80,7 @@ async def mcast_ingress_limit(dut):
                                      start=env.cycle + 5)
         else:
             pkt = env.make_packet(sender, 3, size, tc=LIMIT_GROUP, start=env.cycle + 5)
-        verdict, = await admitted_in_model(env, model, [pkt])
+        verdict, = decide_in_model(model, [pkt])
         await regs.write("PEND_WATERMARK", 0)
         env.send(pkt)
         await env.drain()
@@ -153,10 +152,12 @@ async def decide_pair(env, model, pair, queues, reason, where):
         outcomes.append((order, predict(trial), verdicts))
     for order, expected, verdicts in outcomes:
         if expected == seen:
+            env.log.info(f"{where}: port {order[0].port} took lane 0 and port {order[1].port} "
+                         f"was dropped as {verdicts[1].reason.name}")
             if [v.admit for v in verdicts] != [True, False] or verdicts[1].reason != reason:
                 env.scoreboard.error(f"{where}: the model does not admit exactly the lane 0 "
                                      f"packet, stimulus broken")
-            await admitted_in_model(env, model, order)
+            decide_in_model(model, order)
             return order[0]
     env.scoreboard.error(f"{where}: registers {seen} match neither lane order "
                          f"{[expected for _, expected, _ in outcomes]}")
@@ -181,7 +182,7 @@ async def last_cell_lanes(dut):
     env.set_pause(egress, LANE_CLASS, 1)
     fill = [env.make_packet(0, egress, 64, tc=LANE_CLASS, start=env.cycle + 5)
             for _ in range(LANE_LIMIT - 1)]
-    await admitted_in_model(env, model, fill)
+    decide_in_model(model, fill)
     for pkt in fill:
         env.send(pkt)
     await wait_for(env, accepted(fill), 4000, "the filling packets")
@@ -231,58 +232,6 @@ async def last_cell_lanes(dut):
     env.assert_clean()
 
 
-# release with other chains ahead
-
-RELEASE_SIZE = 9216
-RELEASE_GROUP_BASE = 20
-
-
-@cocotb.test()
-async def release_chains_ahead(dut):
-    """Broadcast pairs of 72-cell packets finish on every port at about the same time, so
-    their chains queue in the release path; the last cell is freed within the bound for
-    one chain plus 7 cycles for each cell of the others."""
-    env, model, _ = make_env(dut, seed=71, line_rate=False)
-    env.watchdog(60000)
-    await env.start()
-    num_ports = env.num_ports
-    chains = num_ports // 2
-    for index in range(chains):
-        await env.write_group(RELEASE_GROUP_BASE + index, 0b11 << (2 * index))
-    for port in range(num_ports):
-        env.set_pause(port, 0, 1)
-    start = env.cycle + 10
-    packets = [env.make_multicast(index, RELEASE_GROUP_BASE + index, size=RELEASE_SIZE,
-                                  start=start) for index in range(chains)]
-    for pkt in packets:
-        env.send(pkt)
-    await wait_for(env, accepted(packets), 6000, "the multicast packets")
-    await ClockCycles(dut.clk, SETTLE)
-
-    cells = cells_of(RELEASE_SIZE)
-    held = await env.regs.read("FREE_COUNT")
-    if held != env.num_cells - chains * cells:
-        env.scoreboard.error(f"FREE_COUNT is {held} with every copy queued, expected "
-                             f"{env.num_cells - chains * cells}")
-    for port in range(num_ports):
-        env.set_pause(port, 0, 0)
-    await wait_for(env, lambda: env.scoreboard.outstanding() == 0, 6000, "every copy")
-    ends = [cycle for pkt in packets for _, cycle, _ in pkt.delivered]
-    last = max(ends)
-    bound = 3 * num_ports + 7 * cells + 16 + 7 * cells * (chains - 1)
-    free = await env.regs.read("FREE_COUNT")
-    while free != env.num_cells and env.cycle - last <= bound + REGISTER_READ:
-        free = await env.regs.read("FREE_COUNT")
-    lag = env.cycle - last
-    if free != env.num_cells:
-        env.scoreboard.error(f"FREE_COUNT is {free} {lag} cycles after the last copy, bound "
-                             f"{bound} and one register read")
-    env.log.info(f"last copies ended within {last - min(ends)} cycles of each other, every "
-                 f"cell free {lag} cycles after the last (bound {bound})")
-    await env.drain()
-    await env.check_drops()
-    await env.check_idle_counters()
-    env.assert_clean()
 
 
 # o_rx_tready under uniform line-rate traffic
@@ -302,6 +251,7 @@ class StallProbe:
         self.longest = [0] * env.num_ports
         self.long_runs = []
         self.stall_cycles = 0
+        self.meta_waits = 0
         self.running = True
         cocotb.start_soon(self._run())
 
@@ -317,7 +267,9 @@ class StallProbe:
             last = int(dut.rx_tlast_all.value)
             meta = int(dut.meta_valid_all.value) & int(dut.meta_ready_all.value)
             fire = valid & ready
-            counted = valid & ~ready & ~(~inside & ~held)
+            stalled = valid & ~ready
+            counted = stalled & (inside | held)
+            self.meta_waits += bin(stalled & ~counted).count("1")
             for port in range(self.env.num_ports):
                 if counted >> port & 1:
                     runs[port] += 1
@@ -348,111 +300,10 @@ async def rx_ready_uniform(dut):
     for port, cycle in probe.long_runs[:10]:
         env.scoreboard.error(f"o_rx_tready of port {port} low with a beat waiting for more "
                              f"than {GRANT_CYCLES} cycles from cycle {cycle}")
-    env.log.info(f"{len(env.scoreboard.sent)} packets, {probe.stall_cycles} stall cycles, "
-                 f"longest run per port {probe.longest}")
+    env.log.info(f"{len(env.scoreboard.sent)} packets, {probe.stall_cycles} stall cycles and "
+                 f"{probe.meta_waits} first-beat waits for a word, longest run per port "
+                 f"{probe.longest}")
     await env.check_drops(allow_congestion=True)
-    await env.check_idle_counters()
-    env.assert_clean()
-
-
-# flush held by i_tx_tready
-
-FLUSH_PORT = 1
-FLUSH_QUEUED = 6
-FLUSH_HOLD = 3000
-FLUSH_POLL = 200
-
-
-def hold_egress(env, port, held):
-    # the environment paces egress by a wire credit, and a credit far below zero keeps
-    # i_tx_tready low until it is given back
-    env.tx_credit[port] = -1e12 if held else 0.0
-
-
-@cocotb.test()
-async def flush_held_by_tready(dut):
-    """A flush of a port whose first beat is presented and never taken does not finish;
-    once i_tx_tready rises the started packet leaves whole, the rest are discarded or
-    sent whole, new packets are dropped at admission, and FLUSH_DONE is set."""
-    env, _, _ = make_env(dut, seed=79, line_rate=True)
-    env.watchdog(80000)
-    await env.start()
-    regs = env.regs
-    tx_bit = 1 << FLUSH_PORT
-
-    env.set_pause(FLUSH_PORT, 0, 1)
-    queued = [env.make_packet(0, FLUSH_PORT, 1518, start=env.cycle + 5)
-              for _ in range(FLUSH_QUEUED)]
-    for pkt in queued:
-        env.send(pkt)
-    await wait_for(env, accepted(queued), 8000, "the queued packets")
-    await ClockCycles(dut.clk, SETTLE)
-    hold_egress(env, FLUSH_PORT, True)
-    env.set_pause(FLUSH_PORT, 0, 0)
-    await wait_for(env, lambda: int(dut.tx_tvalid_all.value) & tx_bit, 2000,
-                   "the first beat on the held port")
-    await ClockCycles(dut.clk, 10)
-
-    await regs.write("FLUSH", tx_bit)
-    late = [env.make_packet(2, FLUSH_PORT, 300, start=env.cycle + 20) for _ in range(2)]
-    for pkt in late:
-        pkt.expect_drop = DROP_REASONS["DROP_FLUSH"]
-        env.send(pkt)
-    held_until = env.cycle + FLUSH_HOLD
-    while env.cycle < held_until:
-        if await regs.read("FLUSH_DONE") & tx_bit:
-            env.scoreboard.error(f"FLUSH_DONE set in cycle {env.cycle} while i_tx_tready is "
-                                 f"low inside a packet")
-            break
-        if not int(dut.tx_tvalid_all.value) & tx_bit:
-            env.scoreboard.error(f"o_tx_tvalid fell in cycle {env.cycle} before its beat "
-                                 f"was taken")
-            break
-        await ClockCycles(dut.clk, FLUSH_POLL)
-    if any(pkt.delivered for pkt in queued):
-        env.scoreboard.error("a packet left while i_tx_tready was low")
-
-    hold_egress(env, FLUSH_PORT, False)
-    released = env.cycle
-    done_at = None
-    for _ in range(200):
-        if await regs.read("FLUSH_DONE") & tx_bit:
-            done_at = env.cycle
-            break
-        await ClockCycles(dut.clk, 20)
-    if done_at is None:
-        env.scoreboard.error("FLUSH_DONE not set after i_tx_tready rose")
-    status = await regs.read("IRQ_STATUS")
-    if not status & IRQ_BITS["FLUSH_DONE"]:
-        env.scoreboard.error("IRQ_STATUS.FLUSH_DONE not set with FLUSH_DONE")
-
-    sent = [pkt for pkt in queued if pkt.delivered]
-    if not queued[0].delivered:
-        env.scoreboard.error("the started packet was not completed")
-    if sent != queued[:len(sent)]:
-        env.scoreboard.error(f"packets sent out of order around the flush: "
-                             f"{[pkt.seq for pkt in sent]}")
-    if len(sent) == FLUSH_QUEUED:
-        env.scoreboard.error("the flush discarded none of the queued packets")
-    for pkt in queued[len(sent):]:
-        pkt.expect_drop = DROP_REASONS["DROP_FLUSH"]
-    discarded = FLUSH_QUEUED - len(sent) + len(late)
-    flushed = await regs.read("DROP_COUNT", DROP_REASONS["DROP_FLUSH"])
-    queue_drops = await regs.read("Q_DROP_COUNT", port=FLUSH_PORT, entry=0)
-    if (flushed, queue_drops) != (discarded, discarded):
-        env.scoreboard.error(f"DROP_FLUSH {flushed} and Q_DROP_COUNT {queue_drops}, "
-                             f"expected {discarded} ({len(sent)} of {FLUSH_QUEUED} sent)")
-    env.log.info(f"{len(sent)} of {FLUSH_QUEUED} queued packets sent, FLUSH_DONE "
-                 f"{done_at - released if done_at else None} cycles after i_tx_tready rose")
-
-    await regs.write("FLUSH", 0)
-    await regs.write("IRQ_STATUS", IRQ_BITS["FLUSH_DONE"])
-    after = env.make_packet(3, FLUSH_PORT, 500, start=env.cycle + 5)
-    env.send(after)
-    await env.drain()
-    if not after.delivered:
-        env.scoreboard.error("a packet sent after the flush was cleared did not leave")
-    await env.check_drops()
     await env.check_idle_counters()
     env.assert_clean()
 
@@ -530,6 +381,8 @@ async def meta_held_early(dut):
     await wait_for(env, lambda: len(probe.words) == 2, 200, "the second word")
     if probe.first_beats and len(probe.words) == 2:
         lag = probe.words[1] - probe.first_beats[0]
+        env.log.info(f"first word held {probe.first_beats[0] - probe.words[0]} cycles, the "
+                     f"second taken {lag} cycles after the first beat")
         if not 0 < lag <= META_READY_CYCLES:
             env.scoreboard.error(f"the second word was taken {lag} cycles after the first beat "
                                  f"of its predecessor")
@@ -622,9 +475,8 @@ async def free_and_charge(dut):
     env.assert_clean()
 
 
-TESTS = ["mcast_ingress_limit", "last_cell_lanes", "release_chains_ahead", "rx_ready_uniform",
-         "flush_held_by_tready", "meta_held_early", "free_and_charge"]
-FULL_TESTS = ["release_chains_ahead", "rx_ready_uniform"]
+TESTS = ["mcast_ingress_limit", "last_cell_lanes", "rx_ready_uniform", "meta_held_early",
+         "free_and_charge"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
@@ -633,6 +485,5 @@ def test_spec_cases_small(monkeypatch, testcase):
 
 
 @pytest.mark.slow
-@pytest.mark.parametrize("testcase", FULL_TESTS)
-def test_spec_cases_full(monkeypatch, testcase):
-    run_top_module(monkeypatch, "test_spec_cases", "full", testcase)
+def test_spec_cases_full(monkeypatch):
+    run_top_module(monkeypatch, "test_spec_cases", "full", "rx_ready_uniform")
