@@ -7,6 +7,7 @@ from regs import DROP_REASONS, IRQ_BITS
 from test_admission import make_env
 from test_corners import accepted, wait_for
 from tn_env import run_top_module
+from traffic import wire_cycles
 
 SETTLE = 200
 REGISTER_READ = 8
@@ -298,11 +299,56 @@ async def flush_held_by_tready(dut):
     env.assert_clean()
 
 
-TESTS = ["release_chains_ahead", "record_holdback", "flush_held_by_tready"]
+# short packets at line rate
+
+SHORT_PORT = 1
+SHORT_SIZE = 8
+SHORT_PACKETS = 40
+
+
+@cocotb.test()
+async def egress_short_packets(dut):
+    """A port with a backlog of 8-byte packets in every class and i_tx_tready high sends
+    them at no less than line rate, 20 bytes of preamble and gap included."""
+    env, _, _ = make_env(dut, seed=101, line_rate=False)
+    env.watchdog(40000)
+    await env.start()
+    classes = range(env.num_classes)
+    for cls in classes:
+        env.set_pause(SHORT_PORT, cls, 1)
+    start = env.cycle + 5
+    packets = [env.make_packet(0, SHORT_PORT, SHORT_SIZE, tc=index % env.num_classes,
+                               start=start) for index in range(SHORT_PACKETS)]
+    for pkt in packets:
+        env.send(pkt)
+    await wait_for(env, accepted(packets), 4000, "the backlog")
+    await ClockCycles(dut.clk, SETTLE)
+    for cls in classes:
+        env.set_pause(SHORT_PORT, cls, 0)
+    await wait_for(env, lambda: all(pkt.delivered for pkt in packets), 4000, "the backlog")
+    ends = sorted(cycle for pkt in packets for _, cycle, _ in pkt.delivered)
+    span = ends[-1] - ends[0]
+    allowed = (len(ends) - 1) * wire_cycles(SHORT_SIZE)
+    env.log.info(f"{len(ends)} packets of {SHORT_SIZE} bytes ended over {span} cycles, line "
+                 f"rate allows {allowed:.0f}")
+    if span > allowed + 1:
+        env.scoreboard.error(f"{len(ends)} backlogged {SHORT_SIZE}-byte packets took {span} "
+                             f"cycles, line rate needs at most {allowed:.0f}")
+    await env.drain()
+    await env.check_drops()
+    env.assert_clean()
+
+
+TESTS = ["release_chains_ahead", "record_holdback", "flush_held_by_tready",
+         "egress_short_packets"]
 FULL_TESTS = ["release_chains_ahead", "record_holdback"]
+SHORT_FAILURE = ("one-beat packets leave a backlogged port once in 6.4 cycles, below the "
+                 "line rate of one in 3.8")
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", [
+    pytest.param(name, marks=pytest.mark.xfail(reason=SHORT_FAILURE, strict=False))
+    if name == "egress_short_packets" else name for name in TESTS])
 def test_spec_egress_small(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_spec_egress", "small", testcase)
 
