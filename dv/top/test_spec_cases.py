@@ -175,7 +175,7 @@ async def last_cell_lanes(dut):
     regs = env.regs
     egress = 3
 
-    # queue cells, no shared pool so the threshold is the queue minimum
+    # last cell of a queue, whose threshold is its minimum while the shared pool is empty
     q_cfg = [QCfg() for _ in range(env.num_classes)]
     q_cfg[LANE_CLASS] = QCfg(min=LANE_LIMIT, alpha=(0, 0, 0))
     await program(env, model, q_cfg=q_cfg, glb=GlbCfg(shared_size=0))
@@ -188,7 +188,7 @@ async def last_cell_lanes(dut):
     await wait_for(env, accepted(fill), 4000, "the filling packets")
     await ClockCycles(dut.clk, SETTLE)
 
-    # the longer packet starts earlier by its extra beats, so both end together
+    # the longer packet starts earlier by its extra beats to end in the same cycle
     start = env.cycle + 10
     extra = (LANE_SIZES[1] - LANE_SIZES[0]) // traffic.BUS_BYTES
     pair = [env.make_packet(1, egress, LANE_SIZES[0], tc=LANE_CLASS, start=start + extra),
@@ -230,8 +230,6 @@ async def last_cell_lanes(dut):
     await env.check_drops()
     await env.check_idle_counters()
     env.assert_clean()
-
-
 
 
 # o_rx_tready under uniform line-rate traffic

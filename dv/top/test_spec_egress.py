@@ -21,10 +21,10 @@ RELEASE_GROUP_BASE = 20
 
 @cocotb.test()
 async def release_chains_ahead(dut):
-    """Broadcast pairs of 72-cell packets finish on every port at about the same time, so
-    their chains queue in the release path; the last cell is freed within the bound for
-    one chain plus 7 cycles for each cell of the others."""
-    env, model, _ = make_env(dut, seed=71, line_rate=False)
+    """Multicast packets of 72 cells, each to its own pair of ports, send their last copies
+    at about the same time and their chains meet in the release path; the last cell is
+    freed within the bound for one chain plus 7 cycles for each cell of the others."""
+    env, _, _ = make_env(dut, seed=71, line_rate=False)
     env.watchdog(60000)
     await env.start()
     num_ports = env.num_ports
