@@ -321,7 +321,9 @@ the buffer's return latency of 5 cycles and one cycle on each side).
 
 While packets are queued for a port that is not paused and ``i_tx_tready``
 is high, the port sends at no less than 25GbE line rate, counting 20 bytes of
-preamble and gap per packet.
+preamble and gap per packet. The rate holds for packets of at least 64 bytes,
+the smallest Ethernet frame. Shorter packets are forwarded but can leave
+below line rate.
 
 A copy that is discarded, and every copy of a multicast packet, ends with a
 record (a discard event, the rest of its chain or a reference update) that
