@@ -185,10 +185,6 @@ module tn_adm
   port_mask_t    [   NUM_LANES-1:0]                                   out_over_desc;
   port_mask_t    [   NUM_LANES-1:0]                                   out_mark;
 
-  function automatic logic [COPY_CNT_W-1:0] count_copies(input port_mask_t mask);
-    return COPY_CNT_W'($countones(mask));
-  endfunction
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deq_r       <= '0;
@@ -224,7 +220,7 @@ module tn_adm
   // queue counters, thresholds and slack, one block per port
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
-      out_copy_count[k] = count_copies(out_info_r[k].copies);
+      out_copy_count[k] = COPY_CNT_W'(tn_count_copies(MAX_PORTS'(out_info_r[k].copies)));
     end
   end
 
@@ -349,8 +345,7 @@ module tn_adm
   always_comb begin
     now_pool_delta = '0;
     for (int k = 0; k < NUM_LANES; k++) begin
-      if (out_admit[k])
-        now_pool_delta = now_pool_delta + DELTA_W'(count_copies(out_info_r[k].copies));
+      if (out_admit[k]) now_pool_delta = now_pool_delta + DELTA_W'(out_copy_count[k]);
       if (deq_r[k].valid) now_pool_delta = now_pool_delta - 1'b1;
     end
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -632,7 +627,8 @@ module tn_adm
     always_comb begin
       updates = SHIFT_W'(NUM_LANES);
       for (int k = 0; k < NUM_LANES; k++) begin
-        if (admit_copy[k]) updates = updates + SHIFT_W'(count_copies(decided_copy[k]));
+        if (admit_copy[k])
+          updates = updates + SHIFT_W'(tn_count_copies(MAX_PORTS'(decided_copy[k])));
         if (deq_copy[k]) updates = updates - 1'b1;
       end
     end
@@ -653,7 +649,7 @@ module tn_adm
         assign own_copy[b] = own_r;
       end
 
-      assign shift = updates + SHIFT_W'(count_copies(own_copy));
+      assign shift = updates + SHIFT_W'(tn_count_copies(MAX_PORTS'(own_copy)));
       assign slack_pool_short_nxt[l][FIRST+:WIDTH] =
           WIDTH'(slack_pool_early[l][FIRST+:WINDOW] >> shift);
     end

@@ -45,10 +45,6 @@ module tn_adm_dec
 
   typedef logic [NUM_PORTS-1:0] port_mask_t;
 
-  function automatic logic [COPY_CNT_W-1:0] count_copies(input port_mask_t mask);
-    return COPY_CNT_W'($countones(mask));
-  endfunction
-
   // The compares against the limits were made in the slack stage for every way the decisions
   // of the cycle before can hit a queue, and the hits pick one here. Lane 1 sees lane 0 through
   // the late terms only: lane 0's copy count, its entry and its charge per port. Both versions
@@ -84,7 +80,7 @@ module tn_adm_dec
     pend_entries = '0;
     for (int k = 0; k < NUM_LANES; k++) begin
       if (i_prev_admit[k]) begin
-        pend_pool = pend_pool + POOL_W'(count_copies(i_prev_copies[k]));
+        pend_pool = pend_pool + POOL_W'(tn_count_copies(MAX_PORTS'(i_prev_copies[k])));
         pend_entries = pend_entries + 2'(i_prev_entry[k]);
       end
     end
@@ -152,7 +148,7 @@ module tn_adm_dec
     end else begin
       o_copies[0] = '0;
     end
-    first_copies = count_copies(o_copies[0]);
+    first_copies = COPY_CNT_W'(tn_count_copies(MAX_PORTS'(o_copies[0])));
     first_entry  = i_valid[0] && o_copies[0] != '0 && entry[0];
 
     // lane 1 result

@@ -340,4 +340,9 @@ package tn_pkg;
     return {raised[COUNT_W], sum[COUNT_W-1:0]};
   endfunction
 
+  // copies of a packet; a mask narrower than MAX_PORTS is widened with zeros by the caller
+  function automatic logic [REF_W-1:0] tn_count_copies(input logic [MAX_PORTS-1:0] mask);
+    return REF_W'($countones(mask));
+  endfunction
+
 endpackage
