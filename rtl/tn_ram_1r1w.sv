@@ -28,6 +28,7 @@ module tn_ram_1r1w #(
   localparam int unsigned MACRO_DEPTH = 128;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned FLOP_BITS_MAX = 4096;
+  localparam bit MACROS = WIDTH * DEPTH > FLOP_BITS_MAX;
 
   // narrow entries are packed several to a macro word, one write-mask slice each
   localparam int unsigned PACK_LOG = (WIDTH * 8 <= MACRO_W) ? 3 :
@@ -51,8 +52,21 @@ module tn_ram_1r1w #(
   // a whole-entry write needs no mask pins, the row enable carries it
   localparam bit FULL_WRITE = (PACK == 1) && (MASK_W == 1);
 
-  if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
+  // kept copy of one group: write address, data and mask, read address at LATENCY 2
+  localparam int unsigned WADDR_LOW = 0;
+  localparam int unsigned WDATA_LOW = WADDR_LOW + MACRO_ADDR_W;
+  localparam int unsigned WMASK_LOW = WDATA_LOW + WORD_W;
+  localparam int unsigned RADDR_LOW = WMASK_LOW + (FULL_WRITE ? 0 : WORD_W);
+  localparam int unsigned COPY_W = RADDR_LOW + ((LATENCY == 2) ? MACRO_ADDR_W : 0);
+`else
+  localparam bit MACROS = 1'b0;
+`endif
+
+  // flop model
+  // The array is declared outside g_flops because the formal harnesses read it as u_ram.mem.
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  if (!MACROS) begin : g_flops
     logic [WIDTH-1:0] mem_rdata;
 
     always_ff @(posedge i_clk) begin
@@ -73,7 +87,10 @@ module tn_ram_1r1w #(
     end else begin : g_early
       assign rdata = mem_rdata;
     end
-  end else begin : g_macros
+  end
+
+`ifdef TN_ASAP7
+  if (MACROS) begin : g_macros
     logic [SLOT_W-1:0] rslot;
     logic [SLOT_W-1:0] wslot;
     logic [ROW_SEL_W-1:0] rrow;
@@ -94,7 +111,10 @@ module tn_ram_1r1w #(
 
     // delayed write, one copy per group
     logic [MACRO_ADDR_W-1:0] waddr_macro;
+    logic [MACRO_ADDR_W-1:0] raddr_macro;
     logic [ROWS-1:0] wen_row_r;
+    logic [COPY_W-1:0] copy_in;
+    logic [GROUPS-1:0][COPY_W-1:0] copy_r;
     logic [GROUPS-1:0][MACRO_ADDR_W-1:0] waddr_copy;
     logic [GROUPS-1:0][WORD_W-1:0] wdata_copy;
     logic [GROUPS-1:0][WORD_W-1:0] wmask_copy;
@@ -136,6 +156,7 @@ module tn_ram_1r1w #(
 
     assign wen = FULL_WRITE ? (i_we && i_wmask[0]) : i_we;
     assign waddr_macro = MACRO_ADDR_W'(i_waddr >> PACK_LOG);
+    assign raddr_macro = MACRO_ADDR_W'(i_raddr >> PACK_LOG);
 
     always_ff @(posedge i_clk) begin
       for (int r = 0; r < ROWS; r++) begin
@@ -143,44 +164,40 @@ module tn_ram_1r1w #(
       end
     end
 
+    assign copy_in[WADDR_LOW+:MACRO_ADDR_W] = waddr_macro;
+    assign copy_in[WDATA_LOW+:WORD_W] = wdata_word;
+
+    if (!FULL_WRITE) begin : g_mask_in
+      assign copy_in[WMASK_LOW+:WORD_W] = wmask_word;
+    end
+
+    if (LATENCY == 2) begin : g_raddr_in
+      assign copy_in[RADDR_LOW+:MACRO_ADDR_W] = raddr_macro;
+    end
+
     // Copies have the same inputs, so each copied bit is a register of its
     // own marked keep. Yosys merged the bits of one multi-bit register.
-    for (genvar g = 0; g < GROUPS; g++) begin : g_write_copy
-      for (genvar b = 0; b < MACRO_ADDR_W; b++) begin : g_addr_bit
-        logic addr_r;
+    for (genvar g = 0; g < GROUPS; g++) begin : g_copy
+      for (genvar b = 0; b < COPY_W; b++) begin : g_bit
+        localparam bit READ = b >= RADDR_LOW;
+
+        logic bit_r;
 
         (* keep *)
         always_ff @(posedge i_clk) begin
-          if (i_we) addr_r <= waddr_macro[b];
+          if (READ ? i_re : i_we) bit_r <= copy_in[b];
         end
 
-        assign waddr_copy[g][b] = addr_r;
+        assign copy_r[g][b] = bit_r;
       end
 
-      for (genvar b = 0; b < WORD_W; b++) begin : g_data_bit
-        logic data_r;
-
-        (* keep *)
-        always_ff @(posedge i_clk) begin
-          if (i_we) data_r <= wdata_word[b];
-        end
-
-        assign wdata_copy[g][b] = data_r;
-      end
+      assign waddr_copy[g] = copy_r[g][WADDR_LOW+:MACRO_ADDR_W];
+      assign wdata_copy[g] = copy_r[g][WDATA_LOW+:WORD_W];
 
       if (FULL_WRITE) begin : g_no_mask
         assign wmask_copy[g] = '1;
       end else begin : g_mask
-        for (genvar b = 0; b < WORD_W; b++) begin : g_mask_bit
-          logic mask_r;
-
-          (* keep *)
-          always_ff @(posedge i_clk) begin
-            if (i_we) mask_r <= wmask_word[b];
-          end
-
-          assign wmask_copy[g][b] = mask_r;
-        end
+        assign wmask_copy[g] = copy_r[g][WMASK_LOW+:WORD_W];
       end
     end
 
@@ -190,10 +207,7 @@ module tn_ram_1r1w #(
       logic [ROW_SEL_W-1:0] rrow_r;
       logic [SLOT_W-1:0] rslot_r;
       logic [ROWS-1:0] ren_row_r;
-      logic [MACRO_ADDR_W-1:0] raddr_macro;
       logic [GROUPS-1:0][MACRO_ADDR_W-1:0] raddr_copy;
-
-      assign raddr_macro = MACRO_ADDR_W'(i_raddr >> PACK_LOG);
 
       always_ff @(posedge i_clk) begin
         re_r <= i_re;
@@ -206,17 +220,8 @@ module tn_ram_1r1w #(
         end
       end
 
-      for (genvar g = 0; g < GROUPS; g++) begin : g_read_copy
-        for (genvar b = 0; b < MACRO_ADDR_W; b++) begin : g_addr_bit
-          logic addr_r;
-
-          (* keep *)
-          always_ff @(posedge i_clk) begin
-            if (i_re) addr_r <= raddr_macro[b];
-          end
-
-          assign raddr_copy[g][b] = addr_r;
-        end
+      for (genvar g = 0; g < GROUPS; g++) begin : g_raddr
+        assign raddr_copy[g] = copy_r[g][RADDR_LOW+:MACRO_ADDR_W];
       end
 
       assign macro_re    = re_r;
@@ -232,7 +237,7 @@ module tn_ram_1r1w #(
         assign macro_ren[r] = i_re && (rrow == ROW_SEL_W'(r));
       end
       for (genvar g = 0; g < GROUPS; g++) begin : g_raddr
-        assign macro_raddr[g] = MACRO_ADDR_W'(i_raddr >> PACK_LOG);
+        assign macro_raddr[g] = raddr_macro;
       end
     end
 
@@ -352,28 +357,6 @@ module tn_ram_1r1w #(
     a_one_row_read :
     assert property (@(posedge i_clk) 1'b1 |=> $onehot0(macro_ren));
 `endif
-  end
-`else
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] mem_rdata;
-
-  always_ff @(posedge i_clk) begin
-    if (i_re) mem_rdata <= mem[i_raddr];
-    if (i_we) begin
-      for (int s = 0; s < MASK_W; s++) begin
-        if (i_wmask[s]) mem[i_waddr][s*SLICE_W+:SLICE_W] <= i_wdata[s*SLICE_W+:SLICE_W];
-      end
-    end
-  end
-
-  if (LATENCY == 2) begin : g_late
-    logic [WIDTH-1:0] late_rdata_r;
-
-    always_ff @(posedge i_clk) late_rdata_r <= mem_rdata;
-
-    assign rdata = late_rdata_r;
-  end else begin : g_early
-    assign rdata = mem_rdata;
   end
 `endif
 

@@ -24,6 +24,7 @@ module tn_ram_sp #(
   localparam int unsigned MACRO_DEPTH = 256;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned FLOP_BITS_MAX = 4096;
+  localparam bit MACROS = WIDTH * DEPTH > FLOP_BITS_MAX;
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -32,8 +33,12 @@ module tn_ram_sp #(
   localparam int unsigned GROUP_MACROS = 8;
   localparam int unsigned GROUP_ROWS = (COLS >= GROUP_MACROS) ? 1 : GROUP_MACROS / COLS;
   localparam int unsigned GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+`else
+  localparam bit MACROS = 1'b0;
+`endif
 
-  if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flops
+  // flop model
+  if (!MACROS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
     logic re_r;
     logic we_r;
@@ -52,7 +57,10 @@ module tn_ram_sp #(
 
     assign ram_re = re_r;
     assign ram_we = we_r;
-  end else begin : g_macros
+  end
+
+`ifdef TN_ASAP7
+  if (MACROS) begin : g_macros
     logic [COLS*MACRO_W-1:0] wdata_padded;
     logic [ROWS-1:0][COLS*MACRO_W-1:0] row_rdata;
     logic [ROW_SEL_W-1:0] rrow;
@@ -147,25 +155,6 @@ module tn_ram_sp #(
     assign ram_re = read_copy[0];
     assign ram_we = write_copy[0];
   end
-`else
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic re_r;
-  logic we_r;
-  logic [ADDR_W-1:0] addr_r;
-
-  always_ff @(posedge i_clk) begin
-    re_r   <= i_re;
-    we_r   <= i_we && !i_re;
-    addr_r <= i_re ? i_raddr : i_waddr;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (re_r) rdata <= mem[addr_r];
-    else if (we_r) mem[addr_r] <= i_wdata;
-  end
-
-  assign ram_re = re_r;
-  assign ram_we = we_r;
 `endif
 
 `ifndef SYNTHESIS
