@@ -120,7 +120,8 @@ module tn_adm_pool
     always_comb begin
       updates = SHIFT_W'(NUM_LANES);
       for (int k = 0; k < NUM_LANES; k++) begin
-        if (admit_copy[k]) updates = updates + SHIFT_W'($countones(decided_copy[k]));
+        if (admit_copy[k])
+          updates = updates + SHIFT_W'(tn_count_copies(MAX_PORTS'(decided_copy[k])));
         if (deq_copy[k]) updates = updates - 1'b1;
       end
     end
@@ -141,7 +142,7 @@ module tn_adm_pool
         assign own_copy[b] = own_r;
       end
 
-      assign shift = updates + SHIFT_W'($countones(own_copy));
+      assign shift = updates + SHIFT_W'(tn_count_copies(MAX_PORTS'(own_copy)));
       assign short_nxt[l][FIRST+:WIDTH] = WIDTH'(early[l][FIRST+:WINDOW] >> shift);
     end
   end
