@@ -95,7 +95,6 @@ module tn_buf
   logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row_r;
   logic        [ NUM_BANKS-1:0]                  bank_wr_r;
   logic        [ NUM_BANKS-1:0]                  bank_wr_lane_r;
-  logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata_r;
   logic        [ NUM_BANKS-1:0][            1:0] link_wr;
   logic        [           1:0][  ROW_IDX_W-1:0] link_wr_row;
@@ -323,66 +322,33 @@ module tn_buf
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    tn_ram_sp #(
-        .WIDTH(CELL_DATA_W),
-        .DEPTH(ROWS)
-    ) u_data (
-        .i_clk  (i_clk),
-        .i_re   (bank_rd_nxt[b]),
-        .i_raddr(bank_rd_row_nxt[b]),
-        .i_we   (bank_wr_nxt[b]),
-        .i_waddr(bank_wr_row_nxt[b]),
-        .i_wdata(wr_data_r[bank_wr_lane_r[b]]),
-        .o_rdata(bank_rdata[b])
+    tn_buf_bank #(
+        .NUM_CELLS(NUM_CELLS)
+    ) u_bank (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_data_rd     (bank_rd_nxt[b]),
+        .i_data_rd_row (bank_rd_row_nxt[b]),
+        .i_data_wr     (bank_wr_nxt[b]),
+        .i_data_wr_row (bank_wr_row_nxt[b]),
+        .i_data_wr_lane(bank_wr_lane_r[b]),
+        .i_wr_data     (wr_data_r),
+        .i_rdata_en    (bank_rd_late_r[b]),
+        .o_rdata       (bank_rdata_r[b]),
+        .i_link_rd     (bank_rd_r[b]),
+        .i_link_rd_row (bank_rd_row_r[b]),
+        .i_link_wr     (link_wr[b]),
+        .i_link_wr_row (link_wr_row),
+        .i_skip_wr     (skip_wr[b]),
+        .i_skip_wr_row (skip_wr_row),
+        .i_wr_next     ({wr_r[1].addr, wr_r[0].addr}),
+        .o_link_next   (link_next[b]),
+        .o_skip_next   (skip_next[b]),
+        .i_copy_rd     (copy_rd[b]),
+        .i_copy_rd_row (copy_rd_row[b]),
+        .o_copy_next   (copy_next[b]),
+        .o_overflow    (queue_overflow[b])
     );
-
-    tn_buf_link #(
-        .ROWS(ROWS)
-    ) u_link (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_wr_valid(link_wr[b]),
-        .i_wr_row  (link_wr_row),
-        .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (bank_rd_r[b]),
-        .i_rd_row  (bank_rd_row_r[b]),
-        .o_rd_next (link_next[b]),
-        .o_overflow(queue_overflow[b][0])
-    );
-
-    // a bank can owe a skip to the last two cells of every port, so its queue is twice as deep
-    tn_buf_link #(
-        .ROWS       (ROWS),
-        .QUEUE_DEPTH(2 * MAX_PORTS)
-    ) u_skip (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_wr_valid(skip_wr[b]),
-        .i_wr_row  (skip_wr_row),
-        .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (bank_rd_r[b]),
-        .i_rd_row  (bank_rd_row_r[b]),
-        .o_rd_next (skip_next[b]),
-        .o_overflow(queue_overflow[b][1])
-    );
-
-    tn_buf_link #(
-        .ROWS(ROWS)
-    ) u_copy (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_wr_valid(link_wr[b]),
-        .i_wr_row  (link_wr_row),
-        .i_wr_next ({wr_r[1].addr, wr_r[0].addr}),
-        .i_rd_en   (copy_rd[b]),
-        .i_rd_row  (copy_rd_row[b]),
-        .o_rd_next (copy_next[b]),
-        .o_overflow(queue_overflow[b][2])
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (bank_rd_late_r[b]) bank_rdata_r[b] <= bank_rdata[b];
-    end
   end
 
   // returns

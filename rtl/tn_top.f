@@ -6,6 +6,7 @@ rtl/tn_arb.sv
 rtl/tn_fl_bank.sv
 rtl/tn_fl.sv
 rtl/tn_buf_link.sv
+rtl/tn_buf_bank.sv
 rtl/tn_buf.sv
 rtl/tn_ing_port.sv
 rtl/tn_ing.sv

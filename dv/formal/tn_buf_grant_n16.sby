@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top tn_buf_grant_formal -G NUM_PORTS=16 tn_pkg.sv tn_ram_sp.sv tn_ram_1r1w.sv tn_buf_link.sv tn_buf.sv tn_buf_grant_formal.sv
+read_slang --top tn_buf_grant_formal -G NUM_PORTS=16 tn_pkg.sv tn_ram_sp.sv tn_ram_1r1w.sv tn_buf_link.sv tn_buf_bank.sv tn_buf.sv tn_buf_grant_formal.sv
 prep -top tn_buf_grant_formal
 
 [files]
@@ -13,5 +13,6 @@ rtl/tn_pkg.sv
 rtl/tn_ram_sp.sv
 rtl/tn_ram_1r1w.sv
 rtl/tn_buf_link.sv
+rtl/tn_buf_bank.sv
 rtl/tn_buf.sv
 dv/formal/tn_buf_grant_formal.sv

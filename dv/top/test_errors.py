@@ -82,7 +82,7 @@ def replace_lane(value, lane, lane_width, word):
 
 def link_queue(env, queue, bank):
     """A link or skip write queue of one bank counts two more entries than its depth."""
-    unit = getattr(env.dut.u_top.u_buf.g_bank[bank], queue)
+    unit = getattr(env.dut.u_top.u_buf.g_bank[bank].u_bank, queue)
     depth = len(unit.valid_r)
     return Fault(f"{queue} queue count of bank {bank}",
                  [Hold(unit.count_r, lambda: depth + 2,

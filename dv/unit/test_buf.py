@@ -366,7 +366,8 @@ PARAMS = {
 def test_buf(name, macros, monkeypatch):
     monkeypatch.setenv("TN_BUF_CELLS", str(PARAMS[name]["NUM_CELLS"]))
     sources = [tn_runner.RTL / f for f in (
-        "tn_pkg.sv", "tn_ram_sp.sv", "tn_ram_1r1w.sv", "tn_buf_link.sv", "tn_buf.sv")]
+        "tn_pkg.sv", "tn_ram_sp.sv", "tn_ram_1r1w.sv", "tn_buf_link.sv", "tn_buf_bank.sv",
+        "tn_buf.sv")]
     extra_args = []
     if macros:
         macro_dir = tn_runner.ROOT / "syn" / "macros"
