@@ -143,6 +143,64 @@ cycle. The link stores take the same choice from a register of tn_buf.
 RAM outputs of each bank are registered in *g+4*, and the lane is selected
 from those registers for the return in *g+5*.
 
+Banks
+~~~~~
+
+Each bank is a ``tn_buf_bank``, which contains the data RAM, the link, skip
+and link copy stores with their write queues, and the read data register of
+the bank (1,024 flops). tn_buf keeps the read scheduler, the write lanes, the
+last cells of the ports and the request registers of every bank, and places
+one ``tn_buf_bank`` per bank, so that a bank can be laid out once as a
+partition. The bank takes ``NUM_CELLS`` like tn_buf and holds
+``NUM_CELLS/8`` rows, so it can be synthesized on its own with the
+parameters of the other units. In the table, *r* is the RAM cycle of the
+data RAM, which is also the cycle in which the link stores are read and
+written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - cycle
+     - function
+   * - ``i_data_rd``, ``i_data_rd_row``
+     - *r-1*
+     - data read, registered in ``tn_ram_sp``
+   * - ``i_data_wr``, ``i_data_wr_row``
+     - *r-1*
+     - data write, registered in ``tn_ram_sp``
+   * - ``i_data_wr_lane``, ``i_wr_data``
+     - *r*
+     - lane of the data write, and the data of both write lanes
+   * - ``i_rdata_en``
+     - *r+1*
+     - loads the RAM output into the read data register
+   * - ``o_rdata``
+     - *r+2*
+     - read data register, held until the next read of the bank
+   * - ``i_link_rd``, ``i_link_rd_row``
+     - *r*
+     - read of the link and skip stores beside the data read
+   * - ``i_link_wr``, ``i_link_wr_row``
+     - *r*
+     - link writes of the two lanes, queued for the link store and the link
+       copy
+   * - ``i_skip_wr``, ``i_skip_wr_row``
+     - *r*
+     - skip writes of the two lanes
+   * - ``i_wr_next``
+     - *r*
+     - cell addresses of the two lanes, written by the link and skip writes
+   * - ``i_copy_rd``, ``i_copy_rd_row``
+     - *r*
+     - link-only read of the link copy
+   * - ``o_link_next``, ``o_skip_next``, ``o_copy_next``
+     - *r+2*
+     - link, skip and link copy of the row read in *r*
+   * - ``o_overflow``
+     - *r*
+     - overflow of the link, skip and link copy queues (bits 0 to 2)
+
 Read-grant bound
 ~~~~~~~~~~~~~~~~
 
@@ -213,9 +271,10 @@ Latencies
 RAM wrappers
 ------------
 
-Both wrappers hold a behavioral array for simulation. With ``TN_ASAP7``
-defined they place ASAP7 macros instead, unless the array holds 4,096 bits
-or less, in which case it stays in flops.
+Each wrapper contains one flop model of its array, which is used in every
+build without ``TN_ASAP7``. With ``TN_ASAP7`` defined the wrappers place
+ASAP7 macros instead, unless the array holds 4,096 bits or less, in which
+case the flop model is kept.
 
 ``tn_ram_sp`` takes a read request and a write request one cycle ahead of
 the RAM cycle and registers them. The write data come in the RAM cycle, and
@@ -248,8 +307,8 @@ writes in the cycle of the read. With ``LATENCY`` 2 the read address and the
 row enables are registered per group like the write, so the macros see reads
 and writes in their original order and no forwarding is needed. The row and
 slot of the output are selected by one-hot registers, one row select per
-macro column. The behavioral model and the flop build add the same register
-after the array for ``LATENCY`` 2.
+macro column. The flop model adds a register after the array for
+``LATENCY`` 2.
 
 The Liberty views of the macros do not say what a read returns when its word
 is written in the same cycle, so no unit may rely on it. In simulation every
