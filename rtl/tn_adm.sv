@@ -156,7 +156,7 @@ module tn_adm
   logic          [   NUM_PORTS-1:0][   NUM_LANES-1:0][  NUM_HITS-1:0] port_over_cells;
   logic          [   NUM_PORTS-1:0][   NUM_LANES-1:0][  NUM_HITS-1:0] port_marked;
   logic          [   NUM_PORTS-1:0][   NUM_LANES-1:0][  NUM_HITS-1:0] port_over_desc;
-  logic          [   NUM_LANES-1:0][  COPY_CNT_W-1:0]                 out_copy_count;
+  port_mask_t    [   NUM_PORTS-1:0][   NUM_LANES-1:0]                 out_decided;
 
   // counter updates of this cycle, seen from each lane
   logic signed   [     DELTA_W-1:0]                                   now_pool_delta;
@@ -212,12 +212,6 @@ module tn_adm
   );
 
   // queue counters, thresholds and slack, one block per port
-  always_comb begin
-    for (int k = 0; k < NUM_LANES; k++) begin
-      out_copy_count[k] = count_copies(out_info_r[k].copies);
-    end
-  end
-
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_port
     tn_adm_queue_port #(
         .NUM_PORTS  (NUM_PORTS),
@@ -228,7 +222,7 @@ module tn_adm
         .i_port            (PORT_IDX_W'(e)),
         .i_admit           (out_admit),
         .i_copy            ({out_info_r[1].copies[e], out_info_r[0].copies[e]}),
-        .i_copies          (out_copy_count),
+        .i_copies          (out_decided[e]),
         .i_tc              ({out_info_r[1].tc, out_info_r[0].tc}),
         .i_cells           ({out_info_r[1].desc.cells, out_info_r[0].desc.cells}),
         .i_src_port        ({out_info_r[1].desc.port, out_info_r[0].desc.port}),
@@ -470,7 +464,8 @@ module tn_adm
       .i_admit_nxt     (out_admit_nxt),
       .i_decided_nxt   (out_copies),
       .i_deq_nxt       ({i_deq[1].valid, i_deq[0].valid}),
-      .o_short         (slack_pool_short)
+      .o_short         (slack_pool_short),
+      .o_decided       (out_decided)
   );
 
   // Pused in the decision stage is the count after this cycle's updates, so its compares are

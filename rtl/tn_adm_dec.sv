@@ -74,6 +74,8 @@ module tn_adm_dec
     port_mask_t over_cells_with_first;
     port_mask_t over_desc_with_first;
     port_mask_t marked_with_first;
+    port_mask_t first_kept;
+    port_mask_t second_kept;
     port_mask_t first_here;
     port_mask_t cells_hit;
     port_mask_t desc_hit;
@@ -144,16 +146,19 @@ module tn_adm_dec
         o_reason[0] = DROP_DESC_POOL;
       end
     end
+    first_kept = i_copies[0] & ~(~i_lossless[0] & (over_cells[0] | over_desc[0]));
     if (o_reason[0] == DROP_NONE) begin
       o_over_cells[0] = i_copies[0] & ~i_lossless[0] & over_cells[0];
       o_over_desc[0] = i_copies[0] & ~i_lossless[0] & ~over_cells[0] & over_desc[0];
-      o_copies[0] = i_copies[0] & ~o_over_cells[0] & ~o_over_desc[0];
+      o_copies[0] = first_kept;
       o_mark[0] = i_ecn[0] ? o_copies[0] & marked[0] : '0;
     end else begin
       o_copies[0] = '0;
     end
-    first_copies = count_copies(o_copies[0]);
-    first_entry  = i_valid[0] && o_copies[0] != '0 && entry[0];
+    // Lane 0's copies are counted before its pool and pending checks settle and gated by them
+    // after, so that this count runs beside the count of the decisions before.
+    first_copies = o_reason[0] == DROP_NONE ? count_copies(first_kept) : '0;
+    first_entry  = i_valid[0] && o_reason[0] == DROP_NONE && first_kept != '0 && entry[0];
 
     // lane 1 result
     if (first_entry && entry_with_first) entry[1] = 1'b1;
@@ -165,25 +170,22 @@ module tn_adm_dec
         o_reason[1] = DROP_DESC_POOL;
       end
     end
-    first_here = '0;
-    cells_hit  = '0;
-    desc_hit   = '0;
-    mark_hit   = '0;
+    first_here = i_valid[0] && same_tc ? o_copies[0] : '0;
+    cells_hit = (first_here & over_cells_with_first) | (~first_here & over_cells[1]);
+    desc_hit = (first_here & over_desc_with_first) | (~first_here & over_desc[1]);
+    mark_hit = (first_here & marked_with_first) | (~first_here & marked[1]);
+    second_kept = i_copies[1] & ~(~i_lossless[1] & (cells_hit | desc_hit));
     if (o_reason[1] == DROP_NONE) begin
-      first_here = i_valid[0] && same_tc ? o_copies[0] : '0;
-      cells_hit = (first_here & over_cells_with_first) | (~first_here & over_cells[1]);
-      desc_hit = (first_here & over_desc_with_first) | (~first_here & over_desc[1]);
-      mark_hit = (first_here & marked_with_first) | (~first_here & marked[1]);
       o_over_cells[1] = i_copies[1] & ~i_lossless[1] & cells_hit;
       o_over_desc[1] = i_copies[1] & ~i_lossless[1] & ~cells_hit & desc_hit;
-      o_copies[1] = i_copies[1] & ~o_over_cells[1] & ~o_over_desc[1];
+      o_copies[1] = second_kept;
       o_mark[1] = i_ecn[1] ? o_copies[1] & mark_hit : '0;
     end else begin
       o_copies[1] = '0;
     end
 
-    for (int l = 0; l < NUM_LANES; l++) begin
-      o_admit[l] = i_valid[l] && o_reason[l] == DROP_NONE && o_copies[l] != '0;
-    end
+    // admit from the masks before the reason gating, for timing
+    o_admit[0] = i_valid[0] && o_reason[0] == DROP_NONE && first_kept != '0;
+    o_admit[1] = i_valid[1] && o_reason[1] == DROP_NONE && second_kept != '0;
   end
 endmodule

@@ -9,18 +9,19 @@ module tn_adm_pool
     localparam int unsigned DELTA_W     = NCELL_W + 4,
     localparam int unsigned POOL_N      = 3 * NUM_PORTS + 1
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic        [  COUNT_W-1:0]                i_desc_used,
-    input  logic signed [  DELTA_W-1:0]                i_used_delta,
-    input  logic signed [   FREE_W-1:0]                i_pool_thr,
-    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0] i_look_copies,
-    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0] i_look_lossless,
-    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0] i_own_copies_nxt,
-    input  logic        [NUM_LANES-1:0]                i_admit_nxt,
-    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0] i_decided_nxt,
-    input  logic        [NUM_LANES-1:0]                i_deq_nxt,
-    output logic        [NUM_LANES-1:0][   POOL_N-1:0] o_short
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
+    input  logic        [  COUNT_W-1:0]                               i_desc_used,
+    input  logic signed [  DELTA_W-1:0]                               i_used_delta,
+    input  logic signed [   FREE_W-1:0]                               i_pool_thr,
+    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_look_copies,
+    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_look_lossless,
+    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_own_copies_nxt,
+    input  logic        [NUM_LANES-1:0]                               i_admit_nxt,
+    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_decided_nxt,
+    input  logic        [NUM_LANES-1:0]                               i_deq_nxt,
+    output logic        [NUM_LANES-1:0][   POOL_N-1:0]                o_short,
+    output logic        [NUM_PORTS-1:0][NUM_LANES-1:0][NUM_PORTS-1:0] o_decided
 );
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -148,6 +149,12 @@ module tn_adm_pool
 
   always_ff @(posedge i_clk) begin
     short_r <= short_nxt;
+  end
+
+  // The slice copies of the decided masks also feed the Dpg counters of the queue blocks, two
+  // or three blocks per slice, because one count for all sixteen blocks is too slow.
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_block
+    assign o_decided[e] = g_slice[e%NUM_SLICES].decided_copy;
   end
 
   assign o_short = short_r;

@@ -16,7 +16,8 @@ module tn_adm_queue_port
     // decisions on the outputs and registered dequeues
     input  logic    [             1:0]                                  i_admit,
     input  logic    [             1:0]                                  i_copy,
-    input  logic    [             1:0][  COPY_CNT_W-1:0]                i_copies,
+    // copy masks of the output stage, from register copies in tn_adm_pool
+    input  logic    [             1:0][   NUM_PORTS-1:0]                i_copies,
     input  logic    [             1:0][ CLASS_IDX_W-1:0]                i_tc,
     input  logic    [             1:0][     NCELL_W-1:0]                i_cells,
     input  logic    [             1:0][      PORT_W-1:0]                i_src_port,
@@ -60,34 +61,35 @@ module tn_adm_queue_port
     logic signed [DELTA_W-1:0] desc;
   } adm_delta_t;
 
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] dpg_r;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] dpg_nxt;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] qcells_r;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] qcells_nxt;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] qdesc_r;
-  logic        [NUM_CLASSES-1:0][  COUNT_W-1:0] qdesc_nxt;
-  logic        [NUM_CLASSES-1:0]                dpg_wrap;
-  logic        [NUM_CLASSES-1:0]                qcells_wrap;
-  logic        [NUM_CLASSES-1:0]                qdesc_wrap;
+  logic        [NUM_CLASSES-1:0][   COUNT_W-1:0] dpg_r;
+  logic        [NUM_CLASSES-1:0][   COUNT_W-1:0] dpg_nxt;
+  logic        [NUM_CLASSES-1:0][   COUNT_W-1:0] qcells_r;
+  logic        [NUM_CLASSES-1:0][   COUNT_W-1:0] qcells_nxt;
+  logic        [NUM_CLASSES-1:0][   COUNT_W-1:0] qdesc_r;
+  logic        [NUM_CLASSES-1:0][   COUNT_W-1:0] qdesc_nxt;
+  logic        [NUM_CLASSES-1:0]                 dpg_wrap;
+  logic        [NUM_CLASSES-1:0]                 qcells_wrap;
+  logic        [NUM_CLASSES-1:0]                 qdesc_wrap;
 
-  logic        [  NUM_LANES-1:0][PROFILE_W-1:0] profile_r;
-  logic        [  NUM_LANES-1:0]                lossless_r;
-  logic        [  NUM_LANES-1:0][ALPHA_VAL_W:0] thr_cells_r;
-  logic        [  NUM_LANES-1:0][ALPHA_VAL_W:0] thr_desc_r;
-  logic        [  NUM_LANES-1:0][  COUNT_W-1:0] thr_mark_r;
+  logic        [  NUM_LANES-1:0][ PROFILE_W-1:0] profile_r;
+  logic        [  NUM_LANES-1:0]                 lossless_r;
+  logic        [  NUM_LANES-1:0][ ALPHA_VAL_W:0] thr_cells_r;
+  logic        [  NUM_LANES-1:0][ ALPHA_VAL_W:0] thr_desc_r;
+  logic        [  NUM_LANES-1:0][   COUNT_W-1:0] thr_mark_r;
 
-  logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] look_cells_r;
-  logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] look_desc_r;
-  adm_delta_t  [  NUM_LANES-1:0]                now_delta;
-  logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] slack_cells_nxt;
-  logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] slack_mark_nxt;
-  logic signed [  NUM_LANES-1:0][  SLACK_W-1:0] slack_desc_nxt;
-  logic        [  NUM_LANES-1:0][ NUM_HITS-1:0] over_cells_r;
-  logic        [  NUM_LANES-1:0][ NUM_HITS-1:0] marked_r;
-  logic        [  NUM_LANES-1:0][ NUM_HITS-1:0] over_desc_r;
-  logic        [   NUM_HITS-1:0]                over_cells_first_r;
-  logic        [   NUM_HITS-1:0]                marked_first_r;
-  logic        [   NUM_HITS-1:0]                over_desc_first_r;
+  logic signed [  NUM_LANES-1:0][   SLACK_W-1:0] look_cells_r;
+  logic signed [  NUM_LANES-1:0][   SLACK_W-1:0] look_desc_r;
+  adm_delta_t  [  NUM_LANES-1:0]                 now_delta;
+  logic signed [  NUM_LANES-1:0][   SLACK_W-1:0] slack_cells_nxt;
+  logic signed [  NUM_LANES-1:0][   SLACK_W-1:0] slack_mark_nxt;
+  logic signed [  NUM_LANES-1:0][   SLACK_W-1:0] slack_desc_nxt;
+  logic        [  NUM_LANES-1:0][  NUM_HITS-1:0] over_cells_r;
+  logic        [  NUM_LANES-1:0][  NUM_HITS-1:0] marked_r;
+  logic        [  NUM_LANES-1:0][  NUM_HITS-1:0] over_desc_r;
+  logic        [   NUM_HITS-1:0]                 over_cells_first_r;
+  logic        [   NUM_HITS-1:0]                 marked_first_r;
+  logic        [   NUM_HITS-1:0]                 over_desc_first_r;
+  logic        [  NUM_LANES-1:0][COPY_CNT_W-1:0] copy_count;
 
   // counter changes of this cycle as seen by queue (i_port, tc)
   function automatic adm_delta_t queue_delta(
@@ -112,6 +114,10 @@ module tn_adm_queue_port
 
   // queue counters of this egress port, descriptor counters of this ingress port
   always_comb begin
+    for (int k = 0; k < NUM_LANES; k++) begin
+      copy_count[k] = COPY_CNT_W'($countones(i_copies[k]));
+    end
+
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic [QUEUE_IDX_W-1:0] queue;
       step_t group_up;
@@ -130,7 +136,7 @@ module tn_adm_queue_port
       for (int k = 0; k < NUM_LANES; k++) begin
         if (i_admit[k] && i_src_port[k][PORT_IDX_W-1:0] == i_port
             && i_pg[k][CLASS_IDX_W-1:0] == CLASS_IDX_W'(c)) begin
-          group_up += step_t'(i_copies[k]);
+          group_up += step_t'(copy_count[k]);
         end
         if (i_deq[k].valid && i_deq[k].desc.port[PORT_IDX_W-1:0] == i_port
             && i_deq[k].desc.pg[CLASS_IDX_W-1:0] == CLASS_IDX_W'(c)) begin
