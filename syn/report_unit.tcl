@@ -84,6 +84,12 @@ report_checks -path_delay max -fields {fanout} -digits 0
 # bus the latest arrival that its paths into registers allow, and each pair of
 # an input and an output bus joined by a path its worst delay. A bus with no
 # such path gets "none", which the check reports.
+#
+# A query with -from runs a filtered search of its own, which took more than
+# 35 minutes over the buses of tn_sch. Instead the input delays are moved so
+# that the sources of interest dominate the plain search: every input is
+# placed far before the clock edge, and the bus under test far after it, so
+# the worst path to each end starts at that bus whenever one exists.
 proc edge_arrival {path_end index} {
   return [get_property [lindex [get_property $path_end points] $index] arrival]
 }
@@ -92,35 +98,58 @@ proc bus_of {pin} {
   return [regsub {\[[0-9]+\]$} [get_full_name $pin] ""]
 }
 
+proc worst_ends {pins} {
+  return [find_timing_paths -path_delay max -to $pins \
+            -group_path_count [llength $pins] -endpoint_path_count 1]
+}
+
+set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
-set register_clocks [all_registers -clock_pins]
 set register_data [all_registers -data_pins]
+set far 100000
 set buses [dict create]
-foreach port [concat [all_inputs -no_clocks] $outputs] {
+foreach port [concat $inputs $outputs] {
   dict lappend buses "[get_property $port direction] [bus_of $port]" $port
 }
+
+# outputs from registers
+set_input_delay -max -$far -clock i_clk $inputs
+set output_arrival [dict create]
+foreach path_end [worst_ends $outputs] {
+  set arrival [edge_arrival $path_end end]
+  set name [bus_of [get_property $path_end endpoint]]
+  if {$arrival > -$far / 2 && (![dict exists $output_arrival $name]
+                               || $arrival > [dict get $output_arrival $name])} {
+    dict set output_arrival $name $arrival
+  }
+}
+
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
 dict for {key ports} $buses {
   lassign $key direction name
-  set figure none
   if {$direction eq "output"} {
-    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 \
-      -from $register_clocks -to $ports] 0]
-    if {$path_end ne ""} {
-      set figure [format %.0f [edge_arrival $path_end end]]
+    set figure none
+    if {[dict exists $output_arrival $name]} {
+      set figure [format %.0f [dict get $output_arrival $name]]
     }
     puts $port_file "output $name arrival $figure"
     continue
   }
-  set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 \
-    -from $ports -to $register_data] 0]
-  if {$path_end ne ""} {
+
+  # inputs one bus at a time
+  set_input_delay -max $far -clock i_clk $ports
+  set figure none
+  set path_end [lindex [find_timing_paths -path_delay max -to $register_data \
+                          -group_path_count 1] 0]
+  if {$path_end ne "" && [edge_arrival $path_end 0] > $far / 2} {
     set figure [format %.0f [expr {[edge_arrival $path_end 0] + [get_property $path_end slack]}]]
   }
   puts $port_file "input $name required $figure"
   set through [dict create]
-  foreach path_end [find_timing_paths -path_delay max -from $ports -to $outputs \
-                      -group_path_count [llength $outputs] -endpoint_path_count 1] {
+  foreach path_end [worst_ends $outputs] {
+    if {[edge_arrival $path_end 0] < $far / 2} {
+      continue
+    }
     set sink [bus_of [get_property $path_end endpoint]]
     set delay [expr {[edge_arrival $path_end end] - [edge_arrival $path_end 0]}]
     if {![dict exists $through $sink] || $delay > [dict get $through $sink]} {
@@ -130,5 +159,6 @@ dict for {key ports} $buses {
   dict for {sink delay} $through {
     puts $port_file "through $name $sink [format %.0f $delay]"
   }
+  set_input_delay -max -$far -clock i_clk $ports
 }
 close $port_file
