@@ -25,14 +25,25 @@ SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
 # clock periods of the testbenches (ns), to count cycles
 PERIOD = {"gate_reset": 2, "test_sch": 10, "test_egr": 2}
 
-# shortest first, so that a deadline leaves the fewest testcases unrun
-SCH_TESTS = ["lone_queue", "flush_ignores_pause", "pause_bound", "strict_priority",
-             "watchdog_actions", "max_shaper_burst", "dwrr_shares", "max_shaper_rates",
-             "shapers_together", "shaper_reconfigured", "port_shaper_shares", "minimum_guarantee"]
-EGR_TESTS = ["release_rate", "back_to_back", "orphan_returns", "update_collisions",
-             "record_rotation", "mixed_traffic", "shared_copies", "release_backpressure",
-             "flush_port", "flush_isolation", "watchdog_drop", "release_share", "same_bank_reads",
-             "long_read_waits"]
+# shortest first by the last run times, both netlists in one list so that the two workers
+# finish the short testcases of each before the long tn_sch shaper runs
+GATE_RUNS = [
+    ("tn_egr", "update_collisions"), ("tn_sch", "lone_queue"),
+    ("tn_sch", "flush_ignores_pause"), ("tn_sch", "pause_bound"),
+    ("tn_sch", "strict_priority"), ("tn_egr", "same_bank_reads"),
+    ("tn_egr", "release_share"), ("tn_egr", "flush_isolation"),
+    ("tn_egr", "record_rotation"), ("tn_egr", "watchdog_drop"),
+    ("tn_sch", "dwrr_shares"), ("tn_sch", "watchdog_actions"),
+    ("tn_egr", "flush_port"), ("tn_egr", "mixed_traffic"),
+    ("tn_egr", "release_lane_order"), ("tn_egr", "shared_copies"),
+    ("tn_egr", "release_backpressure"), ("tn_egr", "orphan_returns"),
+    ("tn_sch", "max_shaper_burst"), ("tn_egr", "back_to_back"),
+    ("tn_egr", "release_rate"), ("tn_egr", "flush_long_chains"),
+    ("tn_egr", "long_read_waits"), ("tn_sch", "max_shaper_rates"),
+    ("tn_sch", "shapers_together"), ("tn_sch", "shaper_reconfigured"),
+    ("tn_sch", "port_shaper_shares"), ("tn_sch", "minimum_guarantee"),
+]
+TEST_MODULES = {"tn_sch": "test_sch", "tn_egr": "test_egr"}
 
 
 def cell_models():
@@ -141,11 +152,6 @@ def test_reset_gate(unit):
     run(unit, SOURCES[unit], "gate_reset", "outputs_known_after_reset")
 
 
-@pytest.mark.parametrize("testcase", SCH_TESTS)
-def test_sch_gate(testcase):
-    run("tn_sch", SOURCES["tn_sch"], "test_sch", testcase)
-
-
-@pytest.mark.parametrize("testcase", EGR_TESTS)
-def test_egr_port_gate(testcase):
-    run("tn_egr", SOURCES["tn_egr"], "test_egr", testcase)
+@pytest.mark.parametrize("unit,testcase", GATE_RUNS, ids=[f"{u}-{c}" for u, c in GATE_RUNS])
+def test_unit_gate(unit, testcase):
+    run(unit, SOURCES[unit], TEST_MODULES[unit], testcase)
