@@ -85,11 +85,10 @@ report_checks -path_delay max -fields {fanout} -digits 0
 # an input and an output bus joined by a path its worst delay. A bus with no
 # such path gets "none", which the check reports.
 #
-# A query with -from runs a filtered search of its own, which took more than
-# 35 minutes over the buses of tn_sch. Instead the input delays are moved so
-# that the sources of interest dominate the plain search: every input is
-# placed far before the clock edge, and the bus under test far after it, so
-# the worst path to each end starts at that bus whenever one exists.
+# A query with -from pins runs a filtered search of its own, which took more
+# than 35 minutes over the buses of tn_sch. Each input bus is launched by a
+# virtual clock of its own instead, so one plain search finds every figure and
+# the queries pick their paths by launching clock.
 proc edge_arrival {path_end index} {
   return [get_property [lindex [get_property $path_end points] $index] arrival]
 }
@@ -98,28 +97,37 @@ proc bus_of {pin} {
   return [regsub {\[[0-9]+\]$} [get_full_name $pin] ""]
 }
 
-proc worst_ends {pins} {
-  return [find_timing_paths -path_delay max -to $pins \
+proc worst_ends {clock pins} {
+  return [find_timing_paths -path_delay max -from [get_clocks $clock] -to $pins \
             -group_path_count [llength $pins] -endpoint_path_count 1]
 }
 
-set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 set register_data [all_registers -data_pins]
-set far 100000
 set buses [dict create]
-foreach port [concat $inputs $outputs] {
+foreach port [concat [all_inputs -no_clocks] $outputs] {
   dict lappend buses "[get_property $port direction] [bus_of $port]" $port
 }
 
-# outputs from registers
-set_input_delay -max -$far -clock i_clk $inputs
+# one launching clock per input bus
+set period [get_property [get_clocks i_clk] period]
+set bus_clock [dict create]
+dict for {key ports} $buses {
+  lassign $key direction name
+  if {$direction eq "input"} {
+    set clock "port_clock_[dict size $bus_clock]"
+    create_clock -name $clock -period $period
+    set_input_delay -max 0 -clock $clock $ports
+    set_input_delay -min 0 -clock $clock $ports
+    dict set bus_clock $name $clock
+  }
+}
+
 set output_arrival [dict create]
-foreach path_end [worst_ends $outputs] {
-  set arrival [edge_arrival $path_end end]
+foreach path_end [worst_ends i_clk $outputs] {
   set name [bus_of [get_property $path_end endpoint]]
-  if {$arrival > -$far / 2 && (![dict exists $output_arrival $name]
-                               || $arrival > [dict get $output_arrival $name])} {
+  set arrival [edge_arrival $path_end end]
+  if {![dict exists $output_arrival $name] || $arrival > [dict get $output_arrival $name]} {
     dict set output_arrival $name $arrival
   }
 }
@@ -127,8 +135,8 @@ foreach path_end [worst_ends $outputs] {
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
 dict for {key ports} $buses {
   lassign $key direction name
+  set figure none
   if {$direction eq "output"} {
-    set figure none
     if {[dict exists $output_arrival $name]} {
       set figure [format %.0f [dict get $output_arrival $name]]
     }
@@ -136,20 +144,15 @@ dict for {key ports} $buses {
     continue
   }
 
-  # inputs one bus at a time
-  set_input_delay -max $far -clock i_clk $ports
-  set figure none
-  set path_end [lindex [find_timing_paths -path_delay max -to $register_data \
-                          -group_path_count 1] 0]
-  if {$path_end ne "" && [edge_arrival $path_end 0] > $far / 2} {
+  set clock [dict get $bus_clock $name]
+  set path_end [lindex [find_timing_paths -path_delay max -from [get_clocks $clock] \
+                          -to $register_data -group_path_count 1] 0]
+  if {$path_end ne ""} {
     set figure [format %.0f [expr {[edge_arrival $path_end 0] + [get_property $path_end slack]}]]
   }
   puts $port_file "input $name required $figure"
   set through [dict create]
-  foreach path_end [worst_ends $outputs] {
-    if {[edge_arrival $path_end 0] < $far / 2} {
-      continue
-    }
+  foreach path_end [worst_ends $clock $outputs] {
     set sink [bus_of [get_property $path_end endpoint]]
     set delay [expr {[edge_arrival $path_end end] - [edge_arrival $path_end 0]}]
     if {![dict exists $through $sink] || $delay > [dict get $through $sink]} {
@@ -159,6 +162,5 @@ dict for {key ports} $buses {
   dict for {sink delay} $through {
     puts $port_file "through $name $sink [format %.0f $delay]"
   }
-  set_input_delay -max -$far -clock i_clk $ports
 }
 close $port_file
