@@ -84,6 +84,11 @@ report_checks -path_delay max -fields {fanout} -digits 0
 # bus the latest arrival that its paths into registers allow, and each pair of
 # an input and an output bus joined by a path its worst delay. A bus with no
 # such path gets "none", which the check reports.
+#
+# A query with -from pins runs a filtered search of its own, which took more
+# than 35 minutes over the buses of tn_sch. Each input bus is launched by a
+# virtual clock of its own instead, so one plain search finds every figure and
+# the queries pick their paths by launching clock.
 proc edge_arrival {path_end index} {
   return [get_property [lindex [get_property $path_end points] $index] arrival]
 }
@@ -92,35 +97,62 @@ proc bus_of {pin} {
   return [regsub {\[[0-9]+\]$} [get_full_name $pin] ""]
 }
 
+proc worst_ends {clock pins} {
+  return [find_timing_paths -path_delay max -from [get_clocks $clock] -to $pins \
+            -group_path_count [llength $pins] -endpoint_path_count 1]
+}
+
 set outputs [all_outputs]
-set register_clocks [all_registers -clock_pins]
 set register_data [all_registers -data_pins]
 set buses [dict create]
 foreach port [concat [all_inputs -no_clocks] $outputs] {
   dict lappend buses "[get_property $port direction] [bus_of $port]" $port
 }
+
+# one launching clock per input bus
+set period [get_property [get_clocks i_clk] period]
+set bus_clock [dict create]
+dict for {key ports} $buses {
+  lassign $key direction name
+  if {$direction eq "input"} {
+    set clock "port_clock_[dict size $bus_clock]"
+    create_clock -name $clock -period $period
+    set_input_delay -max 0 -clock $clock $ports
+    set_input_delay -min 0 -clock $clock $ports
+    dict set bus_clock $name $clock
+  }
+}
+
+set output_arrival [dict create]
+foreach path_end [worst_ends i_clk $outputs] {
+  set name [bus_of [get_property $path_end endpoint]]
+  set arrival [edge_arrival $path_end end]
+  if {![dict exists $output_arrival $name] || $arrival > [dict get $output_arrival $name]} {
+    dict set output_arrival $name $arrival
+  }
+}
+
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
 dict for {key ports} $buses {
   lassign $key direction name
   set figure none
   if {$direction eq "output"} {
-    set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 \
-      -from $register_clocks -to $ports] 0]
-    if {$path_end ne ""} {
-      set figure [format %.0f [edge_arrival $path_end end]]
+    if {[dict exists $output_arrival $name]} {
+      set figure [format %.0f [dict get $output_arrival $name]]
     }
     puts $port_file "output $name arrival $figure"
     continue
   }
-  set path_end [lindex [find_timing_paths -path_delay max -group_path_count 1 \
-    -from $ports -to $register_data] 0]
+
+  set clock [dict get $bus_clock $name]
+  set path_end [lindex [find_timing_paths -path_delay max -from [get_clocks $clock] \
+                          -to $register_data -group_path_count 1] 0]
   if {$path_end ne ""} {
     set figure [format %.0f [expr {[edge_arrival $path_end 0] + [get_property $path_end slack]}]]
   }
   puts $port_file "input $name required $figure"
   set through [dict create]
-  foreach path_end [find_timing_paths -path_delay max -from $ports -to $outputs \
-                      -group_path_count [llength $outputs] -endpoint_path_count 1] {
+  foreach path_end [worst_ends $clock $outputs] {
     set sink [bus_of [get_property $path_end endpoint]]
     set delay [expr {[edge_arrival $path_end end] - [edge_arrival $path_end 0]}]
     if {![dict exists $through $sink] || $delay > [dict get $through $sink]} {
