@@ -18,14 +18,27 @@ all: lint test elab
 # the plain tests run beside the elaboration and the proofs; the coverage run and the mutants
 # are their own targets, because with them make check does not fit in an hour on two cores
 check:
-	$(MAKE) lint
+	$(MAKE) -j$(JOBS) --output-sync=target lint
 	$(MAKE) -j3 --output-sync=target elab test formal
 
-lint:
+LINT_STEPS := lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small lint-header
+.PHONY: $(LINT_STEPS)
+
+lint: $(LINT_STEPS)
+
+lint-verilator-full:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
+
+lint-verilator-small:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP) $(SMALL)
+
+lint-slang-full:
 	slang -q -f $(FILELIST) --top $(TOP)
+
+lint-slang-small:
 	slang -q -f $(FILELIST) --top $(TOP) $(SMALL)
+
+lint-header:
 	cc -fsyntax-only -Wall -Werror -x c sw/tn_regs.h
 
 # compiler cache for the Verilator models, used when ccache is installed
