@@ -7,6 +7,7 @@ import os
 import re
 import resource
 import shutil
+import string
 import time
 from pathlib import Path
 
@@ -33,13 +34,40 @@ def file_list(name="tn_top.f"):
     return [RTL / Path(line).name for line in lines if not line.startswith("//")]
 
 
+# A build whose sources contain a control file of this name gets VPI write access only
+# to the signals that file lists, and read access to the rest, in place of
+# --public-flat-rw. Verilator evaluates the logic behind every writable signal again at
+# each callback, which took most of the run time of the top-level models.
+PUBLIC_CONTROL = "tn_public.vlt"
+
+
+def _read_control(build_dir):
+    """Write the read-only rules for every name of two or more characters.
+
+    A public genvar turns its generate loop into a scope that cocotb can no longer index
+    (g_port[0]), and the genvars are the only names of one letter.
+    """
+    first = string.ascii_letters + "_"
+    rest = string.ascii_letters + string.digits + "_"
+    rules = "".join(f'public_flat_rd -module "*" -var "{a}{b}*"\n' for a in first for b in rest)
+    # renamed into place, because another worker may be reading it for its build
+    path = build_dir / "read.vlt"
+    scratch = build_dir / f"read.vlt.{os.getpid()}"
+    scratch.write_text("`verilator_config\n" + rules)
+    os.replace(scratch, path)
+    return path
+
+
 class _Verilator(Verilator):
     """Verilator runner whose make step takes extra variables."""
 
     make_args = ()
+    public_flat_rw = True
 
     def _build_command(self):
         commands = super()._build_command()
+        if not self.public_flat_rw:
+            commands[0].remove("--public-flat-rw")
         commands[-1] += list(self.make_args)
         return commands
 
@@ -126,6 +154,9 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     ]
     runner = _Verilator()
     runner.make_args = _make_args()
+    runner.public_flat_rw = not any(Path(source).name == PUBLIC_CONTROL for source in sources)
+    if not runner.public_flat_rw:
+        sources = [*sources, _read_control(build_dir)]
     # the job count and the cache do not change the model
     flags = [arg for arg in runner.make_args if not arg.startswith(("-j", "OBJCACHE="))]
     stamp = _stamp(toplevel, sources, parameters, build_args + flags)

@@ -852,7 +852,7 @@ def top_sources():
 
     here = Path(__file__).resolve().parent
     return tn_runner.file_list() + [here / "tn_tb.sv", here / "tn_assert_quiet.sv",
-                                    here / "tn_errors.vlt"]
+                                    here / "tn_errors.vlt", here / tn_runner.PUBLIC_CONTROL]
 
 
 def run_top_module(monkeypatch, module, build, testcase):
