@@ -35,7 +35,7 @@ def file_list(name="tn_top.f"):
 
 
 # A build whose sources contain a control file of this name gets VPI write access only
-# to the signals that file lists, and read access to the rest, in place of
+# to the signals that its control files list, and read access to the rest, in place of
 # --public-flat-rw. Verilator evaluates the logic behind every writable signal again at
 # each callback, which took most of the run time of the top-level models.
 PUBLIC_CONTROL = "tn_public.vlt"

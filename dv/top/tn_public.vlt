@@ -1,6 +1,7 @@
 `verilator_config
 
-// signals that the testbench writes
+// Signals that the testbench writes. Every other signal is read-only, and a write to it
+// from a test does not reach the model.
 public_flat_rw -module "tn_tb" -var "clk"
 public_flat_rw -module "tn_tb" -var "rst_n"
 public_flat_rw -module "tn_tb" -var "apb_*"
