@@ -15,17 +15,31 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the plain tests run beside the elaboration and the proofs; the coverage run and the mutants
-# are their own targets, because with them make check does not fit in an hour on two cores
+# the tests, with the runs of make measure, go beside the elaboration and the proofs; the
+# coverage run and the mutants are their own targets, because with them make check does not
+# fit in an hour on two cores
 check:
-	$(MAKE) lint
-	$(MAKE) -j3 --output-sync=target elab test formal
+	$(MAKE) -j$(JOBS) --output-sync=target lint
+	$(MAKE) -j3 --output-sync=target elab test formal TEST_SET=
 
-lint:
+LINT_STEPS := lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small lint-header
+.PHONY: $(LINT_STEPS)
+
+lint: $(LINT_STEPS)
+
+lint-verilator-full:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
+
+lint-verilator-small:
 	verilator --lint-only -Wall -f $(FILELIST) --top-module $(TOP) $(SMALL)
+
+lint-slang-full:
 	slang -q -f $(FILELIST) --top $(TOP)
+
+lint-slang-small:
 	slang -q -f $(FILELIST) --top $(TOP) $(SMALL)
+
+lint-header:
 	cc -fsyntax-only -Wall -Werror -x c sw/tn_regs.h
 
 # compiler cache for the Verilator models, used when ccache is installed
@@ -34,8 +48,10 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 # the end of another's, so the 16-port build and the 4-port build are compiled side by side
 PYTEST    := python3 -m pytest -q -n $(JOBS) --dist worksteal --durations=25
 
+TEST_SET ?= -m "not measure"
+
 test:
-	$(PYTEST) -m "not measure" dv
+	$(PYTEST) $(TEST_SET) dv
 
 # the full-length measurement runs that the README's figures name, and the 16-port repeats
 # of testcases that make test runs at 4 ports
