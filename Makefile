@@ -15,12 +15,11 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the tests, with the runs of make measure, go beside the elaboration and the proofs; the
-# coverage run and the mutants are their own targets, because with them make check does not
-# fit in an hour on two cores
+# the plain tests run beside the elaboration and the proofs; the coverage run and the mutants
+# are their own targets, because with them make check does not fit in an hour on two cores
 check:
 	$(MAKE) -j$(JOBS) --output-sync=target lint
-	$(MAKE) -j3 --output-sync=target elab test formal TEST_SET=
+	$(MAKE) -j3 --output-sync=target elab test formal
 
 LINT_STEPS := lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small lint-header
 .PHONY: $(LINT_STEPS)
@@ -48,10 +47,8 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 # the end of another's, so the 16-port build and the 4-port build are compiled side by side
 PYTEST    := python3 -m pytest -q -n $(JOBS) --dist worksteal --durations=25
 
-TEST_SET ?= -m "not measure"
-
 test:
-	$(PYTEST) $(TEST_SET) dv
+	$(PYTEST) -m "not measure" dv
 
 # the full-length measurement runs that the README's figures name, and the 16-port repeats
 # of testcases that make test runs at 4 ports
