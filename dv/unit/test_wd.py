@@ -364,3 +364,48 @@ def test_wd(name, params):
     sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_ram_1r1w.sv", "tn_wd.sv")]
     tn_runner.run("tn_wd", sources, "test_wd", f"wd/wd_{name}", parameters=params,
                   test_dirs=[tn_runner.ROOT / "dv" / "unit"])
+
+
+async def first_change(bench, q, want, cycles):
+    """Clock without the cycle model and give the first cycle in which the storm state of q
+    reads want, or None."""
+    dut = bench.dut
+    seen = None
+    for _ in range(cycles):
+        await FallingEdge(dut.i_clk)
+        bench.cycle += 1
+        storm = (value(dut.o_wd_drop) | value(dut.o_wd_fwd)) >> q & 1
+        if seen is None and storm == want:
+            seen = bench.cycle
+    return seen
+
+
+@cocotb.test()
+async def timer_saturates(dut):
+    """A time limit and a recovery at the top of the range are reached only through the
+    saturating add, at prescale 0."""
+    bench = Bench(dut)
+    await bench.reset(2 * TIME_MAX + 8 * bench.num_queues + 200)
+    port, cls = bench.num_ports - 1, bench.num_classes - 1
+    q = port * bench.num_classes + cls
+    bench.cfg[cls] = dict(enable=1, drop=1, time_limit=TIME_MAX, recovery=TIME_MAX)
+    bench.backlog[q] = 1
+    await bench.run(2 * bench.num_queues)
+
+    # the model steps once per cycle in Python, too slow for 2 x 65,536 cycles
+    bench.pause[port][cls] = 1
+    start = bench.cycle + 1
+    bench.drive()
+    first, last = window(start, TIME_MAX, 0, bench.num_queues)
+    seen = await first_change(bench, q, 1, last - bench.cycle + 4)
+    assert seen is not None and first <= seen <= last, (
+        f"storm in cycle {seen}, window {first}..{last}")
+    assert value(dut.o_wd_drop) == 1 << q and value(dut.o_wd_fwd) == 0
+
+    bench.pause[port][cls] = 0
+    xon = bench.cycle + 1
+    bench.drive()
+    first, last = window(xon, TIME_MAX, 0, bench.num_queues)
+    seen = await first_change(bench, q, 0, last - bench.cycle + 4)
+    assert seen is not None and first <= seen <= last, (
+        f"restore in cycle {seen}, window {first}..{last}")
