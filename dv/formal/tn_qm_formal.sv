@@ -207,6 +207,7 @@ module tn_qm_formal
   logic [NUM_BANKS-1:0][            3:0][WRITE_DEPTH/4-1:0][WRITE_ITEM_W-1:0] bank_ring;
   logic [NUM_BANKS-1:0][            3:0][              1:0]                   bank_ring_rd;
   logic [NUM_BANKS-1:0][            1:0]                                      bank_rd_lane;
+  logic [NUM_BANKS-1:0][     SLOT_W-1:0]                                      bank_read;
   for (genvar s = 0; s < STRIPES; s++) begin : g_stripe_view
     for (genvar r = 0; r < LINES; r++) begin : g_line
       assign stripe_mem[s][r] = u_qm.u_free.g_stripe[s].u_ram.mem[r];
@@ -222,6 +223,7 @@ module tn_qm_formal
     assign bank_ring[b] = u_qm.g_bank[b].u_bank.u_queue.ring_r;
     assign bank_ring_rd[b] = u_qm.g_bank[b].u_bank.u_queue.ring_rd_r;
     assign bank_rd_lane[b] = u_qm.g_bank[b].u_bank.u_queue.rd_lane_r;
+    assign bank_read[b] = u_qm.g_bank[b].u_bank.u_ram.mem_rdata[SLOT_W-1:0];
 
     tn_qm_fifo_order #(
         .WIDTH(WRITE_ITEM_W),
@@ -360,7 +362,7 @@ module tn_qm_formal
   end
 
   // copies of every slot held by the free list
-  logic [NUM_CELLS-1:0][3:0] free_hits;
+  logic [NUM_CELLS-1:0][5:0] free_hits;
 
   always_comb begin
     logic [LINE_W-1:0] offset;
@@ -405,7 +407,7 @@ module tn_qm_formal
     if (check) begin
       `TN_QM_HOLDS(ok_shadow, 2, 32'(held_total) == NUM_CELLS)
       for (int c = 0; c < NUM_CELLS; c++) begin
-        `TN_QM_HOLDS(ok_shadow, 2, free_hits[c] == 4'(owner_r[c] == OWN_FREE))
+        `TN_QM_HOLDS(ok_shadow, 2, free_hits[c] == 6'(owner_r[c] == OWN_FREE))
         `TN_QM_HOLDS(ok_shadow, 2, owner_r[c] != 2'd3)
         lanes = '0;
         for (int k = 0; k < 4; k++) begin
@@ -525,7 +527,7 @@ module tn_qm_formal
 
   // head caches and refetches
   always_comb begin
-    logic [2:0] states;
+    logic [4:0] states;
     logic [SLOT_W-1:0] head;
     logic [BANK_W-1:0] bank;
     logic [SEQ_W-1:0] wait_gap;
@@ -535,16 +537,16 @@ module tn_qm_formal
       for (int q = 0; q < NUM_QUEUES; q++) begin
         head   = u_qm.head_r[q];
         bank   = head[BANK_W-1:0];
-        states = 3'(u_qm.cached_r[q]) + 3'(u_qm.fetch_r[q]);
+        states = 5'(u_qm.cached_r[q]) + 5'(u_qm.fetch_r[q]);
         for (int b = 0; b < NUM_BANKS; b++) begin
-          states = states + 3'(u_qm.pick_valid_r[b] && u_qm.pick_queue_r[b] == Q_W'(q));
+          states = states + 5'(u_qm.pick_valid_r[b] && u_qm.pick_queue_r[b] == Q_W'(q));
         end
         for (int l = 0; l < READ_LANES; l++) begin
-          states = states + 3'(u_qm.read_valid_r[l] && u_qm.read_queue_r[l] == Q_W'(q));
-          states = states + 3'(u_qm.ram_valid_r[l] && u_qm.ram_queue_r[l] == Q_W'(q));
-          states = states + 3'(u_qm.return_valid_r[l] && u_qm.return_queue_r[l] == Q_W'(q));
+          states = states + 5'(u_qm.read_valid_r[l] && u_qm.read_queue_r[l] == Q_W'(q));
+          states = states + 5'(u_qm.ram_valid_r[l] && u_qm.ram_queue_r[l] == Q_W'(q));
+          states = states + 5'(u_qm.return_valid_r[l] && u_qm.return_queue_r[l] == Q_W'(q));
         end
-        `TN_QM_HOLDS(ok_heads, 4, states == 3'(u_qm.len_r[q] != '0))
+        `TN_QM_HOLDS(ok_heads, 4, states == 5'(u_qm.len_r[q] != '0))
         if (u_qm.cached_r[q]) `TN_QM_HOLDS(ok_heads, 4, u_qm.cache_next_r[q] == link_r[head])
         if (u_qm.fetch_r[q] && u_qm.written_r[q])
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
@@ -569,6 +571,7 @@ module tn_qm_formal
           head = u_qm.head_r[u_qm.read_queue_r[l]];
           `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.read_bank_r[l])
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+          `TN_QM_HOLDS(ok_heads, 4, bank_read[u_qm.read_bank_r[l]] == link_r[head])
         end
         if (u_qm.ram_valid_r[l]) begin
           head = u_qm.head_r[u_qm.ram_queue_r[l]];
