@@ -24,7 +24,6 @@ module tn_qm_formal
   localparam int unsigned LEN_W = SLOT_W;
   localparam int unsigned STRIPES = 4;
   localparam int unsigned LINES = NUM_CELLS / STRIPES;
-  localparam int unsigned LINE_W = $clog2(LINES);
   localparam int unsigned POOL_ROWS = NUM_CELLS / NUM_BANKS;
   localparam int unsigned ROW_W = $clog2(POOL_ROWS);
   localparam int unsigned DESC_W = $bits(tn_desc_t);
@@ -64,58 +63,6 @@ module tn_qm_formal
       .o_error     (o_error)
   );
 
-  // start in reset
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  // entries sent since o_enq_ready fell
-  logic [4:0] skid_r;
-  logic [2:0] enq_count;
-
-  always_comb begin
-    enq_count = '0;
-    for (int k = 0; k < 4; k++) enq_count = enq_count + 3'(i_enq[k].valid);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || o_enq_ready) skid_r <= '0;
-    else skid_r <= skid_r + 5'(enq_count);
-  end
-
-  // dequeues of the previous cycle
-  tn_deq_t [1:0] last_deq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) last_deq_r <= '0;
-    else last_deq_r <= i_deq;
-  end
-
-  // legal environment
-`ifdef FORMAL
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-    for (int k = 0; k < 4; k++) begin
-      if (i_enq[k].valid) begin
-        assume (i_rst_n && o_init_done);
-        assume (32'(i_enq[k].qid) < NUM_QUEUES);
-      end
-    end
-    if (!o_enq_ready) assume (32'(skid_r) + 32'(enq_count) <= PKT_SKID);
-    for (int k = 0; k < 2; k++) begin
-      if (i_deq[k].valid) begin
-        assume (i_rst_n);
-        assume (32'(i_deq[k].qid) < NUM_QUEUES);
-        assume (o_q_ready[i_deq[k].qid[Q_W-1:0]]);
-        for (int j = 0; j < 2; j++) begin
-          assume (!last_deq_r[j].valid || last_deq_r[j].qid != i_deq[k].qid);
-        end
-      end
-    end
-    if (i_deq[0].valid && i_deq[1].valid) assume (i_deq[0].qid != i_deq[1].qid);
-  end
-`endif
-
   // slots held, counted from the design's own structures
   logic [SUM_W-1:0] held_total;
 
@@ -136,6 +83,25 @@ module tn_qm_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(held_total) == NUM_CELLS);
 
 `ifdef FORMAL
+  logic started;
+  logic [4:0] skid;
+  tn_deq_t [1:0] last_deq;
+
+  tn_qm_env #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_env (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enq      (i_enq),
+      .i_deq      (i_deq),
+      .i_init_done(o_init_done),
+      .i_enq_ready(o_enq_ready),
+      .i_q_ready  (o_q_ready),
+      .o_started  (started),
+      .o_skid     (skid),
+      .o_last_deq (last_deq)
+  );
+
   // Every invariant belongs to one group. A proof with CHECK set to a group asserts that group
   // and assumes the others one cycle back, so each step of the induction is split into six
   // smaller queries whose conjunction is the whole step.
@@ -149,7 +115,7 @@ module tn_qm_formal
 
   logic check;
 
-  assign check = started_r && i_rst_n;
+  assign check = started && i_rst_n;
 
   logic ok_free;
   logic ok_shadow;
@@ -364,39 +330,31 @@ module tn_qm_formal
   // copies of every slot held by the free list
   logic [NUM_CELLS-1:0][5:0] free_hits;
 
-  always_comb begin
-    logic [LINE_W-1:0] offset;
-    logic [1:0] at;
-    logic listed;
-    for (int c = 0; c < NUM_CELLS; c++) begin
-      free_hits[c] = '0;
-      for (int s = 0; s < STRIPES; s++) begin
-        for (int r = 0; r < LINES; r++) begin
-          offset = LINE_W'(r) - u_qm.u_free.rd_ptr_r[s];
-          if (u_qm.u_free.fresh_r[s]) begin
-            if (LINE_W'(r) >= u_qm.u_free.rd_ptr_r[s] && r * STRIPES + s == c) free_hits[c]++;
-            listed = LINE_W'(r) < u_qm.u_free.wr_ptr_r[s];
-          end else begin
-            listed = (LINE_W + 1)'(offset) < u_qm.u_free.stored_r[s];
-          end
-          if (listed && stripe_mem[s][r] == SLOT_W'(c)) free_hits[c]++;
-        end
-        if (u_qm.u_free.fetch_r[s]) begin
-          if (u_qm.u_free.fetch_fresh_r[s]) begin
-            if ({u_qm.u_free.fetch_row_r[s], 2'(s)} == SLOT_W'(c)) free_hits[c]++;
-          end else begin
-            if (u_qm.u_free.ram_rdata[s] == SLOT_W'(c)) free_hits[c]++;
-          end
-        end
-        for (int i = 0; i < 4; i++) begin
-          at = u_qm.u_free.cache_rd_r[s] + 2'(i);
-          if (3'(i) < u_qm.u_free.cache_cnt_r[s] && u_qm.u_free.cache_r[s][at] == SLOT_W'(c))
-            free_hits[c]++;
-        end
-        if (u_qm.u_free.put_r[s] && u_qm.u_free.put_slot_r[s] == SLOT_W'(c)) free_hits[c]++;
-      end
-    end
-  end
+  tn_qm_free_copies #(
+      .NUM_CELLS(NUM_CELLS),
+      .CHECKED  (CHECK == 0 || CHECK == 1)
+  ) u_free_copies (
+      .i_check      (check),
+      .i_mem        (stripe_mem),
+      .i_wr_ptr     (u_qm.u_free.wr_ptr_r),
+      .i_rd_ptr     (u_qm.u_free.rd_ptr_r),
+      .i_stored     (u_qm.u_free.stored_r),
+      .i_fresh      (u_qm.u_free.fresh_r),
+      .i_fetch      (u_qm.u_free.fetch_r),
+      .i_fetch_fresh(u_qm.u_free.fetch_fresh_r),
+      .i_fetch_row  (u_qm.u_free.fetch_row_r),
+      .i_ram_rdata  (u_qm.u_free.ram_rdata),
+      .i_cache      (u_qm.u_free.cache_r),
+      .i_cache_wr   (u_qm.u_free.cache_wr_r),
+      .i_cache_rd   (u_qm.u_free.cache_rd_r),
+      .i_cache_cnt  (u_qm.u_free.cache_cnt_r),
+      .i_put        (u_qm.u_free.put_r),
+      .i_put_slot   (u_qm.u_free.put_slot_r),
+      .i_take_ptr   (u_qm.u_free.take_ptr_r),
+      .i_free_ptr   (u_qm.u_free.free_ptr_r),
+      .o_copies     (free_hits),
+      .o_ok         (ok_free)
+  );
 
   // every slot is in exactly the place its owner says
   always_comb begin
@@ -586,56 +544,6 @@ module tn_qm_formal
     end
   end
 
-  // free list stripes
-  always_comb begin
-    logic [LINE_W-1:0] span;
-    logic [1:0] behind;
-    logic [3:0] level;
-    logic [3:0] base;
-    ok_free = 1'b1;
-    if (check) begin
-      for (int s = 0; s < STRIPES; s++) begin
-        span = u_qm.u_free.wr_ptr_r[s] - u_qm.u_free.rd_ptr_r[s];
-        if (u_qm.u_free.fresh_r[s]) begin
-          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.rd_ptr_r[s] != '0)
-          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.wr_ptr_r[s] <= u_qm.u_free.rd_ptr_r[s])
-          `TN_QM_HOLDS(
-              ok_free, 1,
-              32'(u_qm.u_free.stored_r[s]) == LINES - 32'(u_qm.u_free.rd_ptr_r[s]) + 32'(u_qm.u_free.wr_ptr_r[s]))
-        end else begin
-          `TN_QM_HOLDS(ok_free, 1, 32'(u_qm.u_free.stored_r[s]) <= LINES)
-          `TN_QM_HOLDS(ok_free, 1, LINE_W'(u_qm.u_free.stored_r[s]) == span)
-        end
-        `TN_QM_HOLDS(ok_free, 1, 32'(u_qm.u_free.cache_cnt_r[s]) + 32'(u_qm.u_free.fetch_r[s]) <= 4)
-        `TN_QM_HOLDS(ok_free, 1,
-                     2'(u_qm.u_free.cache_wr_r[s] - u_qm.u_free.cache_rd_r[s])
-            == 2'(u_qm.u_free.cache_cnt_r[s]))
-
-        // a stripe never holds more than its rows, so a free never lands on a listed row
-        `TN_QM_HOLDS(ok_free, 1,
-                     32'(u_qm.u_free.stored_r[s]) + 32'(u_qm.u_free.cache_cnt_r[s])
-            + 32'(u_qm.u_free.fetch_r[s]) + 32'(u_qm.u_free.put_r[s]) <= LINES)
-        if (u_qm.u_free.fresh_r[s] && u_qm.u_free.put_r[s])
-          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.wr_ptr_r[s] < u_qm.u_free.rd_ptr_r[s])
-
-        // the last frees sit in the stripes just before the free pointer
-        behind = u_qm.u_free.free_ptr_r - 2'(s);
-        if (u_qm.u_free.put_r[s]) begin
-          `TN_QM_HOLDS(ok_free, 1, behind == 2'd1 || behind == 2'd2)
-          if (behind == 2'd2)
-            `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.put_r[u_qm.u_free.free_ptr_r-2'd1])
-        end
-
-        // frees and allocations rotate over the stripes, so the stripes stay level
-        level = 4'(u_qm.u_free.stored_r[s]) + 4'(u_qm.u_free.cache_cnt_r[s])
-            + 4'(u_qm.u_free.fetch_r[s]) + 4'(u_qm.u_free.put_r[s])
-            + 4'(2'(s) < u_qm.u_free.take_ptr_r) - 4'(2'(s) < u_qm.u_free.free_ptr_r);
-        if (s == 0) base = level;
-        else `TN_QM_HOLDS(ok_free, 1, level == base)
-      end
-    end
-  end
-
   // input queue, occupancy and the skid rule
   always_comb begin
     logic [5:0] held;
@@ -647,8 +555,8 @@ module tn_qm_formal
     if (check) begin
       `TN_QM_HOLDS(ok_counts, 5, u_qm.u_free.init_done_r || u_qm.in_count == '0)
       `TN_QM_HOLDS(ok_counts, 5, !u_qm.enq_ready_r || u_qm.in_count <= 12)
-      `TN_QM_HOLDS(ok_counts, 5, 32'(u_qm.in_count) <= 16 + 32'(skid_r))
-      `TN_QM_HOLDS(ok_counts, 5, 32'(skid_r) <= PKT_SKID)
+      `TN_QM_HOLDS(ok_counts, 5, 32'(u_qm.in_count) <= 16 + 32'(skid))
+      `TN_QM_HOLDS(ok_counts, 5, 32'(skid) <= PKT_SKID)
       queued = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         held = '0;
@@ -672,9 +580,8 @@ module tn_qm_formal
       end
       `TN_QM_HOLDS(ok_counts, 5, SUM_W'(u_qm.desc_count_r) == queued)
       for (int k = 0; k < 2; k++) begin
-        `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].valid == last_deq_r[k].valid)
-        if (last_deq_r[k].valid)
-          `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].qid == last_deq_r[k].qid)
+        `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].valid == last_deq[k].valid)
+        if (last_deq[k].valid) `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].qid == last_deq[k].qid)
       end
     end
   end

@@ -14,12 +14,12 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-free: read_slang -D FORMAL --top tn_qm_formal -G CHECK=1 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
-shadow: read_slang -D FORMAL --top tn_qm_formal -G CHECK=2 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
-writes: read_slang -D FORMAL --top tn_qm_formal -G CHECK=3 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
-heads: read_slang -D FORMAL --top tn_qm_formal -G CHECK=4 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
-input: read_slang -D FORMAL --top tn_qm_formal -G CHECK=5 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
-banks: read_slang -D FORMAL --top tn_qm_formal -G CHECK=6 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_formal.sv
+free: read_slang -D FORMAL --top tn_qm_formal -G CHECK=1 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+shadow: read_slang -D FORMAL --top tn_qm_formal -G CHECK=2 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+writes: read_slang -D FORMAL --top tn_qm_formal -G CHECK=3 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+heads: read_slang -D FORMAL --top tn_qm_formal -G CHECK=4 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+input: read_slang -D FORMAL --top tn_qm_formal -G CHECK=5 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+banks: read_slang -D FORMAL --top tn_qm_formal -G CHECK=6 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 prep -top tn_qm_formal
 
 [files]
@@ -30,4 +30,6 @@ rtl/tn_qm_bank.sv
 rtl/tn_qm_free.sv
 rtl/tn_qm.sv
 dv/formal/tn_qm_fifo_order.sv
+dv/formal/tn_qm_env.sv
+dv/formal/tn_qm_free_copies.sv
 dv/formal/tn_qm_formal.sv
