@@ -5,6 +5,7 @@ module tn_qm_formal
     parameter  int unsigned NUM_CELLS   = 16,
     parameter  int unsigned NUM_CLASSES = 4,
     parameter  int unsigned CHECK       = 0,
+    parameter  int unsigned ASSUMED     = '1,
     localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
     input  logic                     i_clk,
@@ -103,8 +104,9 @@ module tn_qm_formal
   );
 
   // Every invariant belongs to one group. A proof with CHECK set to a group asserts that group
-  // and assumes the others one cycle back, so each step of the induction is split into six
-  // smaller queries whose conjunction is the whole step.
+  // and assumes the groups set in ASSUMED one cycle back, so each step of the induction is
+  // split into smaller queries whose conjunction is the whole step. CHECK beyond the groups
+  // asserts none of them.
   `define TN_QM_HOLDS(ok, group, holds) \
   begin \
     if (CHECK == 0 || CHECK == (group)) assert (holds); \
@@ -145,7 +147,7 @@ module tn_qm_formal
   always_comb begin
     if (check_r) begin
       for (int g = 1; g <= GROUPS; g++) begin
-        if (CHECK != 0 && CHECK != g) assume (groups_ok_r[g]);
+        if (CHECK != 0 && CHECK != g && ASSUMED[g]) assume (groups_ok_r[g]);
       end
     end
   end
@@ -387,9 +389,6 @@ module tn_qm_formal
             `TN_QM_HOLDS(ok_shadow, 2, owner_r[next] == OWN_QUEUED)
             `TN_QM_HOLDS(ok_shadow, 2, queue_r[next] == queue_r[c])
             `TN_QM_HOLDS(ok_shadow, 2, place_r[next] == place_r[c] + LEN_W'(1))
-            `TN_QM_HOLDS(ok_shadow, 2, write_r[c] != WRITE_NONE)
-          end else begin
-            `TN_QM_HOLDS(ok_shadow, 2, write_r[c] == WRITE_NONE)
           end
         end
         for (int d = c + 1; d < NUM_CELLS; d++) begin
@@ -434,6 +433,10 @@ module tn_qm_formal
           end
         end
         `TN_QM_HOLDS(ok_writes, 3, copies == 3'(write_r[c] == WRITE_STAGED))
+        if (owner_r[c] == OWN_QUEUED) begin
+          `TN_QM_HOLDS(ok_writes, 3,
+                       (write_r[c] == WRITE_NONE) == (place_r[c] == u_qm.len_r[queue_r[c]]))
+        end
         if (write_r[c] == WRITE_PENDING) begin
           own_age = seq_r[c] - u_qm.bank_write_seq[bank] - SEQ_W'(1);
           `TN_QM_HOLDS(ok_writes, 3, 32'(own_age) < 32'(u_qm.bank_count[bank]))

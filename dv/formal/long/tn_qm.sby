@@ -5,6 +5,7 @@ writes
 heads
 input
 banks
+design
 
 [options]
 mode prove
@@ -14,13 +15,15 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-free: read_slang -D FORMAL --top tn_qm_formal -G CHECK=1 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
-shadow: read_slang -D FORMAL --top tn_qm_formal -G CHECK=2 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
-writes: read_slang -D FORMAL --top tn_qm_formal -G CHECK=3 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
-heads: read_slang -D FORMAL --top tn_qm_formal -G CHECK=4 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
-input: read_slang -D FORMAL --top tn_qm_formal -G CHECK=5 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
-banks: read_slang -D FORMAL --top tn_qm_formal -G CHECK=6 -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+free: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=1 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+shadow: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+writes: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+heads: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+input: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=5 -G ASSUMED=52 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+banks: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=6 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+design: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=7 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 prep -top tn_qm_formal
+~design: chformal -assert2assume c:u_qm.* c:a_slots_conserved
 
 [files]
 rtl/tn_pkg.sv
