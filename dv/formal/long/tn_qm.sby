@@ -1,11 +1,11 @@
 [tasks]
 free
-shadow
-writes
-heads
-input
 banks
+heads
 design
+input
+writes
+shadow
 
 [options]
 mode prove
@@ -19,7 +19,7 @@ free: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G 
 shadow: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 writes: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 heads: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
-input: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=5 -G ASSUMED=52 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+input: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=5 -G ASSUMED=32 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 banks: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=6 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 design: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=7 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 prep -top tn_qm_formal
