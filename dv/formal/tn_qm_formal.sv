@@ -5,6 +5,7 @@ module tn_qm_formal
     parameter  int unsigned NUM_CELLS   = 16,
     parameter  int unsigned NUM_CLASSES = 4,
     parameter  int unsigned CHECK       = 0,
+    parameter  int unsigned ASSUMED     = '1,
     localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
     input  logic                     i_clk,
@@ -24,7 +25,6 @@ module tn_qm_formal
   localparam int unsigned LEN_W = SLOT_W;
   localparam int unsigned STRIPES = 4;
   localparam int unsigned LINES = NUM_CELLS / STRIPES;
-  localparam int unsigned LINE_W = $clog2(LINES);
   localparam int unsigned POOL_ROWS = NUM_CELLS / NUM_BANKS;
   localparam int unsigned ROW_W = $clog2(POOL_ROWS);
   localparam int unsigned DESC_W = $bits(tn_desc_t);
@@ -64,58 +64,6 @@ module tn_qm_formal
       .o_error     (o_error)
   );
 
-  // start in reset
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  // entries sent since o_enq_ready fell
-  logic [4:0] skid_r;
-  logic [2:0] enq_count;
-
-  always_comb begin
-    enq_count = '0;
-    for (int k = 0; k < 4; k++) enq_count = enq_count + 3'(i_enq[k].valid);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || o_enq_ready) skid_r <= '0;
-    else skid_r <= skid_r + 5'(enq_count);
-  end
-
-  // dequeues of the previous cycle
-  tn_deq_t [1:0] last_deq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) last_deq_r <= '0;
-    else last_deq_r <= i_deq;
-  end
-
-  // legal environment
-`ifdef FORMAL
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-    for (int k = 0; k < 4; k++) begin
-      if (i_enq[k].valid) begin
-        assume (i_rst_n && o_init_done);
-        assume (32'(i_enq[k].qid) < NUM_QUEUES);
-      end
-    end
-    if (!o_enq_ready) assume (32'(skid_r) + 32'(enq_count) <= PKT_SKID);
-    for (int k = 0; k < 2; k++) begin
-      if (i_deq[k].valid) begin
-        assume (i_rst_n);
-        assume (32'(i_deq[k].qid) < NUM_QUEUES);
-        assume (o_q_ready[i_deq[k].qid[Q_W-1:0]]);
-        for (int j = 0; j < 2; j++) begin
-          assume (!last_deq_r[j].valid || last_deq_r[j].qid != i_deq[k].qid);
-        end
-      end
-    end
-    if (i_deq[0].valid && i_deq[1].valid) assume (i_deq[0].qid != i_deq[1].qid);
-  end
-`endif
-
   // slots held, counted from the design's own structures
   logic [SUM_W-1:0] held_total;
 
@@ -136,9 +84,29 @@ module tn_qm_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(held_total) == NUM_CELLS);
 
 `ifdef FORMAL
+  logic started;
+  logic [4:0] skid;
+  tn_deq_t [1:0] last_deq;
+
+  tn_qm_env #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_env (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enq      (i_enq),
+      .i_deq      (i_deq),
+      .i_init_done(o_init_done),
+      .i_enq_ready(o_enq_ready),
+      .i_q_ready  (o_q_ready),
+      .o_started  (started),
+      .o_skid     (skid),
+      .o_last_deq (last_deq)
+  );
+
   // Every invariant belongs to one group. A proof with CHECK set to a group asserts that group
-  // and assumes the others one cycle back, so each step of the induction is split into six
-  // smaller queries whose conjunction is the whole step.
+  // and assumes the groups set in ASSUMED one cycle back, so each step of the induction is
+  // split into smaller queries whose conjunction is the whole step. CHECK beyond the groups
+  // asserts none of them.
   `define TN_QM_HOLDS(ok, group, holds) \
   begin \
     if (CHECK == 0 || CHECK == (group)) assert (holds); \
@@ -149,7 +117,7 @@ module tn_qm_formal
 
   logic check;
 
-  assign check = started_r && i_rst_n;
+  assign check = started && i_rst_n;
 
   logic ok_free;
   logic ok_shadow;
@@ -179,7 +147,7 @@ module tn_qm_formal
   always_comb begin
     if (check_r) begin
       for (int g = 1; g <= GROUPS; g++) begin
-        if (CHECK != 0 && CHECK != g) assume (groups_ok_r[g]);
+        if (CHECK != 0 && CHECK != g && ASSUMED[g]) assume (groups_ok_r[g]);
       end
     end
   end
@@ -207,6 +175,7 @@ module tn_qm_formal
   logic [NUM_BANKS-1:0][            3:0][WRITE_DEPTH/4-1:0][WRITE_ITEM_W-1:0] bank_ring;
   logic [NUM_BANKS-1:0][            3:0][              1:0]                   bank_ring_rd;
   logic [NUM_BANKS-1:0][            1:0]                                      bank_rd_lane;
+  logic [NUM_BANKS-1:0][     SLOT_W-1:0]                                      bank_read;
   for (genvar s = 0; s < STRIPES; s++) begin : g_stripe_view
     for (genvar r = 0; r < LINES; r++) begin : g_line
       assign stripe_mem[s][r] = u_qm.u_free.g_stripe[s].u_ram.mem[r];
@@ -222,6 +191,7 @@ module tn_qm_formal
     assign bank_ring[b] = u_qm.g_bank[b].u_bank.u_queue.ring_r;
     assign bank_ring_rd[b] = u_qm.g_bank[b].u_bank.u_queue.ring_rd_r;
     assign bank_rd_lane[b] = u_qm.g_bank[b].u_bank.u_queue.rd_lane_r;
+    assign bank_read[b] = u_qm.g_bank[b].u_bank.u_ram.mem_rdata[SLOT_W-1:0];
 
     tn_qm_fifo_order #(
         .WIDTH(WRITE_ITEM_W),
@@ -360,41 +330,33 @@ module tn_qm_formal
   end
 
   // copies of every slot held by the free list
-  logic [NUM_CELLS-1:0][3:0] free_hits;
+  logic [NUM_CELLS-1:0][5:0] free_hits;
 
-  always_comb begin
-    logic [LINE_W-1:0] offset;
-    logic [1:0] at;
-    logic listed;
-    for (int c = 0; c < NUM_CELLS; c++) begin
-      free_hits[c] = '0;
-      for (int s = 0; s < STRIPES; s++) begin
-        for (int r = 0; r < LINES; r++) begin
-          offset = LINE_W'(r) - u_qm.u_free.rd_ptr_r[s];
-          if (u_qm.u_free.fresh_r[s]) begin
-            if (LINE_W'(r) >= u_qm.u_free.rd_ptr_r[s] && r * STRIPES + s == c) free_hits[c]++;
-            listed = LINE_W'(r) < u_qm.u_free.wr_ptr_r[s];
-          end else begin
-            listed = (LINE_W + 1)'(offset) < u_qm.u_free.stored_r[s];
-          end
-          if (listed && stripe_mem[s][r] == SLOT_W'(c)) free_hits[c]++;
-        end
-        if (u_qm.u_free.fetch_r[s]) begin
-          if (u_qm.u_free.fetch_fresh_r[s]) begin
-            if ({u_qm.u_free.fetch_row_r[s], 2'(s)} == SLOT_W'(c)) free_hits[c]++;
-          end else begin
-            if (u_qm.u_free.ram_rdata[s] == SLOT_W'(c)) free_hits[c]++;
-          end
-        end
-        for (int i = 0; i < 4; i++) begin
-          at = u_qm.u_free.cache_rd_r[s] + 2'(i);
-          if (3'(i) < u_qm.u_free.cache_cnt_r[s] && u_qm.u_free.cache_r[s][at] == SLOT_W'(c))
-            free_hits[c]++;
-        end
-        if (u_qm.u_free.put_r[s] && u_qm.u_free.put_slot_r[s] == SLOT_W'(c)) free_hits[c]++;
-      end
-    end
-  end
+  tn_qm_free_copies #(
+      .NUM_CELLS(NUM_CELLS),
+      .CHECKED  (CHECK == 0 || CHECK == 1)
+  ) u_free_copies (
+      .i_check      (check),
+      .i_mem        (stripe_mem),
+      .i_wr_ptr     (u_qm.u_free.wr_ptr_r),
+      .i_rd_ptr     (u_qm.u_free.rd_ptr_r),
+      .i_stored     (u_qm.u_free.stored_r),
+      .i_fresh      (u_qm.u_free.fresh_r),
+      .i_fetch      (u_qm.u_free.fetch_r),
+      .i_fetch_fresh(u_qm.u_free.fetch_fresh_r),
+      .i_fetch_row  (u_qm.u_free.fetch_row_r),
+      .i_ram_rdata  (u_qm.u_free.ram_rdata),
+      .i_cache      (u_qm.u_free.cache_r),
+      .i_cache_wr   (u_qm.u_free.cache_wr_r),
+      .i_cache_rd   (u_qm.u_free.cache_rd_r),
+      .i_cache_cnt  (u_qm.u_free.cache_cnt_r),
+      .i_put        (u_qm.u_free.put_r),
+      .i_put_slot   (u_qm.u_free.put_slot_r),
+      .i_take_ptr   (u_qm.u_free.take_ptr_r),
+      .i_free_ptr   (u_qm.u_free.free_ptr_r),
+      .o_copies     (free_hits),
+      .o_ok         (ok_free)
+  );
 
   // every slot is in exactly the place its owner says
   always_comb begin
@@ -405,7 +367,7 @@ module tn_qm_formal
     if (check) begin
       `TN_QM_HOLDS(ok_shadow, 2, 32'(held_total) == NUM_CELLS)
       for (int c = 0; c < NUM_CELLS; c++) begin
-        `TN_QM_HOLDS(ok_shadow, 2, free_hits[c] == 4'(owner_r[c] == OWN_FREE))
+        `TN_QM_HOLDS(ok_shadow, 2, free_hits[c] == 6'(owner_r[c] == OWN_FREE))
         `TN_QM_HOLDS(ok_shadow, 2, owner_r[c] != 2'd3)
         lanes = '0;
         for (int k = 0; k < 4; k++) begin
@@ -427,9 +389,6 @@ module tn_qm_formal
             `TN_QM_HOLDS(ok_shadow, 2, owner_r[next] == OWN_QUEUED)
             `TN_QM_HOLDS(ok_shadow, 2, queue_r[next] == queue_r[c])
             `TN_QM_HOLDS(ok_shadow, 2, place_r[next] == place_r[c] + LEN_W'(1))
-            `TN_QM_HOLDS(ok_shadow, 2, write_r[c] != WRITE_NONE)
-          end else begin
-            `TN_QM_HOLDS(ok_shadow, 2, write_r[c] == WRITE_NONE)
           end
         end
         for (int d = c + 1; d < NUM_CELLS; d++) begin
@@ -474,6 +433,10 @@ module tn_qm_formal
           end
         end
         `TN_QM_HOLDS(ok_writes, 3, copies == 3'(write_r[c] == WRITE_STAGED))
+        if (owner_r[c] == OWN_QUEUED) begin
+          `TN_QM_HOLDS(ok_writes, 3,
+                       (write_r[c] == WRITE_NONE) == (place_r[c] == u_qm.len_r[queue_r[c]]))
+        end
         if (write_r[c] == WRITE_PENDING) begin
           own_age = seq_r[c] - u_qm.bank_write_seq[bank] - SEQ_W'(1);
           `TN_QM_HOLDS(ok_writes, 3, 32'(own_age) < 32'(u_qm.bank_count[bank]))
@@ -525,7 +488,7 @@ module tn_qm_formal
 
   // head caches and refetches
   always_comb begin
-    logic [2:0] states;
+    logic [4:0] states;
     logic [SLOT_W-1:0] head;
     logic [BANK_W-1:0] bank;
     logic [SEQ_W-1:0] wait_gap;
@@ -535,16 +498,16 @@ module tn_qm_formal
       for (int q = 0; q < NUM_QUEUES; q++) begin
         head   = u_qm.head_r[q];
         bank   = head[BANK_W-1:0];
-        states = 3'(u_qm.cached_r[q]) + 3'(u_qm.fetch_r[q]);
+        states = 5'(u_qm.cached_r[q]) + 5'(u_qm.fetch_r[q]);
         for (int b = 0; b < NUM_BANKS; b++) begin
-          states = states + 3'(u_qm.pick_valid_r[b] && u_qm.pick_queue_r[b] == Q_W'(q));
+          states = states + 5'(u_qm.pick_valid_r[b] && u_qm.pick_queue_r[b] == Q_W'(q));
         end
         for (int l = 0; l < READ_LANES; l++) begin
-          states = states + 3'(u_qm.read_valid_r[l] && u_qm.read_queue_r[l] == Q_W'(q));
-          states = states + 3'(u_qm.ram_valid_r[l] && u_qm.ram_queue_r[l] == Q_W'(q));
-          states = states + 3'(u_qm.return_valid_r[l] && u_qm.return_queue_r[l] == Q_W'(q));
+          states = states + 5'(u_qm.read_valid_r[l] && u_qm.read_queue_r[l] == Q_W'(q));
+          states = states + 5'(u_qm.ram_valid_r[l] && u_qm.ram_queue_r[l] == Q_W'(q));
+          states = states + 5'(u_qm.return_valid_r[l] && u_qm.return_queue_r[l] == Q_W'(q));
         end
-        `TN_QM_HOLDS(ok_heads, 4, states == 3'(u_qm.len_r[q] != '0))
+        `TN_QM_HOLDS(ok_heads, 4, states == 5'(u_qm.len_r[q] != '0))
         if (u_qm.cached_r[q]) `TN_QM_HOLDS(ok_heads, 4, u_qm.cache_next_r[q] == link_r[head])
         if (u_qm.fetch_r[q] && u_qm.written_r[q])
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
@@ -569,6 +532,7 @@ module tn_qm_formal
           head = u_qm.head_r[u_qm.read_queue_r[l]];
           `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.read_bank_r[l])
           `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+          `TN_QM_HOLDS(ok_heads, 4, bank_read[u_qm.read_bank_r[l]] == link_r[head])
         end
         if (u_qm.ram_valid_r[l]) begin
           head = u_qm.head_r[u_qm.ram_queue_r[l]];
@@ -579,56 +543,6 @@ module tn_qm_formal
           head = u_qm.head_r[u_qm.return_queue_r[l]];
           `TN_QM_HOLDS(ok_heads, 4, u_qm.return_entry_r[l][SLOT_W-1:0] == link_r[head])
         end
-      end
-    end
-  end
-
-  // free list stripes
-  always_comb begin
-    logic [LINE_W-1:0] span;
-    logic [1:0] behind;
-    logic [3:0] level;
-    logic [3:0] base;
-    ok_free = 1'b1;
-    if (check) begin
-      for (int s = 0; s < STRIPES; s++) begin
-        span = u_qm.u_free.wr_ptr_r[s] - u_qm.u_free.rd_ptr_r[s];
-        if (u_qm.u_free.fresh_r[s]) begin
-          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.rd_ptr_r[s] != '0)
-          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.wr_ptr_r[s] <= u_qm.u_free.rd_ptr_r[s])
-          `TN_QM_HOLDS(
-              ok_free, 1,
-              32'(u_qm.u_free.stored_r[s]) == LINES - 32'(u_qm.u_free.rd_ptr_r[s]) + 32'(u_qm.u_free.wr_ptr_r[s]))
-        end else begin
-          `TN_QM_HOLDS(ok_free, 1, 32'(u_qm.u_free.stored_r[s]) <= LINES)
-          `TN_QM_HOLDS(ok_free, 1, LINE_W'(u_qm.u_free.stored_r[s]) == span)
-        end
-        `TN_QM_HOLDS(ok_free, 1, 32'(u_qm.u_free.cache_cnt_r[s]) + 32'(u_qm.u_free.fetch_r[s]) <= 4)
-        `TN_QM_HOLDS(ok_free, 1,
-                     2'(u_qm.u_free.cache_wr_r[s] - u_qm.u_free.cache_rd_r[s])
-            == 2'(u_qm.u_free.cache_cnt_r[s]))
-
-        // a stripe never holds more than its rows, so a free never lands on a listed row
-        `TN_QM_HOLDS(ok_free, 1,
-                     32'(u_qm.u_free.stored_r[s]) + 32'(u_qm.u_free.cache_cnt_r[s])
-            + 32'(u_qm.u_free.fetch_r[s]) + 32'(u_qm.u_free.put_r[s]) <= LINES)
-        if (u_qm.u_free.fresh_r[s] && u_qm.u_free.put_r[s])
-          `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.wr_ptr_r[s] < u_qm.u_free.rd_ptr_r[s])
-
-        // the last frees sit in the stripes just before the free pointer
-        behind = u_qm.u_free.free_ptr_r - 2'(s);
-        if (u_qm.u_free.put_r[s]) begin
-          `TN_QM_HOLDS(ok_free, 1, behind == 2'd1 || behind == 2'd2)
-          if (behind == 2'd2)
-            `TN_QM_HOLDS(ok_free, 1, u_qm.u_free.put_r[u_qm.u_free.free_ptr_r-2'd1])
-        end
-
-        // frees and allocations rotate over the stripes, so the stripes stay level
-        level = 4'(u_qm.u_free.stored_r[s]) + 4'(u_qm.u_free.cache_cnt_r[s])
-            + 4'(u_qm.u_free.fetch_r[s]) + 4'(u_qm.u_free.put_r[s])
-            + 4'(2'(s) < u_qm.u_free.take_ptr_r) - 4'(2'(s) < u_qm.u_free.free_ptr_r);
-        if (s == 0) base = level;
-        else `TN_QM_HOLDS(ok_free, 1, level == base)
       end
     end
   end
@@ -644,8 +558,8 @@ module tn_qm_formal
     if (check) begin
       `TN_QM_HOLDS(ok_counts, 5, u_qm.u_free.init_done_r || u_qm.in_count == '0)
       `TN_QM_HOLDS(ok_counts, 5, !u_qm.enq_ready_r || u_qm.in_count <= 12)
-      `TN_QM_HOLDS(ok_counts, 5, 32'(u_qm.in_count) <= 16 + 32'(skid_r))
-      `TN_QM_HOLDS(ok_counts, 5, 32'(skid_r) <= PKT_SKID)
+      `TN_QM_HOLDS(ok_counts, 5, 32'(u_qm.in_count) <= 16 + 32'(skid))
+      `TN_QM_HOLDS(ok_counts, 5, 32'(skid) <= PKT_SKID)
       queued = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         held = '0;
@@ -669,9 +583,8 @@ module tn_qm_formal
       end
       `TN_QM_HOLDS(ok_counts, 5, SUM_W'(u_qm.desc_count_r) == queued)
       for (int k = 0; k < 2; k++) begin
-        `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].valid == last_deq_r[k].valid)
-        if (last_deq_r[k].valid)
-          `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].qid == last_deq_r[k].qid)
+        `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].valid == last_deq[k].valid)
+        if (last_deq[k].valid) `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].qid == last_deq[k].qid)
       end
     end
   end
