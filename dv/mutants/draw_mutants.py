@@ -94,14 +94,75 @@ def draw(lines, count, seed):
     return picked
 
 
+def git(*args):
+    return subprocess.run(["git", *args], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+
+
+def moved_line(row, rev):
+    """The row's line in the working tree, following the edits since rev, or None if it is gone."""
+    before = git("show", f"{rev}:{row['file']}").splitlines()
+    number = int(row["line"])
+    if number > len(before) or before[number - 1].strip() != row["old"]:
+        found = [k for k, text in enumerate(before, start=1) if text.strip() == row["old"]]
+        if len(found) != 1:
+            raise SystemExit(f"row {row['id']}: its text is not on one line of {row['file']} at {rev}")
+        number = found[0]
+
+    # hunks of a zero-context diff: old start, old length, new length
+    shift = 0
+    inside = False
+    diff = git("diff", "-U0", rev, "--", row["file"])
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", diff, re.M):
+        start, removed, added = (int(match[1]), int(match[2] or 1), int(match[3] or 1))
+        inside |= bool(removed) and start <= number < start + removed
+        first_after = start + removed if removed else start + 1
+        if first_after <= number:
+            shift += added - removed
+    number += shift
+
+    after = (ROOT / row["file"]).read_text().splitlines()
+    if not inside and number <= len(after) and after[number - 1].strip() == row["old"]:
+        return number
+
+    # a line moved with its block is kept if its text is on one line, before and after
+    found = [k for k, text in enumerate(after, start=1) if text.strip() == row["old"]]
+    unique_before = sum(text.strip() == row["old"] for text in before) == 1
+    return found[0] if len(found) == 1 and unique_before else None
+
+
+def relocate(rows, rev):
+    """Move every live row to its line now and retire the rows whose line is gone."""
+    for row in rows:
+        if row["ci"] == "retired":
+            continue
+        number = moved_line(row, rev)
+        if number is None:
+            # the oldest commit since rev that changed how often the text occurs
+            log = git("log", "--reverse", "--format=%s", f"-S{row['old']}", f"{rev}..HEAD",
+                      "--", row["file"]).splitlines()
+            change = f" in the commit '{log[0]}'" if log else " after " + rev
+            row["ci"] = "retired"
+            row["note"] = f"Retired, because its line was removed or rewritten{change}."
+            print(f"row {row['id']}: retired")
+        elif number != int(row["line"]):
+            print(f"row {row['id']}: line {row['line']} is now {number}")
+            row["line"] = number
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", required=True, help="unit name, for example tn_fl")
+    parser.add_argument("--unit", help="unit name, for example tn_fl")
     parser.add_argument("--count", type=int,
                         help="rows to add, by default enough to reach the unit's share")
-    parser.add_argument("--test", required=True, help="pytest node that must kill the mutants")
+    parser.add_argument("--test", help="pytest node that must kill the mutants")
     parser.add_argument("--seed", default="tenino")
+    parser.add_argument("--relocate", metavar="REV",
+                        help="follow every row's line through the edits since the commit REV "
+                             "and retire the rows whose line is gone, instead of drawing")
     args = parser.parse_args()
+    if not args.relocate and not (args.unit and args.test):
+        parser.error("--unit and --test are needed to draw")
 
     rows = []
     if TABLE.exists():
@@ -110,8 +171,14 @@ def main():
             rows = [dict(r, note=r.get("note") or "") for r in csv.DictReader(body, delimiter="\t")]
     next_id = 1 + max((int(r["id"]) for r in rows), default=0)
 
+    if args.relocate:
+        relocate(rows, args.relocate)
+        write(rows)
+        return
+
+    # retired rows keep their ids but leave the unit's share
     files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
-    unit_rows = [r for r in rows if r["unit"] == args.unit]
+    unit_rows = [r for r in rows if r["unit"] == args.unit and r["ci"] != "retired"]
     count = args.count
     if count is None:
         count = max(0, target_rows(args.unit, files) - len(unit_rows))
@@ -150,12 +217,16 @@ def main():
                              "note": ""})
             next_id += 1
 
+    write(rows + new_rows)
+    print(f"added {len(new_rows)} rows for {args.unit}")
+
+
+def write(rows):
     with TABLE.open("w", newline="") as fh:
         fh.write(BANNER + "\n")
         writer = csv.DictWriter(fh, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
-        writer.writerows(rows + new_rows)
-    print(f"added {len(new_rows)} rows for {args.unit}")
+        writer.writerows(rows)
 
 
 if __name__ == "__main__":

@@ -186,6 +186,8 @@ def main():
     still_open = [r for r in rows if r["ci"] == "open"]
     for row in still_open:
         print(f"{row['id']:>3} {row['unit']:<8} open: {row['note']}")
+    # rows whose line the design no longer has keep their ids, so an id is never reused
+    retired = [r for r in rows if r["ci"] == "retired"]
     rows = [r for r in rows if r["ci"] in ("yes", "eqy", "miter")]
     # ids on the command line run only those rows
     if len(sys.argv) > 1:
@@ -204,7 +206,7 @@ def main():
         if outcome.split(" (")[0] not in ("killed", "equivalent"):
             bad += 1
     print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent, "
-          f"{len(waived)} waived, {len(still_open)} open")
+          f"{len(waived)} waived, {len(still_open)} open, {len(retired)} retired")
     return 1 if bad else 0
 
 
