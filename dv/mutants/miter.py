@@ -24,6 +24,7 @@ rename -hide w:* x:* %d t:$*dff* %x:+[Q] %d t:tn_ram_* %x:+[o_rdata] %d
 
 MITER_READ = READ + """setundef -undriven -zero
 splitnets -driver
+select -write {side}_1r1w.txt t:tn_ram_1r1w
 expose -evert-dff
 expose -evert t:tn_ram_*
 hierarchy -top {top}
@@ -44,13 +45,32 @@ write_json {side}.json
 # which is a combinational proof over every state. A row with a relation keeps a register set
 # per copy, starts both from one arbitrary state with reset asserted, and proves by induction
 # that the registers agree, those named in the relation only as far as the relation says.
+# Nothing is compared in that first cycle, because its outputs come from registers that reset
+# has not yet set.
+#
+# The write address, mask and data of a tn_ram_1r1w are compared only while its write enable
+# is asserted, because the wrapper does not look at them otherwise. tn_ram_sp takes its write
+# data a cycle after the request, so its inputs are always compared.
 RELATIONS = {
     # live_r counts only while valid_r is set, and every write that sets valid_r sets live_r
     "59": {"live_r": "((gold_live_r ^ gate_live_r) & gold_valid_r) == 0"},
     # held_r is rebuilt from the queue counts, and a room of PEND_DEPTH or PEND_DEPTH + 1
     # lets both pushes through alike
     "73": {"held_r": "gold_held_r == gate_held_r || (gold_held_r == 0 && &gate_held_r)"},
+    # an odd tail never has a held entry, so its mask changes only while the write is off
+    "5": {"hold_valid_r": "gold_hold_valid_r == gate_hold_valid_r"
+                          " && !(gold_hold_valid_r && gold_tail_r[0])"},
+    # packet ids are only compared with each other, so the faulted copy holds every id negated
+    "11": {
+        "fill_id_r": "gold_fill_id_r + gate_fill_id_r == 2'd0",
+        "doom_id_r": "gold_doom_id_r + gate_doom_id_r == 2'd0",
+        "slot_info_r[1:0]": "gold_slot_info_r_1_0_ + gate_slot_info_r_1_0_ == 2'd0",
+        "slot_info_r[45:44]": "gold_slot_info_r_45_44_ + gate_slot_info_r_45_44_ == 2'd0",
+        "slot_info_r[89:88]": "gold_slot_info_r_89_88_ + gate_slot_info_r_89_88_ == 2'd0",
+    },
 }
+
+RAM_GUARDS = {"i_waddr": "i_we", "i_wmask": "i_we", "i_wdata": "i_we"}
 
 SBY = """[options]
 mode prove
@@ -82,7 +102,17 @@ def ports(path, side):
     return {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
 
 
-def miter_text(gold, gate, relation):
+def guards(outputs, rams):
+    """The enable that must be asserted for each tn_ram_1r1w input to be compared."""
+    out = {}
+    for name in outputs:
+        instance, _, pin = name.rpartition(".")
+        if instance in rams and pin in RAM_GUARDS:
+            out[name] = f"{instance}.{RAM_GUARDS[pin]}"
+    return out
+
+
+def miter_text(gold, gate, relation, rams=()):
     if gold != gate:
         raise ValueError(f"ports differ: {sorted(set(gold.items()) ^ set(gate.items()))}")
     if len({ident(name) for name in gold}) != len(gold):
@@ -134,6 +164,7 @@ def miter_text(gold, gate, relation):
             lines.append(f"    gate_{ident(name)} <= gate_{ident(name)}_d;")
     lines.append("  end")
 
+    enables = guards(outputs, rams)
     lines.append("  always @* begin")
     if not shared:
         lines.append("    if ($initstate) begin")
@@ -141,9 +172,12 @@ def miter_text(gold, gate, relation):
             lines.append("      assume (!in_i_rst_n);")
         for name in states:
             lines.append(f"      assume (gold_{ident(name)} == gate_{ident(name)});")
-        lines.append("    end")
+        lines.append("    end else begin")
     for name in outputs:
-        lines.append(f"    assert (gold_out_{ident(name)} == gate_out_{ident(name)});")
+        same = f"gold_out_{ident(name)} == gate_out_{ident(name)}"
+        if name in enables:
+            same = f"!gold_out_{ident(enables[name])} || {same}"
+        lines.append(f"    assert ({same});")
     for name in states:
         if shared:
             lines.append(f"    assert (gold_{ident(name)}_d == gate_{ident(name)}_d);")
@@ -151,6 +185,8 @@ def miter_text(gold, gate, relation):
             lines.append(f"    assert ({relation[name]});")
         else:
             lines.append(f"    assert (gold_{ident(name)} == gate_{ident(name)});")
+    if not shared:
+        lines.append("    end")
     lines.append("  end")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
@@ -172,9 +208,10 @@ def prove(row, folders, files, params, boxes, box_defs, work):
         if result.returncode != 0:
             return "miter not built"
     relation = RELATIONS.get(row["id"], {})
+    rams = {line.split("/", 1)[1] for line in (work / "gold_1r1w.txt").read_text().split()}
     try:
         text = miter_text(ports(work / "gold.json", "gold"), ports(work / "gate.json", "gate"),
-                          relation)
+                          relation, rams)
     except ValueError as error:
         (work / "miter.err").write_text(str(error) + "\n")
         return "miter not built"
