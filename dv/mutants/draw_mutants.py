@@ -106,7 +106,8 @@ def moved_line(row, rev):
     if number > len(before) or before[number - 1].strip() != row["old"]:
         found = [k for k, text in enumerate(before, start=1) if text.strip() == row["old"]]
         if len(found) != 1:
-            raise SystemExit(f"row {row['id']}: its text is not on one line of {row['file']} at {rev}")
+            raise SystemExit(f"row {row['id']}: its text is not on one line of {row['file']} "
+                             f"at {rev}")
         number = found[0]
 
     # hunks of a zero-context diff: old start, old length, new length

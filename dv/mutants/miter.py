@@ -68,6 +68,12 @@ RELATIONS = {
         "slot_info_r[45:44]": "gold_slot_info_r_45_44_ + gate_slot_info_r_45_44_ == 2'd0",
         "slot_info_r[89:88]": "gold_slot_info_r_89_88_ + gate_slot_info_r_89_88_ == 2'd0",
     },
+    # bank_room_r is read only together with init_done_r, which is low in the cycle after reset
+    "20": {"bank_room_r": "gold_bank_room_r == gate_bank_room_r || !gold_u_free_init_done_r"},
+    # the class of a port's charge is read only while the port's charge bit is set
+    "107": {f"p_class_r[{3 * p + 2}:{3 * p}]":
+            f"!gold_p_charge_r[{p}] || gold_p_class_r_{3 * p + 2}_{3 * p}_"
+            f" == gate_p_class_r_{3 * p + 2}_{3 * p}_" for p in range(16)},
 }
 
 RAM_GUARDS = {"i_waddr": "i_we", "i_wmask": "i_we", "i_wdata": "i_we"}

@@ -49,26 +49,19 @@ timeout 300
 RAMS = ("tn_ram_sp", "tn_ram_1r1w")
 
 # registers left out of the matching, so that temporal induction can follow them from reset
-# (a changed reset value of bank_room_r is unseen, because init_done_r is low in that cycle)
-UNMATCHED = {
-    "20": ("bank_room_r", "*init_done_r"),
-}
+UNMATCHED = {}
 
 # ports that carry an unmatched register, kept inside the partitions that read them
-BOUND = {
-    "20": ("o_init_done",),
-}
+BOUND = {}
 
 # rows too slow with one partition per bit and sat alone get one partition per net and pdr
 # first; the cut points stay those of the bit-wise run
-MERGED = {"20"}
+MERGED = set()
 MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
-    "44": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
-    "60": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
     "65": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
 }
 

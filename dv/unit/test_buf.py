@@ -355,6 +355,29 @@ async def link_reads_beside_data(dut):
     assert bench.lnk_max_wait <= 2, f"link read waited {bench.lnk_max_wait} cycles"
 
 
+@cocotb.test()
+async def lone_request_any_pointer(dut):
+    """A lone read request is granted in its first cycle, whichever port the pointer follows."""
+    bench = await start(dut)
+    rng = random.Random(13)
+    for port in range(bench.num_ports):
+        bench.wr_lanes[0] = (cell_of(port % NUM_BANKS, port), None, rng.getrandbits(CELL_BITS))
+        await bench.step()
+    for _ in range(4):
+        await bench.step()
+
+    # the grant to the first port leaves the pointer just past it
+    for first in range(bench.num_ports):
+        for port in range(bench.num_ports):
+            for requester in (first, port):
+                bench.rd_req[requester] = cell_of(requester % NUM_BANKS, requester)
+                await bench.step()
+                assert bench.rd_req[requester] is None, \
+                    f"lone request of port {requester} waited after a grant to port {first}"
+    await bench.drain()
+    assert bench.returns == 2 * bench.num_ports ** 2
+
+
 PARAMS = {
     "full": {"NUM_PORTS": 16, "NUM_CELLS": 32768},
     "small": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
