@@ -982,3 +982,20 @@ async def release_lane_order(dut):
     env.check()
     dut._log.info("%d cycles with a cell of each release lane on o_free", checked)
     assert checked >= 100, f"only {checked} cycles freed a cell of each release lane"
+
+
+@cocotb.test()
+async def lone_chain_steps(dut):
+    """A chain alone in the release engine, with every free slot open, frees one cell per
+    link round trip of LNK_LATENCY + 2 cycles."""
+    env = await start(dut, 27, 3000)
+    env.add_chain(20)
+    addrs = [env.rel_pending[-1]["head"]]
+    while len(addrs) < 20:
+        addrs.append(env.mem.link[addrs[-1]])
+    await env.run(2500)
+    env.check()
+
+    steps = [env.mem.freed[b] - env.mem.freed[a] for a, b in zip(addrs, addrs[1:])]
+    dut._log.info("cycles between the frees of the chain: %s", steps)
+    assert max(steps) <= LNK_LATENCY + 2, f"a step of the chain took {max(steps)} cycles"
