@@ -692,13 +692,31 @@ async def bucket_exact(dut):
                   swept_charges)
 
 
+
+@cocotb.test()
+async def lone_queue_refetch(dut):
+    """One backlogged queue per port, whose ready bit stays low for the seven-cycle head read
+    after every dequeue, is never selected on the ready bit of the cycle that dequeued it, also
+    when a credit comes back in the cycle of its grant."""
+    random.seed(29)
+    bench = Bench(dut, list(range(64, 129)), speed=1.0, refetch=(7, 7))
+    await bench.reset(4500)
+    for port in range(bench.num_ports):
+        bench.backlog[port * bench.num_classes + port % bench.num_classes] = 10 ** 9
+    for _ in range(4000):
+        await bench.step()
+
+    # check_selection holds every selection against the ready bits of the two cycles before
+    dut._log.info("%d selections", bench.selections)
+    assert bench.selections > 100 * bench.num_ports, f"only {bench.selections} selections"
+
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
 
 TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
          "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
-         "shaper_reconfigured", "max_shaper_burst", "watchdog_actions"]
+         "shaper_reconfigured", "max_shaper_burst", "watchdog_actions", "lone_queue_refetch"]
 
 
 # the long shaper measurements run at 4 ports in make test and at 16 ports in make measure
