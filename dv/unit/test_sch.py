@@ -692,7 +692,6 @@ async def bucket_exact(dut):
                   swept_charges)
 
 
-
 @cocotb.test()
 async def lone_queue_refetch(dut):
     """One backlogged queue per port, whose ready bit stays low for the seven-cycle head read
@@ -709,6 +708,7 @@ async def lone_queue_refetch(dut):
     # check_selection holds every selection against the ready bits of the two cycles before
     dut._log.info("%d selections", bench.selections)
     assert bench.selections > 100 * bench.num_ports, f"only {bench.selections} selections"
+
 
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
