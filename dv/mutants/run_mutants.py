@@ -49,26 +49,19 @@ timeout 300
 RAMS = ("tn_ram_sp", "tn_ram_1r1w")
 
 # registers left out of the matching, so that temporal induction can follow them from reset
-# (a changed reset value of bank_room_r is unseen, because init_done_r is low in that cycle)
-UNMATCHED = {
-    "20": ("bank_room_r", "*init_done_r"),
-}
+UNMATCHED = {}
 
 # ports that carry an unmatched register, kept inside the partitions that read them
-BOUND = {
-    "20": ("o_init_done",),
-}
+BOUND = {}
 
 # rows too slow with one partition per bit and sat alone get one partition per net and pdr
 # first; the cut points stay those of the bit-wise run
-MERGED = {"20"}
+MERGED = set()
 MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
-    "44": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
-    "60": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
     "65": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
 }
 
@@ -186,6 +179,8 @@ def main():
     still_open = [r for r in rows if r["ci"] == "open"]
     for row in still_open:
         print(f"{row['id']:>3} {row['unit']:<8} open: {row['note']}")
+    # rows whose line the design no longer has keep their ids, so an id is never reused
+    retired = [r for r in rows if r["ci"] == "retired"]
     rows = [r for r in rows if r["ci"] in ("yes", "eqy", "miter")]
     # ids on the command line run only those rows
     if len(sys.argv) > 1:
@@ -204,7 +199,7 @@ def main():
         if outcome.split(" (")[0] not in ("killed", "equivalent"):
             bad += 1
     print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent, "
-          f"{len(waived)} waived, {len(still_open)} open")
+          f"{len(waived)} waived, {len(still_open)} open, {len(retired)} retired")
     return 1 if bad else 0
 
 
