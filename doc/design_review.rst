@@ -416,7 +416,7 @@ by a second look at earlier decisions.
      - medium
      - A miter of both copies in SymbiYosys, from reset where the copies'
        registers need a relation.
-     - ``make mutants`` (rows 59, 60, 65, 73, 74)
+     - ``make mutants`` (rows 5, 11, 20, 59, 65, 73, 74, 107)
    * - 22
      - No top-level test fills the pending queue, so the lossless limit of
        the decision rules, the drop of a diverted unicast packet and

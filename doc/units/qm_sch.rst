@@ -491,10 +491,10 @@ adder per queue for the quanta, it gave 161,263 cells, 10,020 flops,
 +460 ps and +648 ps register to register. The cell target is still missed
 by 53,228 cells.
 
-Rows 21 and 23 of ``dv/mutants/mutants.tsv`` name lines of ``tn_sch`` that
-have moved, row 22 names the second-stage offer, which now reads
-``repeated`` instead of ``repeat_r``, and rows 90 and 91 name the charge
-decode per bucket, which no longer exists.
+Rows 22, 90 and 91 of the mutant table are retired, because the second-stage
+offer now reads ``repeated`` instead of ``repeat_r`` and the charge decode
+per bucket no longer exists. Rows 21 and 23 follow their lines to where they
+moved.
 
 Conservation proof of tn_qm
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

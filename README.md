@@ -106,7 +106,7 @@ Outside `make check`, each with the reason it was left out:
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
 | `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
-| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 34 CPU-minutes |
+| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 38 CPU-minutes |
 | `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, five of the six error bits, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
 | `make formal-qm` | the `tn_qm` conservation proof | it does not finish (see the known issues) |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
@@ -195,14 +195,30 @@ The harness's count assertion `a_slots_conserved` runs in every `tn_qm` unit
 test.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
-faults applied to a copy of the RTL): on the previous build, of the 89 drawn
-one-line faults, 78 were killed by the named testcases of their unit tests,
-4 proved equivalent with eqy (rows 1, 20, 26 and 36), 5 proved equivalent by
-a miter of both copies in SymbiYosys (rows 60, 65 and 74 combinationally,
-rows 59 and 73 by k-induction from reset with a relation between the
-copies' registers), and 2 were waived as equivalent with the reason written
-in the table (rows 5 and 11). `make mutants` was not run on this build (see
-the known issues).
+faults applied to a copy of the RTL): the table holds 105 rows. 13 are
+retired because a redesign removed or rewrote their lines, and the other 92
+were all killed or proved equivalent on this build, with none waived. 81
+were killed by the named testcases of their unit tests (row 103 by the
+testbench's cycle watchdog), 3 were proved equivalent with eqy (rows 1, 26
+and 36), and 8 by a miter of both copies in SymbiYosys (rows 65 and 74
+combinationally, rows 5, 11, 20, 59, 73 and 107 by k-induction from reset
+with a relation between the copies' registers). The run took 35 minutes on
+six cores with two rows at a time, on a loaded machine, and used 38
+CPU-minutes.
+
+| unit | live rows | killed | eqy | miter | retired |
+|---|---|---|---|---|---|
+| `tn_adm` | 13 | 13 | 0 | 0 | 3 |
+| `tn_arb` | 5 | 3 | 2 | 0 | 0 |
+| `tn_buf` | 10 | 9 | 0 | 1 | 3 |
+| `tn_csr` | 12 | 12 | 0 | 0 | 0 |
+| `tn_egr` | 12 | 11 | 1 | 0 | 1 |
+| `tn_fl` | 5 | 4 | 0 | 1 | 0 |
+| `tn_ing` | 5 | 4 | 0 | 1 | 1 |
+| `tn_mcr` | 10 | 8 | 0 | 2 | 0 |
+| `tn_qm` | 10 | 8 | 0 | 2 | 2 |
+| `tn_sch` | 5 | 4 | 0 | 1 | 3 |
+| `tn_wd` | 5 | 5 | 0 | 0 | 0 |
 
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
 each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
@@ -322,15 +338,10 @@ Unbuilt or not run:
    only when the drop counters cannot be explained by the lost packets of
    other classes, and scheduler outcomes are inferred from the waiting
    classes and the active settings, not read from the scheduler.
-7. `make mutants` was not run on this build, and it runs outside
-   `make check`, so a change that lets a mutant survive is found only when
-   the target is run. The lines of rows 7, 12, 15, 19, 22, 60, 86, 90 and 91
-   were removed or rewritten by this build's redesign, so these rows leave
-   the count and new rows must be drawn for `tn_buf`, `tn_ing`, `tn_adm`,
-   `tn_qm`, `tn_egr` and `tn_sch`. Rows 5 and 11 are waived as equivalent
-   without a proof. The miter proofs of rows 60 and 65 ran at 4 ports and
-   4,096 cells, that of row 59 covers the 16-entry link queue only, and the
-   miter leaves out assertions.
+7. `make mutants` runs outside `make check`, so a change that lets a
+   mutant survive is found only when the target is run. The miter proofs of
+   rows 20 and 65 ran at 4 ports, 4,096 cells and 4 classes, that of row 59
+   covers the 16-entry link queue only, and the miter leaves out assertions.
 8. `make measure` was not run on this build. It holds the fixed-size uniform
    sweeps and the 20,000-cycle random mix at both ends, three shaping cases
    at full length, twelve 16-port repeats of top-level testcases and five
