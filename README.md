@@ -195,7 +195,7 @@ The harness's count assertion `a_slots_conserved` runs in every `tn_qm` unit
 test.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
-faults applied to a copy of the RTL): the table holds 105 rows. 13 are
+faults applied to a copy of the RTL): the table holds 107 rows. 15 are
 retired because a redesign removed or rewrote their lines, and the other 92
 were all killed or proved equivalent on this build, with none waived. 81
 were killed by the named testcases of their unit tests (row 103 by the
@@ -217,7 +217,7 @@ CPU-minutes.
 | `tn_ing` | 5 | 4 | 0 | 1 | 1 |
 | `tn_mcr` | 10 | 8 | 0 | 2 | 0 |
 | `tn_qm` | 10 | 8 | 0 | 2 | 2 |
-| `tn_sch` | 5 | 4 | 0 | 1 | 3 |
+| `tn_sch` | 5 | 4 | 0 | 1 | 5 |
 | `tn_wd` | 5 | 5 | 0 | 0 | 0 |
 
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
