@@ -614,3 +614,96 @@ target that measured them.
        the other 16-port repeats and the full-length windows move to
        ``make measure``, and the six tests gained a 16-port run.
      - ``taskset -c 0,1 make check JOBS=2`` (time in the README)
+
+Release review
+--------------
+
+These faults were found while release 1.0 was closed, by new top-level
+tests of the specification's cases, by the mutants and by a reading of the
+last changes. Figures name the make target that measured them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 39
+     - The specification promised line rate at egress for packets of every
+       size. A backlogged port sends one-beat packets once in 6.4 cycles,
+       because each takes its own decision, head read and finished-copy
+       record, while line rate for an 8-byte packet is one in 3.8. The
+       requirements ask for line rate from 64 bytes.
+     - medium
+     - The specification states line rate for packets of at least 64 bytes
+       and says that shorter packets are forwarded but can leave below it.
+     - ``dv/top/test_top.py`` at 64 bytes (``make measure``);
+       ``dv/top/test_spec_egress.py`` (``egress_short_packets``, an expected
+       failure in the known issues)
+   * - 40
+     - Eight rules of the specification had no test that checks them: a
+       multicast packet dropped by the ingress limit, the lane order of two
+       admissions into the last free cell at the top level, the three-record
+       limit and the 3 x ``NUM_PORTS`` hold-back of egress, the 7 cycles per
+       cell of other chains ahead in release, ``o_rx_tready`` low no longer
+       than the write grant latency, a flush held by ``i_tx_tready`` low, a
+       metadata word held long before its packet, and a free and a charge to
+       one ingress group in the same cycle.
+     - medium
+     - Each rule is checked against the reference model or the stated
+       bound.
+     - ``dv/top/test_spec_cases.py``; ``dv/top/test_spec_egress.py`` (4
+       ports, and two cases at 16)
+   * - 41
+     - ``tn_adm`` took the copy count of lane 0's decision after its pool
+       and pending checks had settled, so the count sat in series with the
+       decision loop, and the descriptor pool's room and shift were
+       computed beside the decision pipeline in one file of about 800
+       lines.
+     - medium
+     - Lane 0's copies are counted from the masks before the checks settle
+       and gated by them after, and the admit bits come from the masks. The
+       pool's room and shift are in ``tn_adm_pool``, which counts the copies
+       of the last decisions from its own slice registers.
+     - ``dv/unit/test_adm.py`` at both ends; ``make synth-units
+       UNITS=tn_adm TN_SIZE=full``
+   * - 42
+     - The copy count of a port mask was written in three ``tn_adm`` files,
+       and an earlier sign slip came from such a count.
+     - low
+     - One unsigned ``tn_count_copies`` in ``tn_pkg`` serves them all.
+     - ``dv/unit/test_adm.py``; ``dv/top/test_mcast.py``
+   * - 43
+     - The RAM wrappers wrote their flop model twice, once for the macro
+       build and once for the generic build, so a fix to one could miss the
+       other.
+     - low
+     - The flop model is written once and chosen by a local parameter.
+     - ``dv/unit/test_ram.py`` (both builds, both latencies)
+   * - 44
+     - The data RAM, link stores and read data register of a ``tn_buf``
+       bank were written inside ``tn_buf``, so the unit could not be split
+       along a module boundary into partitions that lay out.
+     - medium
+     - Each bank is a ``tn_buf_bank`` instance.
+     - ``dv/unit/test_buf.py`` (behavioral and macro builds, both sizes);
+       ``make formal`` (``tn_buf_grant_n4``, ``tn_buf_grant_n16``)
+   * - 45
+     - Twelve mutant rows still counted although a redesign had removed or
+       rewritten their lines, and two rows had been deleted from the table.
+     - low
+     - ``dv/mutants/draw_mutants.py --relocate`` follows every row to its
+       line and retires the rows whose line is gone, the deleted rows are
+       kept as retired, and sixteen rows were drawn for the units left
+       short.
+     - ``make mutants``
+   * - 46
+     - ``make check`` built every top-level model with VPI write access to
+       every signal and ran its lint steps one after another.
+     - low
+     - Write access is given only to the signals the tests write (listed in
+       the visibility files), and the lint steps run side by side.
+     - ``taskset -c 0,1 make check JOBS=2`` (time in the README)
