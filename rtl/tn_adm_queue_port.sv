@@ -115,7 +115,7 @@ module tn_adm_queue_port
   // queue counters of this egress port, descriptor counters of this ingress port
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
-      copy_count[k] = COPY_CNT_W'($countones(i_copies[k]));
+      copy_count[k] = COPY_CNT_W'(tn_count_copies(MAX_PORTS'(i_copies[k])));
     end
 
     for (int c = 0; c < NUM_CLASSES; c++) begin

@@ -271,14 +271,14 @@ package tn_pkg;
 
   // ingress profile, selected per (ingress port, priority group)
   typedef struct packed {
-    logic               lossless;
-    logic [COUNT_W-1:0] min;
-    logic [COUNT_W-1:0] headroom;
-    logic [COUNT_W-1:0] xoff;
-    logic [COUNT_W-1:0] xon;
-    logic [ALPHA_W-1:0] alpha;
-    logic [COUNT_W-1:0] desc_xoff;
-    logic [COUNT_W-1:0] desc_xon;
+    logic                  lossless;
+    logic [COUNT_W-1:0]    min;
+    logic [COUNT_W-1:0]    headroom;
+    logic [COUNT_W-1:0]    xoff;
+    logic [COUNT_W-1:0]    xon;
+    logic [ALPHA_W-1:0]    alpha;
+    logic [COUNT_W-1:0]    desc_xoff;
+    logic [COUNT_W-1:0]    desc_xon;
     logic [PEND_CNT_W-1:0] pend_xoff;
     logic [PEND_CNT_W-1:0] pend_xon;
   } tn_pg_cfg_t;
@@ -340,7 +340,7 @@ package tn_pkg;
     return {raised[COUNT_W], sum[COUNT_W-1:0]};
   endfunction
 
-  // copies of a packet; a mask narrower than MAX_PORTS is widened with zeros by the caller
+  // copies in a port mask, which the caller widens to MAX_PORTS with zeros
   function automatic logic [REF_W-1:0] tn_count_copies(input logic [MAX_PORTS-1:0] mask);
     return REF_W'($countones(mask));
   endfunction

@@ -12,10 +12,12 @@ module                 contents
 ====================== ==========================================================
 ``tn_adm``             decision pipeline, packet checks, forwarding, pending
                        slack, outputs and the error flag
-``tn_adm_pool``        descriptor-pool room, its compares for every shift and the
-                       shift by the copies decided meanwhile
+``tn_adm_pool``        descriptor-pool room, its compares for every shift, the
+                       shift by the copies decided meanwhile, and the register
+                       copies of the decided copy masks per slice
 ``tn_adm_queue_port``  one per port: Qc and Qd of the port's queues, Dpg of its
-                       (port, group) pairs, the egress profile of queue (port, tc)
+                       (port, group) pairs counted from a slice copy of the
+                       decided masks, the egress profile of queue (port, tc)
                        for each lane, the counter lookup and the limit compares of
                        each lane for every hit pattern of the decisions before
 ``tn_adm_queue``       descriptors in use (Dused), the free descriptor count and
@@ -110,7 +112,9 @@ compares the room of the lane's reserve against every value from 0 to
 the copies and dequeues of the output stage, so that the copy counts, which
 arrive late, drive a shift and not the compares. Each slice of eight results
 takes its shift from register copies of its own (marked keep), which keeps
-the fanout of the late count small. The decision loop from one cycle's
+the fanout of the late count small. The same copies of the decided masks feed
+the Dpg counters, two or three queue blocks per slice, and each block counts
+the copies itself. The decision loop from one cycle's
 decisions to the next thus holds selects, lane 0's copy count and the lane 1
 resolution, and no adder or magnitude compare.
 
