@@ -21,7 +21,11 @@ check:
 	$(MAKE) -j$(JOBS) --output-sync=target lint
 	$(MAKE) -j3 --output-sync=target elab test formal
 
-LINT_STEPS := lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small lint-header
+# the macro build is the one that synthesis reads, with the macro models in place of the macros
+ASAP7     := -DTN_ASAP7 syn/macros/fakeram7_256x256.v syn/macros/fakeregfile_128x64.v
+LINT_STEPS := lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small \
+              lint-verilator-asap7-full lint-verilator-asap7-small lint-slang-asap7-full \
+              lint-slang-asap7-small lint-header
 .PHONY: $(LINT_STEPS)
 
 lint: $(LINT_STEPS)
@@ -37,6 +41,18 @@ lint-slang-full:
 
 lint-slang-small:
 	slang -q -f $(FILELIST) --top $(TOP) $(SMALL)
+
+lint-verilator-asap7-full:
+	verilator --lint-only -Wall -f $(FILELIST) $(ASAP7) --top-module $(TOP)
+
+lint-verilator-asap7-small:
+	verilator --lint-only -Wall -f $(FILELIST) $(ASAP7) --top-module $(TOP) $(SMALL)
+
+lint-slang-asap7-full:
+	slang -q -f $(FILELIST) $(ASAP7) --top $(TOP)
+
+lint-slang-asap7-small:
+	slang -q -f $(FILELIST) $(ASAP7) --top $(TOP) $(SMALL)
 
 lint-header:
 	cc -fsyntax-only -Wall -Werror -x c sw/tn_regs.h

@@ -64,7 +64,10 @@ module tn_ram_1r1w #(
 
   // flop model
   // The array is declared outside g_flops because the formal harnesses read it as u_ram.mem.
+  // A macro build leaves it undriven and unused, and synthesis removes it.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem[DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if (!MACROS) begin : g_flops
     logic [WIDTH-1:0] mem_rdata;

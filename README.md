@@ -93,9 +93,11 @@ The test command, which continuous integration runs through `.ci/run`, is:
 make check
 ```
 
-It runs `lint` (Verilator `-Wall` and slang at both parameter ends, and a
-compile check of the C header), then `elab` (Yosys reads the whole design at
-both ends and fails on latches, loops, undriven or multiply driven nets),
+It runs `lint` (Verilator `-Wall` and slang at both parameter ends, once
+as simulated and once with `TN_ASAP7` and the macro models of `syn/macros`
+as synthesized, and a compile check of the C header), then `elab` (Yosys
+reads the whole design at both ends and fails on latches, loops, undriven or
+multiply driven nets),
 `test` and `formal` side by side. `test` runs the cocotb unit and top-level
 tests on Verilator through pytest, longest first, and `formal` runs the
 SymbiYosys proofs. Python packages are listed in `dv/requirements.txt`, and
