@@ -707,3 +707,19 @@ last changes. Figures name the make target that measured them.
      - Write access is given only to the signals the tests write (listed in
        the visibility files), and the lint steps run side by side.
      - ``taskset -c 0,1 make check JOBS=2`` (time in the README)
+   * - 47
+     - The ``tn_qm`` proof harness read the RAM wrapper's read data by a
+       hierarchical name that moved when the flop model was written once,
+       so every task of ``make formal-qm`` failed to elaborate, and nothing
+       in ``make check`` reads that harness.
+     - medium
+     - The harness reads the new name.
+     - ``make formal-qm``
+   * - 48
+     - ``make lint`` never built the RAM wrappers with ``TN_ASAP7``, so an
+       array left undriven and unread in the macro build went unseen.
+     - low
+     - The array is waived with its reason in the macro build, and
+       ``make lint`` runs Verilator and slang on the macro build at both
+       ends.
+     - ``make lint``
