@@ -204,6 +204,45 @@ copies' registers), and 2 were waived as equivalent with the reason written
 in the table (rows 5 and 11). `make mutants` was not run on this build (see
 the known issues).
 
+Coverage (`make coverage`, Verilator 5.052 line and branch coverage over
+the tests of `make test` at both parameter ends, toggles of signals up to 8
+bits) was run on this build with `taskset -c 2-7 make coverage JOBS=2`. It
+took 79 minutes and 94 CPU-minutes on a machine shared with other jobs.
+Every test passed apart from the two marked as expected failures
+(`pending_full_lossless` and `egress_short_packets` at 4 ports). Every unit
+is above the 90% target for lines and branches, and all 76 counted
+top-level cover points were hit. The 4 points excluded in `dv/top/cover.py`
+cannot be raised by the design, and the two entries of
+`dv/coverage/exclusions` give their reasons in the file.
+
+| unit | lines | branches | toggles |
+|---|---|---|---|
+| tn_adm | 146/146 (100.0%) | 144/146 (98.6%) | 95.3% |
+| tn_arb | 28/28 (100.0%) | 24/24 (100.0%) | 96.6% |
+| tn_buf | 54/54 (100.0%) | 69/70 (98.6%) | 93.8% |
+| tn_csr | 186/198 (93.9%) | 150/150 (100.0%) | 100.0% |
+| tn_egr | 61/61 (100.0%) | 131/132 (99.2%) | 97.7% |
+| tn_fl | 48/48 (100.0%) | 48/48 (100.0%) | 100.0% |
+| tn_ing | 25/25 (100.0%) | 72/72 (100.0%) | 98.0% |
+| tn_init | 2/2 (100.0%) | 6/6 (100.0%) | 100.0% |
+| tn_mcr | 55/55 (100.0%) | 58/58 (100.0%) | 97.3% |
+| tn_pkg | 2/2 (100.0%) | none | none |
+| tn_qm | 88/91 (96.7%) | 80/82 (97.6%) | 98.1% |
+| tn_ram | 34/34 (100.0%) | 43/44 (97.7%) | 100.0% |
+| tn_sch | 69/69 (100.0%) | 50/50 (100.0%) | 99.5% |
+| tn_top | 3/3 (100.0%) | none | 98.2% |
+| tn_wd | 9/9 (100.0%) | 24/24 (100.0%) | 100.0% |
+
+Of the 22 line and branch points left unhit, 8 are in the constant
+functions that give the reset value of the `tn_csr` shadow configuration
+and the scan masks of `tn_qm`, which run at elaboration only, and 9 are the
+empty defaults of register-field cases in `tn_csr` that the address decode
+never reaches. The other 5 are the two saturating exits of the pending
+count in `tn_adm_pend`, a write to a row still waiting in the link queue of
+`tn_buf_link`, the saturation of the finish wait counter in `tn_egr`, and
+the partial-write mask of one macro arrangement of `tn_ram_1r1w`, which no
+tested instance uses with partial writes.
+
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
 each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
 corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period).
@@ -277,7 +316,7 @@ CPU-minutes.
 
 One list holds unbuilt features, missed targets, failing tests and
 weaknesses found by review, by the tests' authors or by reasoning. Because
-of items 1 to 10 this build is not named release 1.0.
+of items 1 to 5 and 7 to 10 this build is not named release 1.0.
 
 Unbuilt or not run:
 
@@ -313,11 +352,7 @@ Unbuilt or not run:
    harness adds the registered bank pick and the read lanes. Conservation
    rests on simulation, `ERR_QM` and the harness's count assertion
    `a_slots_conserved`, which runs in every `tn_qm` unit test.
-6. `make coverage` was not run on this build. On an earlier build every unit
-   reached at least 93.5% of lines and 95.7% of branches and 73 of the 76
-   top-level cover points were hit (the other three by a coverage run of
-   `dv/top/test_pending_full.py`). Some cover points may now be reached only
-   by the 16-port runs that moved to `make measure`. Toggle coverage is
+6. `make coverage` gates lines and branches only. Toggle coverage is
    reported but not gated. Cover points credit a congestion drop to a class
    only when the drop counters cannot be explained by the lost packets of
    other classes, and scheduler outcomes are inferred from the waiting
