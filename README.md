@@ -402,31 +402,37 @@ Missed targets and failing checks:
     queued shortly before the queue fills, so that they overlap the cycles in
     which flood packets are dropped, none of them is dropped either, while the
     other ports' flood packets keep finding free entries (44, 22 and 83 in
-    those cycles). The case passes at 16 ports. See item 33 for the fairness
+    those cycles). The case passes at 16 ports. See item 34 for the fairness
     of freed entries.
 12. The headroom formula is not tight. With a line-rate partner sending
     129-byte frames, a lossless group used at most 342 cells of the formula's
     351 at both ends, so a headroom of 350 cells drops nothing, and the first
     drops appear at 339 (`dv/top/test_headroom.py`). The formula is safe but
     about 9 cells generous.
+13. At 4 ports `egress_short_packets` of `dv/top/test_spec_egress.py` fails
+    and is marked as an expected failure. A port with a backlog of 40
+    packets of 8 bytes spread over every class sends one every 6.4 cycles
+    (250 cycles for the 40 in `make coverage`), where the line rate with
+    preamble and gap needs one every 3.8 (149 cycles). The case is not run
+    at 16 ports.
 
 Weaknesses:
 
-13. The flush rate of the specification holds only while admission drops
+14. The flush rate of the specification holds only while admission drops
     nothing. Chains dropped at admission are released first, and discarded
     chains then get at least one in eight release steps per lane. A port
     holds at most two discarded chains ahead of a walker, so a watchdog drop
     of long packets holds back the other classes of its own port at its
     release rate.
-14. `tn_fl` promises an allocation only while at least three banks will
+15. `tn_fl` promises an allocation only while at least three banks will
     still hold a cell after a pop (four for both lanes), so up to about 12
     free cells are not offered when the buffer is nearly full
     (`dv/unit/test_fl.py`, `promised_takes`). Its input `i_bank_free` is read
     by an assertion only.
-15. The DWRR quanta of a round are added one queue per port per cycle, so a
+16. The DWRR quanta of a round are added one queue per port per cycle, so a
     round's refill is spread over up to 8 cycles. The worst byte-share error
     rose from 0.0152 to 0.0173 of the 0.02 allowed (`dv/unit/test_sch.py`).
-16. The specification's cases that no test checks definitely: a multicast
+17. The specification's cases that no test checks definitely: a multicast
     packet dropped by the ingress limit, the lane 0 and lane 1 decision of
     two admissions into the last free cell at the top level (checked in
     `dv/unit/test_adm.py` only), the three-record limit per egress port and
@@ -435,64 +441,64 @@ Weaknesses:
     the write grant latency under plain uniform traffic, a flush held by
     `i_tx_tready` low, a metadata word held long before its packet, and a
     free and a charge to one ingress group in the same cycle.
-17. The start hold of egress slows one-beat packets at the bus rate to about
+18. The start hold of egress slows one-beat packets at the bus rate to about
     1.5 reads per cycle while release has work, more than the reserved slot
     needs, because the hold has no hysteresis.
-18. The release-time bound is checked through `FREE_COUNT` in
+19. The release-time bound is checked through `FREE_COUNT` in
     `mcast_sixteen_copies`, not chain by chain.
-19. The error testcases hold a register for one cycle and give it back its
+20. The error testcases hold a register for one cycle and give it back its
     value, with assertions off for two edges, so what a unit does after a
     real fault is not exercised. The reference-count half of `ERR_MCR` is
     raised by no test, because the assertion of `tn_mcr_ref` on the same
     condition stops the simulation first.
-20. After a pending-queue overflow the dropped packet is never sent or
+21. After a pending-queue overflow the dropped packet is never sent or
     released, and a write into a full link or skip queue of `tn_buf`
     overwrites a waiting entry, so `PEND_USED`, `FREE_COUNT` and the chains
     stay wrong until reset, as the register description says.
-21. The RAM wrappers pack narrow entries several to a fakeregfile word and
+22. The RAM wrappers pack narrow entries several to a fakeregfile word and
     rely on the bits outside the write mask keeping their value. The mask is
     taken as active high from the pin name `wmask_in`, because neither the
     LEF nor the Liberty file gives its function. The poison word for a
     same-address read and write exists in simulation only, and the proofs
     read the wrappers with `SYNTHESIS` defined.
-22. A double free is detected in hardware only when its bank would overflow
+23. A double free is detected in hardware only when its bank would overflow
     (`ERR_FL`). Any other double free is caught only in simulation, by the
     ownership checker bound into every test that contains `tn_fl`.
-23. The ingress accounting, XOFF and doom see a commit one cycle after the
+24. The ingress accounting, XOFF and doom see a commit one cycle after the
     decisions do, and a shaper turned on or off by a commit is seen by the
     scheduler one cycle late, because the profile select and the shaper-on
     bits are registered for timing.
-24. A queue or port with a shaper on can be selected at most once every
+25. A queue or port with a shaper on can be selected at most once every
     four cycles, which is above line rate for 64-byte packets but leaves no
     margin at the bus rate. Shaper accuracy assumes a burst of at least one
     maximum packet plus the tokens of 8 + NUM_PORTS cycles.
-25. The descriptor free list of `tn_qm` is one list striped over four RAMs
+26. The descriptor free list of `tn_qm` is one list striped over four RAMs
     rather than banked with the pool, and a head refetch takes a registered
     bank pick and one of two read lanes with no read bypass, so one queue can
     be dequeued at most once every seven cycles, within the one in eight
     required (`dv/unit/test_qm.py`, `one_queue_rate`).
-26. The link and skip write-queue bounds of `tn_buf` are proven over an
+27. The link and skip write-queue bounds of `tn_buf` are proven over an
     abstract ingress model that counts ports, not over the real cellizers.
-27. The top-level scoreboard identifies frames shorter than 7 bytes by
+28. The top-level scoreboard identifies frames shorter than 7 bytes by
     content and order.
-28. The `PENDING_FULL` interrupt and counter saturation are tested in the
+29. The `PENDING_FULL` interrupt and counter saturation are tested in the
     register block's unit test only, because a saturating 32-bit counter is
     out of reach of a top-level run.
-29. The `tn_mcr_ref` proof harness has a formal-only environment and is not
+30. The `tn_mcr_ref` proof harness has a formal-only environment and is not
     run in Verilator. The unit's own no-underflow assertion runs in every
     simulation.
-30. The watchdog visits one queue per cycle, so storm entry and restore can
+31. The watchdog visits one queue per cycle, so storm entry and restore can
     come up to 2 x NUM_QUEUES - 2 cycles (254 cycles, 0.6 us) later than an
     exact timer would give. The specification gives the window.
-31. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
+32. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
     2 x NUM_QUEUES cycles after the counter reaches its top, because these
     counters are folded into their RAM by a sweep.
-32. `tn_ram_1r1w` with a latency of one cycle still takes its read address
+33. `tn_ram_1r1w` with a latency of one cycle still takes its read address
     from the user's logic to every macro (up to 16), and its write copies
     have no reset, so a random row can be written in the first cycle after
     power-up. Every user sweeps the RAM or forms entries before reading
     them.
-33. A lossless packet can be dropped as `DROP_PENDING_FULL` while
+34. A lossless packet can be dropped as `DROP_PENDING_FULL` while
     `PEND_WATERMARK` reads 1,022 at 4 ports, because a decision sees a
     released entry up to two cycles late. With the pending queue full under
     periodic traffic, freed entries can go to the same ports in every grant
@@ -501,9 +507,9 @@ Weaknesses:
     entries. At 4 ports the lossless fill of `test_pending_full` keeps a thin
     margin to the descriptor pool, so a change of egress rate could turn its
     drops into `DROP_DESC_POOL`.
-34. Full-size synthesis of `tn_adm`, `tn_ing` and `tn_egr` relies on
+35. Full-size synthesis of `tn_adm`, `tn_ing` and `tn_egr` relies on
     slang's instance caching (`--disable-instance-caching=false`), which
     upstream calls experimental. Without it each of the 16 port blocks is
     mapped on its own.
-35. The `tn_qm` proof harness has 684 lines and a local macro, above the
+36. The `tn_qm` proof harness has 684 lines and a local macro, above the
     size at which a file is split.
