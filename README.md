@@ -209,7 +209,8 @@ the tests of `make test` at both parameter ends, toggles of signals up to 8
 bits) was run on this build with `taskset -c 2-7 make coverage JOBS=2`. It
 took 79 minutes and 94 CPU-minutes on a machine shared with other jobs.
 Every test passed apart from the two marked as expected failures
-(`pending_full_lossless` and `egress_short_packets` at 4 ports). Every unit
+(`pending_full_lossless` and `egress_short_packets` at 4 ports, known issues
+11 and 13). Every unit
 is above the 90% target for lines and branches, and all 76 counted
 top-level cover points were hit. The 4 points excluded in `dv/top/cover.py`
 cannot be raised by the design, and the two entries of
