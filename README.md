@@ -204,16 +204,15 @@ copies' registers), and 2 were waived as equivalent with the reason written
 in the table (rows 5 and 11). `make mutants` was not run on this build (see
 the known issues).
 
-Coverage (`make coverage`, Verilator 5.052 line and branch coverage over
-the tests of `make test` at both parameter ends, toggles of signals up to 8
+Coverage (`make coverage`, Verilator 5.052 line and branch coverage over the
+tests of `make test` at both parameter ends, toggles of signals up to 8
 bits) was run on this build with `taskset -c 2-7 make coverage JOBS=2`. It
 took 79 minutes and 94 CPU-minutes on a machine shared with other jobs.
 Every test passed apart from the two marked as expected failures
 (`pending_full_lossless` and `egress_short_packets` at 4 ports, known issues
-11 and 13). Every unit
-is above the 90% target for lines and branches, and all 76 counted
-top-level cover points were hit. The 4 points excluded in `dv/top/cover.py`
-cannot be raised by the design, and the two entries of
+11 and 13). Every unit is above the 90% target for lines and branches, and
+all 76 counted top-level cover points were hit. The 4 points excluded in
+`dv/top/cover.py` cannot be raised by the design, and the two entries of
 `dv/coverage/exclusions` give their reasons in the file.
 
 | unit | lines | branches | toggles |
