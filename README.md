@@ -278,7 +278,7 @@ connection check are in `syn/README`.
 | tn_fl | 23,418 | 2,704 | 64 regfile | +1,053 | allocation promised a cycle ahead |
 | tn_sch | 132,928 | 10,148 | 0 | +457 | bucket sweep, was 239,045 cells and +324 ps |
 | tn_csr | 216,976 | 39,229 | 1 regfile | +975 | |
-| tn_adm | 629,759 | 25,973 | 0 | +192 | was 700,551 cells and +189 ps; below the 300 ps margin |
+| tn_adm | 615,823 | 25,976 | 0 | +568 | was 629,759 cells and +192 ps before the third timing attempt |
 | tn_mcr | 28,551 | 5,182 | 64 regfile | +1,066 | |
 | tn_qm | 344,911 | 42,119 | 576 regfile | +764 | own logic 179,555 cells, was 366,099; unit was 531,389 cells and -994 ps |
 | tn_egr with 16 `tn_egr_port` | 539,650 | 96,848 | 0 | +901 | |
@@ -317,18 +317,14 @@ build the `tn_sch` netlist passed the reset check and 7 testcases and
 changed in this build and `make gate` was not run again (see the known
 issues).
 
-`make check` was run through `.ci/run` on a clean clone with an empty HOME on
-the shared build machine, on eight cores, before the last changes to
-`tn_qm` and `tn_adm` of this build. It took 20 minutes and 89 CPU-minutes
-(78 of them in the tests). Lint, elaboration and the proofs passed, and 211
-tests passed with the one expected failure of the known issues. After those
-changes `dv/unit/test_qm.py` and `dv/unit/test_adm.py` at both ends, the
-uniform mix and the multicast tests of `make test` at 16 ports and
-`dv/top/test_admission.py` at 4 ports were run again and passed. On two cores
-(`taskset -c 0,1 make check JOBS=2`, clean clone) an earlier state of the
-test set, before the 16-port runs of six top-level tests, the flush of long
-packets and the write-grant tests were added, took 47 minutes and 69
-CPU-minutes.
+`make check` on two cores (`taskset -c 0,1 make check JOBS=2` on a clean
+clone, with the other six cores busy with other jobs) took 39 minutes 35
+seconds, against the target of 60 minutes. Lint, elaboration and the 8
+proofs passed, and 224 tests passed with the two expected failures of the
+known issues (items 11 and 13). That run came before the lint steps of the
+macro build and two small review fixes were added, which add about one
+CPU-minute.
+@@CI@@
 
 ## Known issues
 
