@@ -132,23 +132,21 @@ gap per packet), uniform destinations, 20,000-cycle window after a
 2,000-cycle warm-up. The ratio is the window's delivered bytes over those of
 an ideal output-queued switch fed the same arrivals, and the target is at
 least 0.995. Every offered byte left after the drain in every run
-(`dv/top/test_top.py`). The fixed sizes and the 20,000-cycle mix are run by
-`make measure`, which was not run on this build, so the fixed sizes below
-are those of an earlier build, before the changes to `tn_sch`, `tn_adm`, the
-write grant and the RAM wrappers. `make test` runs the random mix over an
-8,000-cycle window at both ends, and on this build it gave 0.9994 at 4 ports
-and 0.9986 at 16 ports.
+(`dv/top/test_top.py`). The fixed sizes and the 20,000-cycle mix were run
+by `make measure` on this build (39 runs, 62 minutes on two cores of a
+loaded machine, all passed). `make test` runs the random mix over an
+8,000-cycle window at both ends.
 
-| packet size (bytes) | 4 ports, 4,096 cells (`make measure`, earlier build) | 16 ports, 32,768 cells (`make measure`, earlier build) |
+| packet size (bytes) | 4 ports, 4,096 cells | 16 ports, 32,768 cells |
 |---|---|---|
 | 64 | 0.9997 | 1.0000 |
 | 65 | 1.0000 | 0.9999 |
-| 128 | 1.0000 | 1.0001 |
-| 129 | 1.0000 | 1.0000 |
+| 128 | 1.0000 | 1.0000 |
+| 129 | 1.0000 | 0.9999 |
 | 256 | 0.9998 | 1.0001 |
-| 1,518 | 0.9997 | 0.9999 |
-| 9,216 | 1.0001 | 0.9996 |
-| random mix, 8,000-cycle window (this build) | 0.9994 (`make test`) | 0.9986 (`make test`) |
+| 1,518 | 0.9996 | 0.9999 |
+| 9,216 | 0.9998 | 0.9995 |
+| random mix | 0.9999 | 0.9991 |
 
 | measurement | target | result | make target, test |
 |---|---|---|---|
