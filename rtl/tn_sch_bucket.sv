@@ -7,20 +7,20 @@ module tn_sch_bucket
     localparam int unsigned CLASS_SH    = $clog2(NUM_CLASSES),
     localparam int unsigned CHARGE_W    = BYTES_W + 1
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  tn_shaper_cfg_t [NUM_QUEUES-1:0]                i_min_cfg,
-    input  tn_shaper_cfg_t [NUM_QUEUES-1:0]                i_max_cfg,
-    input  tn_shaper_cfg_t [ NUM_PORTS-1:0]                i_port_cfg,
-    input  logic           [ NUM_PORTS-1:0]                i_charge,
-    input  logic           [ NUM_PORTS-1:0][ CLASS_SH-1:0] i_charge_class,
-    input  logic           [ NUM_PORTS-1:0]                i_charge_min,
-    input  logic           [ NUM_PORTS-1:0][ CHARGE_W-1:0] i_charge_bytes,
-    output logic           [NUM_QUEUES-1:0]                o_min_credit,
-    output logic           [NUM_QUEUES-1:0]                o_max_debt,
-    output logic           [ NUM_PORTS-1:0]                o_port_debt,
-    output logic           [NUM_QUEUES-1:0]                o_max_on,
-    output logic           [ NUM_PORTS-1:0]                o_port_on
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  tn_shaper_cfg_t [NUM_QUEUES-1:0]               i_min_cfg,
+    input  tn_shaper_cfg_t [NUM_QUEUES-1:0]               i_max_cfg,
+    input  tn_shaper_cfg_t [ NUM_PORTS-1:0]               i_port_cfg,
+    input  logic           [ NUM_PORTS-1:0]               i_charge,
+    input  logic           [ NUM_PORTS-1:0][CLASS_SH-1:0] i_charge_class,
+    input  logic           [ NUM_PORTS-1:0]               i_charge_min,
+    input  logic           [ NUM_PORTS-1:0][CHARGE_W-1:0] i_charge_bytes,
+    output logic           [NUM_QUEUES-1:0]               o_min_credit,
+    output logic           [NUM_QUEUES-1:0]               o_max_debt,
+    output logic           [ NUM_PORTS-1:0]               o_port_debt,
+    output logic           [NUM_QUEUES-1:0]               o_max_on,
+    output logic           [ NUM_PORTS-1:0]               o_port_on
 );
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned SWEEP_SH = PORT_IDX_W;
@@ -35,19 +35,19 @@ module tn_sch_bucket
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // every port owns NUM_SLOTS buckets: the minimum shapers, the maximum shapers, the port shaper
-  tn_shaper_cfg_t [NUM_PORTS-1:0][NUM_SLOTS-1:0]              cfg;
-  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              tokens_r;
-  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              tokens_nxt;
-  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_r;
-  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              on_nxt;
-  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0]              hit;
-  logic           [NUM_PORTS-1:0]                            sweep_r;
-  logic           [FRAC_W-1:0]                               pass_r;
-  logic           [FRAC_W-1:0]                               threshold;
+  tn_shaper_cfg_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] cfg;
+  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0] tokens_r;
+  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0] tokens_nxt;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0] on_r;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0] on_nxt;
+  logic           [NUM_PORTS-1:0][NUM_SLOTS-1:0] hit;
+  logic           [NUM_PORTS-1:0]                sweep_r;
+  logic           [   FRAC_W-1:0]                pass_r;
+  logic           [   FRAC_W-1:0]                threshold;
 
-  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0]              charged;
-  token_t         [NUM_SLOTS-1:0]                             swept;
-  logic           [NUM_SLOTS-1:0]                             swept_on;
+  token_t         [NUM_PORTS-1:0][NUM_SLOTS-1:0] charged;
+  token_t         [NUM_SLOTS-1:0]                swept;
+  logic           [NUM_SLOTS-1:0]                swept_on;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -103,15 +103,15 @@ module tn_sch_bucket
   // sweep: one port per cycle, named by a one-hot ring, gets NUM_PORTS cycles of its rates
   // A charge that lands on the swept port is taken here.
   always_comb begin
-    tn_shaper_cfg_t              slot_cfg;
-    token_t                      slot_tokens;
-    logic                        slot_hit;
+    tn_shaper_cfg_t                slot_cfg;
+    token_t                        slot_tokens;
+    logic                          slot_hit;
     logic           [CHARGE_W-1:0] slot_bytes;
-    logic                        carry;
-    sum_t                        refill;
-    sum_t                        charge;
-    sum_t                        limit;
-    sum_t                        over;
+    logic                          carry;
+    sum_t                          refill;
+    sum_t                          charge;
+    sum_t                          limit;
+    sum_t                          over;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_cfg = '0;
       slot_tokens = '0;
@@ -158,7 +158,7 @@ module tn_sch_bucket
       tokens_r <= '0;
       on_r     <= '0;
     end else begin
-      sweep_r  <= {sweep_r[NUM_PORTS-2:0], sweep_r[NUM_PORTS-1]};
+      sweep_r <= {sweep_r[NUM_PORTS-2:0], sweep_r[NUM_PORTS-1]};
       if (sweep_r[NUM_PORTS-1]) pass_r <= pass_r + 1'b1;
       tokens_r <= tokens_nxt;
       on_r     <= on_nxt;
@@ -174,7 +174,7 @@ module tn_sch_bucket
         o_max_on[p*NUM_CLASSES+c] = on_r[p][MAX_SLOT+c];
       end
       o_port_debt[p] = on_r[p][PORT_SLOT] && tokens_r[p][PORT_SLOT][TOKEN_W-1];
-      o_port_on[p] = on_r[p][PORT_SLOT];
+      o_port_on[p]   = on_r[p][PORT_SLOT];
     end
   end
 
