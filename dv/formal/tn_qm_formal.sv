@@ -191,7 +191,7 @@ module tn_qm_formal
     assign bank_ring[b] = u_qm.g_bank[b].u_bank.u_queue.ring_r;
     assign bank_ring_rd[b] = u_qm.g_bank[b].u_bank.u_queue.ring_rd_r;
     assign bank_rd_lane[b] = u_qm.g_bank[b].u_bank.u_queue.rd_lane_r;
-    assign bank_read[b] = u_qm.g_bank[b].u_bank.u_ram.mem_rdata[SLOT_W-1:0];
+    assign bank_read[b] = u_qm.g_bank[b].u_bank.u_ram.g_flops.mem_rdata[SLOT_W-1:0];
 
     tn_qm_fifo_order #(
         .WIDTH(WRITE_ITEM_W),
