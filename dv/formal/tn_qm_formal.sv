@@ -6,6 +6,7 @@ module tn_qm_formal
     parameter  int unsigned NUM_CLASSES = 4,
     parameter  int unsigned CHECK       = 0,
     parameter  int unsigned ASSUMED     = '1,
+    parameter  int unsigned PART        = 0,
     localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
     input  logic                     i_clk,
@@ -25,6 +26,7 @@ module tn_qm_formal
   localparam int unsigned LEN_W = SLOT_W;
   localparam int unsigned STRIPES = 4;
   localparam int unsigned LINES = NUM_CELLS / STRIPES;
+  localparam int unsigned LINE_W = $clog2(LINES);
   localparam int unsigned POOL_ROWS = NUM_CELLS / NUM_BANKS;
   localparam int unsigned ROW_W = $clog2(POOL_ROWS);
   localparam int unsigned DESC_W = $bits(tn_desc_t);
@@ -103,13 +105,14 @@ module tn_qm_formal
       .o_last_deq (last_deq)
   );
 
-  // Every invariant belongs to one group. A proof with CHECK set to a group asserts that group
-  // and assumes the groups set in ASSUMED one cycle back, so each step of the induction is
-  // split into smaller queries whose conjunction is the whole step. CHECK beyond the groups
-  // asserts none of them.
-  `define TN_QM_HOLDS(ok, group, holds) \
+  // Every invariant belongs to one group and one part of it. A proof with CHECK set to a group
+  // asserts that group and assumes the groups set in ASSUMED one cycle back, so each step of
+  // the induction is split into smaller queries whose conjunction is the whole step. With PART
+  // set, only that part of the group is asserted and the whole group is assumed one cycle back.
+  // CHECK beyond the groups asserts none of them.
+  `define TN_QM_HOLDS(ok, group, part, holds) \
   begin \
-    if (CHECK == 0 || CHECK == (group)) assert (holds); \
+    if ((CHECK == 0 || CHECK == (group)) && (PART == 0 || PART == (part))) assert (holds); \
     if (!(holds)) ok = 1'b0; \
   end
 
@@ -147,7 +150,7 @@ module tn_qm_formal
   always_comb begin
     if (check_r) begin
       for (int g = 1; g <= GROUPS; g++) begin
-        if (CHECK != 0 && CHECK != g && ASSUMED[g]) assume (groups_ok_r[g]);
+        if (CHECK != 0 && (CHECK != g || PART != 0) && ASSUMED[g]) assume (groups_ok_r[g]);
       end
     end
   end
@@ -363,36 +366,70 @@ module tn_qm_formal
     logic [2:0] lanes;
     logic [SLOT_W:0] members;
     logic [SLOT_W-1:0] next;
+    logic [SLOT_W-1:0] held;
+    logic [LINE_W-1:0] line;
+    logic [1:0] at;
+    logic listed;
     ok_shadow = 1'b1;
     if (check) begin
-      `TN_QM_HOLDS(ok_shadow, 2, 32'(held_total) == NUM_CELLS)
+      `TN_QM_HOLDS(ok_shadow, 2, 1, 32'(held_total) == NUM_CELLS)
+
+      // Each entry of the free list is also stated free on its own, so the other parts need not
+      // derive it from the copy counts.
+      for (int s = 0; s < STRIPES; s++) begin
+        for (int r = 0; r < LINES; r++) begin
+          line = LINE_W'(r);
+          if (u_qm.u_free.fresh_r[s]) begin
+            if (line >= u_qm.u_free.rd_ptr_r[s])
+              `TN_QM_HOLDS(ok_shadow, 2, 1, owner_r[r*STRIPES+s] == OWN_FREE)
+            listed = line < u_qm.u_free.wr_ptr_r[s];
+          end else begin
+            line   = line - u_qm.u_free.rd_ptr_r[s];
+            listed = (LINE_W + 1)'(line) < u_qm.u_free.stored_r[s];
+          end
+          if (listed) `TN_QM_HOLDS(ok_shadow, 2, 1, owner_r[stripe_mem[s][r]] == OWN_FREE)
+        end
+        if (u_qm.u_free.fetch_r[s]) begin
+          held = u_qm.u_free.fetch_fresh_r[s] ? {u_qm.u_free.fetch_row_r[s], 2'(s)}
+              : u_qm.u_free.ram_rdata[s];
+          `TN_QM_HOLDS(ok_shadow, 2, 1, owner_r[held] == OWN_FREE)
+        end
+        for (int i = 0; i < 4; i++) begin
+          at = u_qm.u_free.cache_rd_r[s] + 2'(i);
+          if (3'(i) < u_qm.u_free.cache_cnt_r[s])
+            `TN_QM_HOLDS(ok_shadow, 2, 1, owner_r[u_qm.u_free.cache_r[s][at]] == OWN_FREE)
+        end
+        if (u_qm.u_free.put_r[s])
+          `TN_QM_HOLDS(ok_shadow, 2, 1, owner_r[u_qm.u_free.put_slot_r[s]] == OWN_FREE)
+      end
+
       for (int c = 0; c < NUM_CELLS; c++) begin
-        `TN_QM_HOLDS(ok_shadow, 2, free_hits[c] == 6'(owner_r[c] == OWN_FREE))
-        `TN_QM_HOLDS(ok_shadow, 2, owner_r[c] != 2'd3)
+        `TN_QM_HOLDS(ok_shadow, 2, 1, free_hits[c] == 6'(owner_r[c] == OWN_FREE))
+        `TN_QM_HOLDS(ok_shadow, 2, 1, owner_r[c] != 2'd3)
         lanes = '0;
         for (int k = 0; k < 4; k++) begin
           lanes = lanes + 3'(u_qm.append_valid_r[k] && u_qm.append_slot_r[k] == SLOT_W'(c));
         end
-        `TN_QM_HOLDS(ok_shadow, 2, lanes == 3'(owner_r[c] == OWN_TAKEN))
+        `TN_QM_HOLDS(ok_shadow, 2, 1, lanes == 3'(owner_r[c] == OWN_TAKEN))
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          `TN_QM_HOLDS(ok_shadow, 2,
+          `TN_QM_HOLDS(ok_shadow, 2, 2,
                        (u_qm.tail_r[q] == SLOT_W'(c)) == (owner_r[c] == OWN_QUEUED
               && queue_r[c] == Q_W'(q) && place_r[c] == u_qm.len_r[q]))
-          `TN_QM_HOLDS(ok_shadow, 2,
+          `TN_QM_HOLDS(ok_shadow, 2, 2,
                        (u_qm.head_r[q] == SLOT_W'(c)) == (owner_r[c] == OWN_QUEUED
               && queue_r[c] == Q_W'(q) && place_r[c] == '0))
         end
         if (owner_r[c] == OWN_QUEUED) begin
-          `TN_QM_HOLDS(ok_shadow, 2, place_r[c] <= u_qm.len_r[queue_r[c]])
+          `TN_QM_HOLDS(ok_shadow, 2, 3, place_r[c] <= u_qm.len_r[queue_r[c]])
           if (place_r[c] != u_qm.len_r[queue_r[c]]) begin
             next = link_r[c];
-            `TN_QM_HOLDS(ok_shadow, 2, owner_r[next] == OWN_QUEUED)
-            `TN_QM_HOLDS(ok_shadow, 2, queue_r[next] == queue_r[c])
-            `TN_QM_HOLDS(ok_shadow, 2, place_r[next] == place_r[c] + LEN_W'(1))
+            `TN_QM_HOLDS(ok_shadow, 2, 3, owner_r[next] == OWN_QUEUED)
+            `TN_QM_HOLDS(ok_shadow, 2, 3, queue_r[next] == queue_r[c])
+            `TN_QM_HOLDS(ok_shadow, 2, 3, place_r[next] == place_r[c] + LEN_W'(1))
           end
         end
         for (int d = c + 1; d < NUM_CELLS; d++) begin
-          `TN_QM_HOLDS(ok_shadow, 2,
+          `TN_QM_HOLDS(ok_shadow, 2, 3,
                        !(owner_r[c] == OWN_QUEUED && owner_r[d] == OWN_QUEUED
               && queue_r[c] == queue_r[d] && place_r[c] == place_r[d]))
         end
@@ -402,7 +439,7 @@ module tn_qm_formal
         for (int c = 0; c < NUM_CELLS; c++) begin
           members = members + (SLOT_W + 1)'(owner_r[c] == OWN_QUEUED && queue_r[c] == Q_W'(q));
         end
-        `TN_QM_HOLDS(ok_shadow, 2, members == (SLOT_W + 1)'(u_qm.len_r[q]) + (SLOT_W + 1)'(1))
+        `TN_QM_HOLDS(ok_shadow, 2, 4, members == (SLOT_W + 1)'(u_qm.len_r[q]) + (SLOT_W + 1)'(1))
       end
     end
   end
@@ -429,25 +466,25 @@ module tn_qm_formal
         for (int k = 0; k < 4; k++) begin
           if (u_qm.write_valid_r[k] && u_qm.write_addr_r[k] == SLOT_W'(c)) begin
             copies = copies + 3'd1;
-            `TN_QM_HOLDS(ok_writes, 3, u_qm.write_entry_r[k][SLOT_W-1:0] == link_r[c])
+            `TN_QM_HOLDS(ok_writes, 3, 1, u_qm.write_entry_r[k][SLOT_W-1:0] == link_r[c])
           end
         end
-        `TN_QM_HOLDS(ok_writes, 3, copies == 3'(write_r[c] == WRITE_STAGED))
+        `TN_QM_HOLDS(ok_writes, 3, 1, copies == 3'(write_r[c] == WRITE_STAGED))
         if (owner_r[c] == OWN_QUEUED) begin
-          `TN_QM_HOLDS(ok_writes, 3,
+          `TN_QM_HOLDS(ok_writes, 3, 1,
                        (write_r[c] == WRITE_NONE) == (place_r[c] == u_qm.len_r[queue_r[c]]))
         end
         if (write_r[c] == WRITE_PENDING) begin
           own_age = seq_r[c] - u_qm.bank_write_seq[bank] - SEQ_W'(1);
-          `TN_QM_HOLDS(ok_writes, 3, 32'(own_age) < 32'(u_qm.bank_count[bank]))
+          `TN_QM_HOLDS(ok_writes, 3, 2, 32'(own_age) < 32'(u_qm.bank_count[bank]))
         end
         if (write_r[c] == WRITE_DONE && owner_r[c] == OWN_QUEUED
             && place_r[c] != u_qm.len_r[queue_r[c]])
-          `TN_QM_HOLDS(ok_writes, 3, pool_next[bank][row] == link_r[c])
+          `TN_QM_HOLDS(ok_writes, 3, 3, pool_next[bank][row] == link_r[c])
       end
 
       for (int b = 0; b < NUM_BANKS; b++) begin
-        `TN_QM_HOLDS(ok_writes, 3,
+        `TN_QM_HOLDS(ok_writes, 3, 2,
                      SEQ_W'(push_seq[b] - u_qm.bank_write_seq[b]) == SEQ_W'(u_qm.bank_count[b]))
         for (int r = 0; r < 4; r++) begin
           for (int j = 0; j < WRITE_DEPTH / 4; j++) begin
@@ -458,11 +495,11 @@ module tn_qm_formal
             slot  = {item[WRITE_ITEM_W-1-:ROW_W], BANK_W'(b)};
             if (32'(age) < 32'(u_qm.bank_count[b])) begin
               // no later write of a slot waits behind its own
-              `TN_QM_HOLDS(ok_writes, 3, write_r[slot] != WRITE_DONE)
+              `TN_QM_HOLDS(ok_writes, 3, 2, write_r[slot] != WRITE_DONE)
               if (write_r[slot] == WRITE_PENDING) begin
                 own_age = seq_r[slot] - u_qm.bank_write_seq[b] - SEQ_W'(1);
-                `TN_QM_HOLDS(ok_writes, 3, age <= own_age)
-                if (age == own_age) `TN_QM_HOLDS(ok_writes, 3, item[SLOT_W-1:0] == link_r[slot])
+                `TN_QM_HOLDS(ok_writes, 3, 2, age <= own_age)
+                if (age == own_age) `TN_QM_HOLDS(ok_writes, 3, 2, item[SLOT_W-1:0] == link_r[slot])
               end
             end
           end
@@ -477,7 +514,7 @@ module tn_qm_formal
                 age   = SEQ_W'({depth, lane});
                 item  = bank_ring[b][r][j];
                 if (age == own_age)
-                  `TN_QM_HOLDS(ok_writes, 3, item[WRITE_ITEM_W-1-:ROW_W] == ROW_W'(c >> BANK_W))
+                  `TN_QM_HOLDS(ok_writes, 3, 2, item[WRITE_ITEM_W-1-:ROW_W] == ROW_W'(c >> BANK_W))
               end
             end
           end
@@ -507,48 +544,71 @@ module tn_qm_formal
           states = states + 5'(u_qm.ram_valid_r[l] && u_qm.ram_queue_r[l] == Q_W'(q));
           states = states + 5'(u_qm.return_valid_r[l] && u_qm.return_queue_r[l] == Q_W'(q));
         end
-        `TN_QM_HOLDS(ok_heads, 4, states == 5'(u_qm.len_r[q] != '0))
-        if (u_qm.cached_r[q]) `TN_QM_HOLDS(ok_heads, 4, u_qm.cache_next_r[q] == link_r[head])
+        `TN_QM_HOLDS(ok_heads, 4, 1, states == 5'(u_qm.len_r[q] != '0))
+        if (u_qm.cached_r[q]) `TN_QM_HOLDS(ok_heads, 4, 1, u_qm.cache_next_r[q] == link_r[head])
         if (u_qm.fetch_r[q] && u_qm.written_r[q])
-          `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+          `TN_QM_HOLDS(ok_heads, 4, 1, write_r[head] == WRITE_DONE)
         if (u_qm.fetch_r[q] && !u_qm.written_r[q]) begin
           wait_gap  = SEQ_W'(u_qm.wait_count_r[q]);
           write_gap = seq_r[head] - u_qm.bank_write_seq[bank];
-          `TN_QM_HOLDS(ok_heads, 4, 32'(wait_gap) <= 32'(u_qm.bank_count[bank]))
-          `TN_QM_HOLDS(
-              ok_heads, 4,
+          `TN_QM_HOLDS(ok_heads, 4, 1, 32'(wait_gap) <= 32'(u_qm.bank_count[bank]))
+          `TN_QM_HOLDS(ok_heads, 4, 1,
               write_r[head] == WRITE_DONE || (write_r[head] == WRITE_PENDING && write_gap <= wait_gap))
         end
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (u_qm.pick_valid_r[b]) begin
           head = u_qm.head_r[u_qm.pick_queue_r[b]];
-          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == BANK_W'(b))
-          `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
+          `TN_QM_HOLDS(ok_heads, 4, 1, head[BANK_W-1:0] == BANK_W'(b))
+          `TN_QM_HOLDS(ok_heads, 4, 1, write_r[head] == WRITE_DONE)
         end
       end
       for (int l = 0; l < READ_LANES; l++) begin
         if (u_qm.read_valid_r[l]) begin
           head = u_qm.head_r[u_qm.read_queue_r[l]];
-          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.read_bank_r[l])
-          `TN_QM_HOLDS(ok_heads, 4, write_r[head] == WRITE_DONE)
-          `TN_QM_HOLDS(ok_heads, 4, bank_read[u_qm.read_bank_r[l]] == link_r[head])
+          `TN_QM_HOLDS(ok_heads, 4, 1, head[BANK_W-1:0] == u_qm.read_bank_r[l])
+          `TN_QM_HOLDS(ok_heads, 4, 1, write_r[head] == WRITE_DONE)
+          `TN_QM_HOLDS(ok_heads, 4, 1, bank_read[u_qm.read_bank_r[l]] == link_r[head])
         end
         if (u_qm.ram_valid_r[l]) begin
           head = u_qm.head_r[u_qm.ram_queue_r[l]];
-          `TN_QM_HOLDS(ok_heads, 4, head[BANK_W-1:0] == u_qm.ram_bank_r[l])
-          `TN_QM_HOLDS(ok_heads, 4, u_qm.bank_rdata[u_qm.ram_bank_r[l]][SLOT_W-1:0] == link_r[head])
+          `TN_QM_HOLDS(ok_heads, 4, 1, head[BANK_W-1:0] == u_qm.ram_bank_r[l])
+          `TN_QM_HOLDS(ok_heads, 4, 1, u_qm.bank_rdata[u_qm.ram_bank_r[l]][SLOT_W-1:0] == link_r[head])
         end
         if (u_qm.return_valid_r[l]) begin
           head = u_qm.head_r[u_qm.return_queue_r[l]];
-          `TN_QM_HOLDS(ok_heads, 4, u_qm.return_entry_r[l][SLOT_W-1:0] == link_r[head])
+          `TN_QM_HOLDS(ok_heads, 4, 1, u_qm.return_entry_r[l][SLOT_W-1:0] == link_r[head])
         end
       end
     end
   end
 
+  // input queue entries per queue and ring lane
+  // The entries are counted per lane, so a step of the proof adds or removes at most one entry
+  // of each count. One count over the whole input queue stayed undecided.
+  logic [NUM_QUEUES-1:0][3:0][3:0] lane_held_r;
+  logic [NUM_QUEUES-1:0][3:0][3:0] lane_held_nxt;
+
+  always_comb begin
+    lane_held_nxt = lane_held_r;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int r = 0; r < 4; r++) begin
+        if (u_qm.u_in.ring_push[r] && u_qm.u_in.ring_data[r][IN_ITEM_W-1-:Q_W] == Q_W'(q))
+          lane_held_nxt[q][r] = lane_held_nxt[q][r] + 4'd1;
+        if (u_qm.u_in.ring_pop[r] && u_qm.u_in.ring_head[r][IN_ITEM_W-1-:Q_W] == Q_W'(q))
+          lane_held_nxt[q][r] = lane_held_nxt[q][r] - 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lane_held_r <= '0;
+    else lane_held_r <= lane_held_nxt;
+  end
+
   // input queue, occupancy and the skid rule
   always_comb begin
+    logic [3:0] in_lane;
     logic [5:0] held;
     logic [1:0] lane;
     logic [6:0] fill;
@@ -556,10 +616,10 @@ module tn_qm_formal
     logic [SUM_W-1:0] queued;
     ok_counts = 1'b1;
     if (check) begin
-      `TN_QM_HOLDS(ok_counts, 5, u_qm.u_free.init_done_r || u_qm.in_count == '0)
-      `TN_QM_HOLDS(ok_counts, 5, !u_qm.enq_ready_r || u_qm.in_count <= 12)
-      `TN_QM_HOLDS(ok_counts, 5, 32'(u_qm.in_count) <= 16 + 32'(skid))
-      `TN_QM_HOLDS(ok_counts, 5, 32'(skid) <= PKT_SKID)
+      `TN_QM_HOLDS(ok_counts, 5, 1, u_qm.u_free.init_done_r || u_qm.in_count == '0)
+      `TN_QM_HOLDS(ok_counts, 5, 1, !u_qm.enq_ready_r || u_qm.in_count <= 12)
+      `TN_QM_HOLDS(ok_counts, 5, 1, 32'(u_qm.in_count) <= 16 + 32'(skid))
+      `TN_QM_HOLDS(ok_counts, 5, 1, 32'(skid) <= PKT_SKID)
       queued = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         held = '0;
@@ -567,24 +627,27 @@ module tn_qm_formal
           lane = 2'(r) - u_qm.u_in.rd_lane_r;
           fill = (7'(u_qm.in_count) + 7'd3 - 7'(lane)) >> 2;
           if (7'(lane) >= 7'(u_qm.in_count)) fill = '0;
+          in_lane = '0;
           for (int j = 0; j < IN_DEPTH / 4; j++) begin
             depth = 3'(j) - u_qm.u_in.ring_rd_r[r];
             if (7'(depth) < fill && u_qm.u_in.ring_r[r][j][IN_ITEM_W-1-:Q_W] == Q_W'(q))
-              held = held + 6'd1;
+              in_lane = in_lane + 4'd1;
           end
+          `TN_QM_HOLDS(ok_counts, 5, 1, lane_held_r[q][r] == in_lane)
+          held = held + 6'(lane_held_r[q][r]);
         end
         for (int k = 0; k < 4; k++) begin
           if (u_qm.append_valid_r[k] && u_qm.append_qid_r[k] == Q_W'(q)) held = held + 6'd1;
         end
-        `TN_QM_HOLDS(ok_counts, 5, u_qm.held_r[q] == held)
-        `TN_QM_HOLDS(ok_counts, 5,
+        `TN_QM_HOLDS(ok_counts, 5, 1, u_qm.held_r[q] == held)
+        `TN_QM_HOLDS(ok_counts, 5, 1,
                      u_qm.backlog_r[q] == (u_qm.held_r[q] != '0 || u_qm.len_r[q] != '0))
         queued = queued + SUM_W'(u_qm.len_r[q]);
       end
-      `TN_QM_HOLDS(ok_counts, 5, SUM_W'(u_qm.desc_count_r) == queued)
+      `TN_QM_HOLDS(ok_counts, 5, 1, SUM_W'(u_qm.desc_count_r) == queued)
       for (int k = 0; k < 2; k++) begin
-        `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].valid == last_deq[k].valid)
-        if (last_deq[k].valid) `TN_QM_HOLDS(ok_counts, 5, u_qm.deq_desc_r[k].qid == last_deq[k].qid)
+        `TN_QM_HOLDS(ok_counts, 5, 1, u_qm.deq_desc_r[k].valid == last_deq[k].valid)
+        if (last_deq[k].valid) `TN_QM_HOLDS(ok_counts, 5, 1, u_qm.deq_desc_r[k].qid == last_deq[k].qid)
       end
     end
   end
@@ -600,10 +663,10 @@ module tn_qm_formal
           rows = rows + 6'(u_qm.append_valid_r[k])
               + 6'(u_qm.write_valid_r[k] && u_qm.write_addr_r[k][BANK_W-1:0] == BANK_W'(b));
         end
-        `TN_QM_HOLDS(ok_room, 6, rows <= 6'(WRITE_DEPTH))
-        if (u_qm.bank_room_r) `TN_QM_HOLDS(ok_room, 6, u_qm.bank_count[b] <= 4)
+        `TN_QM_HOLDS(ok_room, 6, 1, rows <= 6'(WRITE_DEPTH))
+        if (u_qm.bank_room_r) `TN_QM_HOLDS(ok_room, 6, 1, u_qm.bank_count[b] <= 4)
       end
-      `TN_QM_HOLDS(ok_room, 6, !o_error)
+      `TN_QM_HOLDS(ok_room, 6, 1, !o_error)
     end
   end
   `undef TN_QM_HOLDS
