@@ -423,9 +423,9 @@ module tn_qm_formal
           `TN_QM_HOLDS(ok_shadow, 2, 3, place_r[c] <= u_qm.len_r[queue_r[c]])
           if (place_r[c] != u_qm.len_r[queue_r[c]]) begin
             next = link_r[c];
-            `TN_QM_HOLDS(ok_shadow, 2, 3, owner_r[next] == OWN_QUEUED)
-            `TN_QM_HOLDS(ok_shadow, 2, 3, queue_r[next] == queue_r[c])
-            `TN_QM_HOLDS(ok_shadow, 2, 3, place_r[next] == place_r[c] + LEN_W'(1))
+            `TN_QM_HOLDS(ok_shadow, 2, 5, owner_r[next] == OWN_QUEUED)
+            `TN_QM_HOLDS(ok_shadow, 2, 5, queue_r[next] == queue_r[c])
+            `TN_QM_HOLDS(ok_shadow, 2, 5, place_r[next] == place_r[c] + LEN_W'(1))
           end
         end
         for (int d = c + 1; d < NUM_CELLS; d++) begin
@@ -495,11 +495,11 @@ module tn_qm_formal
             slot  = {item[WRITE_ITEM_W-1-:ROW_W], BANK_W'(b)};
             if (32'(age) < 32'(u_qm.bank_count[b])) begin
               // no later write of a slot waits behind its own
-              `TN_QM_HOLDS(ok_writes, 3, 2, write_r[slot] != WRITE_DONE)
+              `TN_QM_HOLDS(ok_writes, 3, 4, write_r[slot] != WRITE_DONE)
               if (write_r[slot] == WRITE_PENDING) begin
                 own_age = seq_r[slot] - u_qm.bank_write_seq[b] - SEQ_W'(1);
-                `TN_QM_HOLDS(ok_writes, 3, 2, age <= own_age)
-                if (age == own_age) `TN_QM_HOLDS(ok_writes, 3, 2, item[SLOT_W-1:0] == link_r[slot])
+                `TN_QM_HOLDS(ok_writes, 3, 4, age <= own_age)
+                if (age == own_age) `TN_QM_HOLDS(ok_writes, 3, 4, item[SLOT_W-1:0] == link_r[slot])
               end
             end
           end
@@ -514,7 +514,7 @@ module tn_qm_formal
                 age   = SEQ_W'({depth, lane});
                 item  = bank_ring[b][r][j];
                 if (age == own_age)
-                  `TN_QM_HOLDS(ok_writes, 3, 2, item[WRITE_ITEM_W-1-:ROW_W] == ROW_W'(c >> BANK_W))
+                  `TN_QM_HOLDS(ok_writes, 3, 5, item[WRITE_ITEM_W-1-:ROW_W] == ROW_W'(c >> BANK_W))
               end
             end
           end

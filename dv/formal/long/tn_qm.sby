@@ -7,10 +7,13 @@ input
 writes_lanes
 writes_queues
 writes_pool
+writes_entries
+writes_rows
 shadow_free
 shadow_ends
 shadow_links
 shadow_members
+shadow_chain
 
 [options]
 mode prove
@@ -28,10 +31,13 @@ input: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G
 writes_lanes: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=1 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 writes_queues: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=2 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 writes_pool: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=3 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+writes_entries: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+writes_rows: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=5 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 shadow_free: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 -G PART=1 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 shadow_ends: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 -G PART=2 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 shadow_links: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 -G PART=3 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 shadow_members: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 -G PART=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+shadow_chain: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 -G PART=5 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 prep -top tn_qm_formal
 ~design: chformal -assert2assume c:u_qm.* c:a_slots_conserved
 
