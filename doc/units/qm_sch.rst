@@ -513,34 +513,55 @@ the pre-allocated tail. A queued slot ahead of the tail also records the
 slot linked behind it and where its pool write is: in the write stage, in
 its bank write queue under a sequence number, or in the pool. The record
 follows the unit's allocations, appends, pool writes and dequeues, and the
-proof shows in every cycle that the unit's structures agree with it:
+proof shows in every cycle that the unit's structures agree with it. The
+invariants form six groups. Each group is proven by one task of
+``make formal-qm``, or by one task per part where a task for the whole group
+stayed undecided:
 
-============================ ================================================
-invariant group              contents
-============================ ================================================
-free list                    stripe pointers, the first pass, prefetch
-                             caches, registered frees, and the stripes kept
-                             level by the rotation
-slot owners                  the free list holds every free slot exactly
-                             once and no other slot, every taken slot is in
-                             exactly one append lane, ``head_r`` and
-                             ``tail_r`` name positions 0 and ``len_r``,
-                             positions are distinct, each queue holds
-                             ``len_r + 1`` slots and every link points to the
-                             next position, and ``a_slots_conserved``
-pool writes                  write-stage entries, bank write queue entries
-                             and pool words carry the recorded link, and no
-                             later write of a slot waits behind its own
-head caches                  a non-empty queue has exactly one of a cached
-                             head, a refetch, a read or read data, and the
-                             cached link, read data and refetch wait agree
-                             with the record
-input queue                  skid rule, held counts per queue, backlog and
-                             descriptor count, ring pointers of the input
-                             queue
-bank queues                  write-queue room and ring pointers, and
-                             ``o_error`` stays low
-============================ ================================================
+============ ================== ==============================================
+group        task               contents
+============ ================== ==============================================
+free list    ``free``           stripe pointers, the first pass, prefetch
+                                caches, registered frees, and the stripes kept
+                                level by the rotation
+slot owners  ``shadow_free``    ``a_slots_conserved``, the free list holds
+                                every free slot exactly once and no other
+                                slot, every entry of the free list holds a
+                                free slot, and every taken slot is in exactly
+                                one append lane
+\            ``shadow_ends``    ``head_r`` and ``tail_r`` name positions 0 and
+                                ``len_r``
+\            ``shadow_links``   positions are distinct and at most ``len_r``
+\            ``shadow_members`` each queue holds ``len_r + 1`` slots
+\            ``shadow_chain``   every link points to the next position
+pool writes  ``writes_lanes``   write-stage entries carry the recorded link,
+                                and a queued slot has no pool write exactly
+                                when it is the tail
+\            ``writes_queues``  a pending write is in its bank write queue,
+                                whose sequence numbers match its count
+\            ``writes_pool``    pool words of written slots carry the recorded
+                                link
+\            ``writes_entries`` no bank write queue entry belongs to a written
+                                slot, no later write of a slot waits behind
+                                its own, and the entry of a pending write
+                                carries its link
+\            ``writes_rows``    the entry of a pending write names its row
+head caches  ``heads``          a non-empty queue has exactly one of a cached
+                                head, a refetch, a read or read data, and the
+                                cached link, read data and refetch wait agree
+                                with the record
+input queue  ``input``          skid rule, held counts per queue, backlog and
+                                descriptor count, ring pointers of the input
+                                queue
+bank queues  ``banks``          write-queue room and ring pointers, and
+                                ``o_error`` stays low
+============ ================== ==============================================
+
+The held count of a queue is checked against a count that the harness keeps
+per queue and ring lane of the input queue, raised by a push and lowered by a
+pop of that lane. Each lane count is compared with the entries of its lane.
+A single count over the whole input queue stayed undecided after 6
+CPU-minutes.
 
 ``a_slots_conserved`` states the count directly: the stored rows, cached
 entries, fetches and registered frees of the four stripes, the valid append
@@ -563,35 +584,62 @@ The environment is the one the microarchitecture manual gives under
 * a dequeue names a queue whose ``o_q_ready`` is set, the two lanes never
   name one queue, and no queue is dequeued in two consecutive cycles.
 
-The proof is k-induction of depth 1 with smtbmc and bitwuzla. Each of the six
-tasks asserts one invariant group in the last step and assumes all six in
-the step before, through a register of each group's result. The six steps
-together form the induction step of the whole set, and each task's base
-case checks its group from reset. ``make formal-qm`` runs the six tasks,
-apart from ``make formal`` because of their run time.
+The proof is k-induction of depth 1 with smtbmc and bitwuzla. Each task
+asserts its group, or one part of it, in the last step, and assumes in the
+step before the groups that its step needs, through a register of each
+group's result. The slot-owner tasks assume the free-list, slot-owner and
+head-cache groups, the pool-write tasks the slot-owner, pool-write and
+bank-queue groups, the input task its own group, and the other tasks all
+six. Every task except ``design`` also assumes the assertions of the RTL and
+``a_slots_conserved``. ``design`` asserts them and assumes all six groups in
+the step before. Together the tasks form the induction step of the whole
+set. At depth 1 the base case holds only the reset cycle, and the first
+cycle after reset is checked by the induction step, whose first step can be
+a reset cycle. ``make formal-qm`` runs the tasks, apart from ``make formal``
+because of their run time.
 
-The proof is not complete. The tasks were run on the shared build machine
-under a load of about 45 processes on six cores, and four of them were still
-undecided when they were stopped. An undecided task is a failure, so
-``make formal-qm`` fails and descriptor conservation is not proven.
+The proof is not complete. ``shadow_members`` was still undecided when it was
+stopped, after 23 CPU-minutes with bitwuzla and 18 with yices. An undecided task
+is a failure, so ``make formal-qm`` fails and descriptor conservation is not
+proven. Every task except ``input`` assumes the whole slot-owner group in the
+step before, including the count of ``shadow_members``. That count follows
+from the positions of ``shadow_ends``, ``shadow_links`` and ``shadow_chain``
+(the links from the head reach every position up to ``len_r`` and positions
+are distinct), so the part can be removed, but only with every other task
+repeated without it. The tasks were run one at a time with ``sby``, several
+at once on the shared build machine under a load of 15 to 30 processes on six
+cores.
 
-========== ============ =====================================================
-task       result       CPU time
-========== ============ =====================================================
-``free``   passed       46 s
-``banks``  passed       50 s
-``heads``  passed       418 s, on an earlier form of the harness that
-                        addressed the queue entries by age and had no
-                        stripe bound, not repeated on this one
-``shadow`` undecided    stopped after 320 s (bitwuzla) and 239 s (yices),
-                        and after 615 s on the earlier form
-``writes`` undecided    stopped after 325 s (bitwuzla) and 233 s (yices),
-                        and after 613 s on the earlier form
-``input``  undecided    stopped after 353 s on a form without the stripe
-                        bound, and after 560 s on the earlier form
-========== ============ =====================================================
+================== ========== ==============================================
+task               result     CPU time
+================== ========== ==============================================
+``free``           passed     58 s
+``banks``          passed     59 s
+``heads``          passed     307 s, on the harness before the split
+``design``         passed     53 s
+``input``          passed     230 s
+``writes_lanes``   passed     111 s, on an earlier form
+``writes_queues``  passed     95 s
+``writes_pool``    passed     85 s, on an earlier form
+``writes_entries`` passed     916 s
+``writes_rows``    passed     122 s
+``shadow_free``    passed     108 s
+``shadow_ends``    passed     143 s
+``shadow_links``   passed     293 s, and 1,037 s on a form that also
+                              asserted the links
+``shadow_members`` undecided  stopped after 1,360 s (bitwuzla) and 1,108 s
+                              (yices)
+``shadow_chain``   passed     403 s
+================== ========== ==============================================
 
-The times of the undecided tasks are those of the solver alone, and those
-of the passed tasks include elaboration. Even if every task passes, the six together exceed the
-10 CPU-minutes that ``make formal`` can give one proof, which is why the
-proof has a target of its own.
+The times include elaboration, and those of the undecided tasks are the
+solver's when it was stopped. Three passed tasks ran on an earlier form of
+the harness and were not repeated: ``heads`` before the groups were split,
+and ``writes_lanes`` and ``writes_pool`` before the free-list entries were
+stated free and the input queue was counted per lane. Their asserted
+invariants are unchanged, and the final harness only adds to what they
+assume. ``make formal-qm`` with ``JOBS=1`` was run on the harness before the
+split, where ``free``, ``banks``, ``heads`` and ``design`` passed and
+``input`` was stopped after 6 CPU-minutes of its solver. The tasks together
+exceed the 10 CPU-minutes that ``make formal`` can give one proof, which is
+why the proof has a target of its own.

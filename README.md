@@ -108,7 +108,7 @@ Outside `make check`, each with the reason it was left out:
 | `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 34 CPU-minutes |
 | `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, five of the six error bits, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
-| `make formal-qm` | the `tn_qm` conservation proof | it does not finish (see the known issues) |
+| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 50 CPU-minutes for the 14 tasks that pass, and one does not finish (see the known issues) |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
 | `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` | flow run |
@@ -186,11 +186,11 @@ Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm`
 
 `make formal-qm` checks descriptor conservation in `tn_qm` at 16 slots and 4
 queues (no slot lost or held twice, free list, append lanes and queue lengths
-adding up to the pool) by k-induction of depth 1 (smtbmc bitwuzla), split
-into six invariant groups. The free-list group (46 CPU-s) and the bank-queue
-group (50 CPU-s) pass, the head-cache group passed on an earlier version of
-the harness (418 CPU-s), and the slot-owner, pool-write and input-queue
-groups were undecided after 4 to 10 CPU-minutes each, so the target fails.
+adding up to the pool) by k-induction of depth 1 (smtbmc bitwuzla), in 15
+tasks that each prove one invariant group or one part of it. Fourteen tasks
+pass in 53 to 916 CPU-s each, and `shadow_members` was undecided when stopped
+after 23 CPU-minutes (bitwuzla) and 18 (yices), so the target fails. The
+tasks were run one at a time with `sby` rather than through the target.
 The harness's count assertion `a_slots_conserved` runs in every `tn_qm` unit
 test.
 
@@ -307,12 +307,13 @@ Unbuilt or not run:
    that measurement (16-port runs of six top-level tests, the flush of long
    packets, the promised allocations of `dv/unit/test_fl.py`) account for the
    difference.
-5. `tn_qm` descriptor conservation is not proven. Three of the six invariant
-   groups of `make formal-qm` were undecided after 4 to 10 CPU-minutes each
-   on the previous build, and the target was not run on this build, whose
-   harness adds the registered bank pick and the read lanes. Conservation
-   rests on simulation, `ERR_QM` and the harness's count assertion
-   `a_slots_conserved`, which runs in every `tn_qm` unit test.
+5. `tn_qm` descriptor conservation is not proven. Of the 15 tasks of
+   `make formal-qm`, `shadow_members` was undecided when stopped after 23
+   CPU-minutes, and every other task except `input` assumes its count in
+   the step before. The count follows from the other slot-owner parts, so
+   it can be removed once the other tasks are repeated without it.
+   Conservation rests on simulation, `ERR_QM` and the harness's count
+   assertion `a_slots_conserved`, which runs in every `tn_qm` unit test.
 6. `make coverage` was not run on this build. On an earlier build every unit
    reached at least 93.5% of lines and 95.7% of branches and 73 of the 76
    top-level cover points were hit (the other three by a coverage run of
@@ -470,5 +471,5 @@ Weaknesses:
     slang's instance caching (`--disable-instance-caching=false`), which
     upstream calls experimental. Without it each of the 16 port blocks is
     mapped on its own.
-35. The `tn_qm` proof harness has 684 lines and a local macro, above the
+35. The `tn_qm` proof harness has 675 lines and a local macro, above the
     size at which a file is split.
