@@ -328,81 +328,56 @@ CPU-minute.
 
 One list holds unbuilt features, missed targets, failing tests and
 weaknesses found by review, by the tests' authors or by reasoning. Because
-of items 1 to 5 and 7 to 10 this build is not named release 1.0.
+of items 1 to 3 and 5 this build is not named release 1.0.
 
 Unbuilt or not run:
 
-1. The whole netlist of `tn_top` was not timed with OpenSTA, and the
-   connection check between units (`syn/port_budget.py`) fails because the
-   10 connections of `tn_sch` have no figures (its port-figure report had
-   not finished after 35 minutes). The other 92 connections are timed with
-   at least 971 ps to spare.
-2. `make pnr` has routed `tn_wd`, `tn_arb` and `tn_fl`. `tn_wd` and `tn_arb`
-   were laid out before the port delays were referred to the clock tree, and
-   `tn_fl` on its RTL before the write grant was registered. `tn_egr_port`
-   failed detailed route twice after a clean global route (8,542 and 8,287
-   violations after the first pass, mostly M2 end-of-line rules) and has no
-   routed figures. `tn_ing_port`, `tn_egr_rel` and `tn_sch` were not laid
-   out. The units above 50,000 cells are not split (`tn_buf` and `tn_qm` need
-   a bank module and a module for the per-queue state first), and the top
-   assembly is not set up.
-3. `make gate` was not run on this build. The netlists it last simulated
-   predate the bucket sweep, the registered offer and the DWRR refill of
-   `tn_sch` and the release credits of `tn_egr_port`. On the previous build
-   four long `tn_sch` testcases were left out and two testcases were stopped
-   at the run's deadline. No top-level test has run on a netlist.
-4. `make check` was not measured on two cores on this build. It used 89
-   CPU-minutes on eight cores, where an earlier state of the test set used
-   69 CPU-minutes and took 47 minutes on two cores, so this build needs
-   about 61 minutes there, above the 60-minute target. The runs added since
-   that measurement (16-port runs of six top-level tests, the flush of long
-   packets, the promised allocations of `dv/unit/test_fl.py`) account for the
-   difference.
-5. `tn_qm` descriptor conservation is not proven. Of the 15 tasks of
-   `make formal-qm`, `shadow_members` was undecided when stopped after 23
-   CPU-minutes, and every other task except `input` assumes its count in
-   the step before. The count follows from the other slot-owner parts, so
-   it can be removed once the other tasks are repeated without it.
-   Conservation rests on simulation, `ERR_QM` and the harness's count
-   assertion `a_slots_conserved`, which runs in every `tn_qm` unit test.
-6. `make coverage` gates lines and branches only. Toggle coverage is
+1. The whole netlist of `tn_top` was not timed with OpenSTA. The connection
+   check between units (`syn/port_budget.py`, the last step of `make
+   synth`) fails because the 10 connections of `tn_sch` have no figures.
+   Its port-figure step was stopped twice: after 35 minutes with one
+   filtered timing search per bus, and after 25 minutes on a loaded machine
+   with one virtual clock per input bus. The other 92 connections were timed
+   on the previous build with at least 971 ps to spare. On this build only
+   `tn_sch` and `tn_adm` were synthesized again at full size, and the check
+   was not rerun.
+2. @@PNR@@
+3. @@GATE@@
+4. `tn_qm` descriptor conservation is not proven after three attempts (a
+   bounded check, then six and now fifteen k-induction tasks). Of the 15
+   tasks of `make formal-qm`, `shadow_members` was undecided when stopped
+   after 23 CPU-minutes, and every other task except `input` assumes its
+   count in the step before. The count follows from the other slot-owner
+   parts, so it can be removed once the other tasks are repeated without it.
+   `heads`, `writes_lanes` and `writes_pool` passed on an earlier form of the
+   harness and were not repeated on the final one, and no single run of the
+   whole target was made. Conservation rests on simulation, `ERR_QM` and the
+   harness's count assertion `a_slots_conserved`, which runs in every `tn_qm`
+   unit test.
+5. `make coverage` gates lines and branches only. Toggle coverage is
    reported but not gated. Cover points credit a congestion drop to a class
    only when the drop counters cannot be explained by the lost packets of
    other classes, and scheduler outcomes are inferred from the waiting
    classes and the active settings, not read from the scheduler.
-7. `make mutants` runs outside `make check`, so a change that lets a
+6. `make mutants` runs outside `make check`, so a change that lets a
    mutant survive is found only when the target is run. The miter proofs of
    rows 20 and 65 ran at 4 ports, 4,096 cells and 4 classes, that of row 59
    covers the 16-entry link queue only, and the miter leaves out assertions.
-8. `make measure` was not run on this build. It holds the fixed-size uniform
-   sweeps and the 20,000-cycle random mix at both ends, three shaping cases
-   at full length, twelve 16-port repeats of top-level testcases and five
-   16-port `tn_sch` shaper measurements. The default-alpha incast and the
-   shaping tests flush their backlogs at the end instead of sending them, so
-   they check that every discarded packet is counted rather than delivered.
 
 Missed targets and failing checks:
 
-9. `tn_adm` meets setup at full size with +192 ps only, short of the 300 ps
-   margin, after two attempts (`make synth-units UNITS=tn_adm
-   TN_SIZE=full`; +100 ps after the first). The worst path runs from the copy
-   count of the output stage through one unbuffered AND3 that drives the
-   descriptor counters of all 16 `tn_adm_queue_port` blocks (fanout 97,
-   450 ps) into the error flag, 35 cells. Kept copies of the copy masks per
-   block should remove that stage.
-10. Two area budgets are missed after two attempts each (`make synth-units
-    UNITS=<unit> TN_SIZE=full`): `tn_sch` has 132,928 cells against 79,700
-    (was 239,045; 160,129 after the first attempt), most of it the 16-way
-    multiplexers of the bucket sweep, and `tn_adm` has 629,759 against
-    350,000 (was 700,551). `tn_adm` had 577,905 cells after its first
-    attempt, and the timing fix of the second added about 35,000 in the
-    queue compares. Its per (port, priority group) and per-queue counters
-    still compute every check in every entry, and one lookup per lane was not
-    built. The units add up to about 2.8 million cells at full size, of which
-    `tn_buf` (540,818, mostly the 704 macros), `tn_egr` (539,650),
-    `tn_adm`, `tn_qm` (344,911), `tn_ing` (303,123) and `tn_csr` (216,976)
-    are the largest. The shadow configuration of `tn_csr` (15,915 flops) is
-    kept in flops for an atomic commit.
+7. Two area budgets are missed after two attempts each (`make synth-units
+   UNITS=<unit> TN_SIZE=full`): `tn_sch` has 132,928 cells against 79,700
+   (was 239,045; 160,129 after the first attempt), most of it the 16-way
+   multiplexers of the bucket sweep, and `tn_adm` has 615,823 against
+   350,000 (was 700,551, then 577,905 after the first attempt and 629,759
+   after the timing fixes). Its per (port, priority group) and per-queue
+   counters still compute every check in every entry, and one lookup per
+   lane was not built. The units add up to about 2.8 million cells at full
+   size, of which `tn_buf` (540,818, mostly the 704 macros), `tn_egr`
+   (539,650), `tn_adm`, `tn_qm` (344,911), `tn_ing` (303,123) and `tn_csr`
+   (216,976) are the largest. The shadow configuration of `tn_csr` (15,915
+   flops) is kept in flops for an atomic commit.
 11. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
     own stimulus check and is marked as an expected failure: no probe of
     port 0 is dropped while the pending queue is full (144 flood packets
@@ -421,8 +396,10 @@ Missed targets and failing checks:
     and is marked as an expected failure. A port with a backlog of 40
     packets of 8 bytes spread over every class sends one every 6.4 cycles
     (250 cycles for the 40 in `make coverage`), where the line rate with
-    preamble and gap needs one every 3.8 (149 cycles). The case is not run
-    at 16 ports.
+     preamble and gap needs one every 3.8 (149 cycles). The specification
+    asks for line rate from 64 bytes, the smallest size of the requirements,
+    so the case checks beyond it and stays as it was written. The case is not
+    run at 16 ports.
 
 Weaknesses:
 
@@ -440,15 +417,10 @@ Weaknesses:
 16. The DWRR quanta of a round are added one queue per port per cycle, so a
     round's refill is spread over up to 8 cycles. The worst byte-share error
     rose from 0.0152 to 0.0173 of the 0.02 allowed (`dv/unit/test_sch.py`).
-17. The specification's cases that no test checks definitely: a multicast
-    packet dropped by the ingress limit, the lane 0 and lane 1 decision of
-    two admissions into the last free cell at the top level (checked in
-    `dv/unit/test_adm.py` only), the three-record limit per egress port and
-    the 3 x NUM_PORTS hold-back of another port's packet, the 7 cycles per
-    cell of other chains ahead in release, `o_rx_tready` low no longer than
-    the write grant latency under plain uniform traffic, a flush held by
-    `i_tx_tready` low, a metadata word held long before its packet, and a
-    free and a charge to one ingress group in the same cycle.
+17. The cases of `dv/top/test_spec_cases.py` and
+    `dv/top/test_spec_egress.py` run at 4 ports, and only
+    `rx_ready_uniform`, `release_chains_ahead` and `record_holdback` also
+    run at 16 ports.
 18. The start hold of egress slows one-beat packets at the bus rate to about
     1.5 reads per cycle while release has work, more than the reserved slot
     needs, because the hold has no hysteresis.
@@ -521,3 +493,15 @@ Weaknesses:
     mapped on its own.
 36. The `tn_qm` proof harness has 675 lines and a local macro, above the
     size at which a file is split.
+37. Each `tn_buf_bank` takes both 1,024-bit write lanes and picks one
+    inside, so a partition of one bank would have twice the data input pins
+    it needs, and its `o_overflow` is combinational from the next count, so
+    the path into the unit's error register would cross a partition boundary
+    twice.
+38. The error flag of `tn_adm` is an OR of the per-block wrap bits taken
+    after the counter adders. It meets timing at full size, but registering
+    it per block would take it off the counters' paths at the cost of one
+    cycle of error latency.
+39. `tn_adm_pool` names some of its inputs `i_*_nxt` after the registers
+    that drive them, which stretches the rule that `_nxt` names the next
+    value of a register.
