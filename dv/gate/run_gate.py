@@ -30,6 +30,7 @@ PERIOD = {"gate_reset": 2, "test_sch": 10, "test_egr": 2}
 GATE_RUNS = [
     ("tn_egr", "update_collisions"), ("tn_sch", "lone_queue"),
     ("tn_sch", "flush_ignores_pause"), ("tn_sch", "pause_bound"),
+    ("tn_sch", "lone_queue_refetch"), ("tn_egr", "lone_chain_steps"),
     ("tn_sch", "strict_priority"), ("tn_egr", "same_bank_reads"),
     ("tn_egr", "release_share"), ("tn_egr", "flush_isolation"),
     ("tn_egr", "record_rotation"), ("tn_egr", "watchdog_drop"),
