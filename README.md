@@ -255,10 +255,10 @@ above 50,000 cells into partitions is planned in `syn/README`.
 
 Gate level (`make gate`, Icarus Verilog with the ASAP7 cell models, every
 flop starting at X with reset the only initialization): the `tn_sch` netlist
-passed the reset check and 12 of its 13 testcases, and `tn_egr_port` passed
+passed the reset check and all 13 of its testcases, and `tn_egr_port` passed
 the reset check and all 17 of its testcases. `minimum_guarantee` of `tn_sch`
-was stopped at the run's deadline after 136,447 of its 160,004 cycles with
-no check failed (see the known issues). No control state was found that
+was stopped at the run's deadline after 136,447 of its 160,004 cycles and
+passed when run again alone (`syn/README`). No control state was found that
 reset leaves unknown.
 
 `make check` was run through `.ci/run` on a clean clone with an empty HOME on
@@ -296,10 +296,10 @@ Unbuilt or not run:
    out. The units above 50,000 cells are not split (`tn_buf` and `tn_qm` need
    a bank module and a module for the per-queue state first), and the top
    assembly is not set up.
-3. `make gate` did not finish `minimum_guarantee` of `tn_sch` on this
-   build. It was stopped at the run's deadline after 136,447 of its 160,004
-   cycles, before its rate check. Every other testcase of both netlists
-   passed. No top-level test has run on a netlist.
+3. `make gate` does not finish in one run of 93 minutes on the shared build
+   machine. `minimum_guarantee` of `tn_sch` was stopped at the deadline and
+   passed only when run again alone. No top-level test has run on a
+   netlist.
 4. `make check` was not measured on two cores on this build. It used 89
    CPU-minutes on eight cores, where an earlier state of the test set used
    69 CPU-minutes and took 47 minutes on two cores, so this build needs
