@@ -309,11 +309,12 @@ PARTITIONS=tn_egr_port`), and both runs were stopped. The split of the units
 above 50,000 cells into partitions is planned in `syn/README`.
 
 Gate level (`make gate`, Icarus Verilog with the ASAP7 cell models, every
-flop starting at X with reset the only initialization): on the previous
-build the `tn_sch` netlist passed the reset check and 7 testcases and
-`tn_egr_port` passed the reset check and 13 of its 14 testcases. Both units
-changed in this build and `make gate` was not run again (see the known
-issues).
+flop starting at X with reset the only initialization): the `tn_sch` netlist
+passed the reset check and all 13 of its testcases, and `tn_egr_port` passed
+the reset check and all 17 of its testcases. `minimum_guarantee` of `tn_sch`
+was stopped at the run's deadline after 136,447 of its 160,004 cycles and
+passed when run again alone (`syn/README`). No control state was found that
+reset leaves unknown.
 
 `make check` on two cores (`taskset -c 0,1 make check JOBS=2` on a clean
 clone, with the other six cores busy with other jobs) took 39 minutes 35
@@ -342,7 +343,12 @@ Unbuilt or not run:
    `tn_sch` and `tn_adm` were synthesized again at full size, and the check
    was not rerun.
 2. @@PNR@@
-3. @@GATE@@
+3. `make gate` does not finish in one run of 93 minutes on a loaded build
+   machine. `minimum_guarantee` of `tn_sch` was stopped at the deadline and
+   passed only when run again alone. The netlists were made from the RTL
+   before the review fixes and the formatting of `tn_sch_bucket`, which
+   change no logic of `tn_sch` or `tn_egr_port`. No top-level test has run
+   on a netlist.
 4. `tn_qm` descriptor conservation is not proven after three attempts (a
    bounded check, then six and now fifteen k-induction tasks). Of the 15
    tasks of `make formal-qm`, `shadow_members` was undecided when stopped
