@@ -170,6 +170,7 @@ loaded machine, all passed). `make test` runs the random mix over an
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
 | pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
+| rules of the specification first tested in this build: a multicast packet dropped by the ingress limit, two admissions into the last free cell, `o_rx_tready` under uniform traffic, a metadata word held long before its packet, a free and a charge to one group in one cycle, release behind other chains, the record hold-back of egress, a flush held by `i_tx_tready` low | as the model or the bound the specification states | pass at 4 ports; a 72-cell chain released 468 cycles after its last copy against a bound of 1,036 at 4 ports, 544 against 4,096 at 16; a packet held back 10 cycles alone and 23 beside another port's records at 16 ports, where 48 more are allowed; `o_rx_tready` never low beyond the write grant latency at both ends | `make test`, `dv/top/test_spec_cases.py`, `dv/top/test_spec_egress.py` |
 | every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 ports and for `ERR_FL` at 16 ports; the other five bits at 16 ports are in `make measure` | `make test`, `dv/top/test_errors.py` |
 | interrupt status, mask and clear of `FLUSH_DONE`, `HEADROOM_DROP` and `INIT_DONE` | as the register description says | `o_irq` follows each status change after 2 edges, and a flush write after 7, at both ends | `make test`, `dv/top/test_irq.py` |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
@@ -226,7 +227,7 @@ bits) was run on this build with `taskset -c 2-7 make coverage JOBS=2`. It
 took 79 minutes and 94 CPU-minutes on a machine shared with other jobs.
 Every test passed apart from the two marked as expected failures
 (`pending_full_lossless` and `egress_short_packets` at 4 ports, known issues
-11 and 13). Every unit is above the 90% target for lines and branches, and
+8 and 10). Every unit is above the 90% target for lines and branches, and
 all 76 counted top-level cover points were hit. The 4 points excluded in
 `dv/top/cover.py` cannot be raised by the design, and the two entries of
 `dv/coverage/exclusions` give their reasons in the file.
@@ -292,15 +293,18 @@ required 1,930 ps), and one ends at an input that reaches no register
 out of `tn_sch` have no figures, because the port-figure step of its report
 had not finished after 35 minutes, so the check fails.
 
-Layout (`make pnr`, small size, through detailed route): three partitions
+Layout (`make pnr`, small size, through detailed route): four partitions
 are routed with no router violation and no negative slack at either corner.
-`tn_fl` was laid out on its RTL before the write grant was registered.
+`tn_ing_port` was laid out on this build (`make pnr PARTITIONS=tn_ing_port`,
+four passes of detailed route). `tn_fl` was laid out on its RTL before the
+write grant was registered.
 
 | partition | cells | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | wire (um) |
 |---|---|---|---|---|---|---|---|
 | tn_wd | 4,503 | 629 | 42% | +1,383 | +51 | 0 | 13,176 |
 | tn_arb | 138 | 15 | 49% | +1,036 | +80 | 0 | 315 |
 | tn_fl | 12,304 | 4,158 | 31% | +1,048 | +3 | 0 | 87,000 |
+| tn_ing_port | 16,134 | 2,490 | 42% | +692 | +48 | 0 | 78,290 |
 
 `tn_egr_port` reached global route with no overflow and +696 ps of setup
 slack, but detailed route did not finish in two attempts: its first pass
@@ -320,7 +324,7 @@ reset leaves unknown.
 clone, with the other six cores busy with other jobs) took 39 minutes 35
 seconds, against the target of 60 minutes. Lint, elaboration and the 8
 proofs passed, and 224 tests passed with the two expected failures of the
-known issues (items 11 and 13). That run came before the lint steps of the
+known issues (items 8 and 10). That run came before the lint steps of the
 macro build and two small review fixes were added, which add about one
 CPU-minute.
 @@CI@@
@@ -329,7 +333,8 @@ CPU-minute.
 
 One list holds unbuilt features, missed targets, failing tests and
 weaknesses found by review, by the tests' authors or by reasoning. Because
-of items 1 to 3 and 5 this build is not named release 1.0.
+of items 1 and 2 (the connection check and the layout of the partitions)
+this build is not named release 1.0.
 
 Unbuilt or not run:
 
@@ -342,7 +347,16 @@ Unbuilt or not run:
    on the previous build with at least 971 ps to spare. On this build only
    `tn_sch` and `tn_adm` were synthesized again at full size, and the check
    was not rerun.
-2. @@PNR@@
+2. Layout is not complete. `make pnr` has routed `tn_wd`, `tn_arb`, `tn_fl`
+   and `tn_ing_port`. `tn_wd` and `tn_arb` were laid out before the port
+   delays were referred to the clock tree, and `tn_fl` on its RTL before the
+   write grant was registered. `tn_egr_port` failed detailed route twice
+   after a clean global route (8,542 and 8,287 violations after the first
+   pass, mostly M2 end-of-line rules). @@SCH@@ The units above 50,000 cells
+   are not split into partitions. `tn_buf` now has its bank module
+   (`tn_buf_bank`), but no bank was laid out, and `tn_qm`, `tn_adm`,
+   `tn_egr`, `tn_csr` and `tn_mcr` have no split yet. The top assembly is
+   not set up.
 3. `make gate` does not finish in one run of 93 minutes on a loaded build
    machine. `minimum_guarantee` of `tn_sch` was stopped at the deadline and
    passed only when run again alone. The netlists were made from the RTL
@@ -384,107 +398,107 @@ Missed targets and failing checks:
    (539,650), `tn_adm`, `tn_qm` (344,911), `tn_ing` (303,123) and `tn_csr`
    (216,976) are the largest. The shadow configuration of `tn_csr` (15,915
    flops) is kept in flops for an atomic commit.
-11. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
-    own stimulus check and is marked as an expected failure: no probe of
-    port 0 is dropped while the pending queue is full (144 flood packets
-    dropped against 137 from the model, PEND_USED at 1,022). With the probes
-    queued shortly before the queue fills, so that they overlap the cycles in
-    which flood packets are dropped, none of them is dropped either, while the
-    other ports' flood packets keep finding free entries (44, 22 and 83 in
-    those cycles). The case passes at 16 ports. See item 34 for the fairness
-    of freed entries.
-12. The headroom formula is not tight. With a line-rate partner sending
-    129-byte frames, a lossless group used at most 342 cells of the formula's
-    351 at both ends, so a headroom of 350 cells drops nothing, and the first
-    drops appear at 339 (`dv/top/test_headroom.py`). The formula is safe but
-    about 9 cells generous.
-13. At 4 ports `egress_short_packets` of `dv/top/test_spec_egress.py` fails
+8. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
+   own stimulus check and is marked as an expected failure: no probe of
+   port 0 is dropped while the pending queue is full (144 flood packets
+   dropped against 137 from the model, PEND_USED at 1,022). With the probes
+   queued shortly before the queue fills, so that they overlap the cycles in
+   which flood packets are dropped, none of them is dropped either, while the
+   other ports' flood packets keep finding free entries (44, 22 and 83 in
+   those cycles). The case passes at 16 ports. See item 31 for the fairness
+   of freed entries.
+9. The headroom formula is not tight. With a line-rate partner sending
+   129-byte frames, a lossless group used at most 342 cells of the formula's
+   351 at both ends, so a headroom of 350 cells drops nothing, and the first
+   drops appear at 339 (`dv/top/test_headroom.py`). The formula is safe but
+   about 9 cells generous.
+10. At 4 ports `egress_short_packets` of `dv/top/test_spec_egress.py` fails
     and is marked as an expected failure. A port with a backlog of 40
     packets of 8 bytes spread over every class sends one every 6.4 cycles
     (250 cycles for the 40 in `make coverage`), where the line rate with
-     preamble and gap needs one every 3.8 (149 cycles). The specification
+    preamble and gap needs one every 3.8 (149 cycles). The specification
     asks for line rate from 64 bytes, the smallest size of the requirements,
     so the case checks beyond it and stays as it was written. The case is not
     run at 16 ports.
 
 Weaknesses:
 
-14. The flush rate of the specification holds only while admission drops
+11. The flush rate of the specification holds only while admission drops
     nothing. Chains dropped at admission are released first, and discarded
     chains then get at least one in eight release steps per lane. A port
     holds at most two discarded chains ahead of a walker, so a watchdog drop
     of long packets holds back the other classes of its own port at its
     release rate.
-15. `tn_fl` promises an allocation only while at least three banks will
+12. `tn_fl` promises an allocation only while at least three banks will
     still hold a cell after a pop (four for both lanes), so up to about 12
     free cells are not offered when the buffer is nearly full
     (`dv/unit/test_fl.py`, `promised_takes`). Its input `i_bank_free` is read
     by an assertion only.
-16. The DWRR quanta of a round are added one queue per port per cycle, so a
+13. The DWRR quanta of a round are added one queue per port per cycle, so a
     round's refill is spread over up to 8 cycles. The worst byte-share error
     rose from 0.0152 to 0.0173 of the 0.02 allowed (`dv/unit/test_sch.py`).
-17. The cases of `dv/top/test_spec_cases.py` and
+14. The cases of `dv/top/test_spec_cases.py` and
     `dv/top/test_spec_egress.py` run at 4 ports, and only
     `rx_ready_uniform`, `release_chains_ahead` and `record_holdback` also
     run at 16 ports.
-18. The start hold of egress slows one-beat packets at the bus rate to about
+15. The start hold of egress slows one-beat packets at the bus rate to about
     1.5 reads per cycle while release has work, more than the reserved slot
     needs, because the hold has no hysteresis.
-19. The release-time bound is checked through `FREE_COUNT` in
+16. The release-time bound is checked through `FREE_COUNT` in
     `mcast_sixteen_copies`, not chain by chain.
-20. The error testcases hold a register for one cycle and give it back its
+17. The error testcases hold a register for one cycle and give it back its
     value, with assertions off for two edges, so what a unit does after a
     real fault is not exercised. The reference-count half of `ERR_MCR` is
     raised by no test, because the assertion of `tn_mcr_ref` on the same
     condition stops the simulation first.
-21. After a pending-queue overflow the dropped packet is never sent or
+18. After a pending-queue overflow the dropped packet is never sent or
     released, and a write into a full link or skip queue of `tn_buf`
     overwrites a waiting entry, so `PEND_USED`, `FREE_COUNT` and the chains
     stay wrong until reset, as the register description says.
-22. The RAM wrappers pack narrow entries several to a fakeregfile word and
+19. The RAM wrappers pack narrow entries several to a fakeregfile word and
     rely on the bits outside the write mask keeping their value. The mask is
     taken as active high from the pin name `wmask_in`, because neither the
     LEF nor the Liberty file gives its function. The poison word for a
     same-address read and write exists in simulation only, and the proofs
     read the wrappers with `SYNTHESIS` defined.
-23. A double free is detected in hardware only when its bank would overflow
+20. A double free is detected in hardware only when its bank would overflow
     (`ERR_FL`). Any other double free is caught only in simulation, by the
     ownership checker bound into every test that contains `tn_fl`.
-24. The ingress accounting, XOFF and doom see a commit one cycle after the
+21. The ingress accounting, XOFF and doom see a commit one cycle after the
     decisions do, and a shaper turned on or off by a commit is seen by the
     scheduler one cycle late, because the profile select and the shaper-on
     bits are registered for timing.
-25. A queue or port with a shaper on can be selected at most once every
+22. A queue or port with a shaper on can be selected at most once every
     four cycles, which is above line rate for 64-byte packets but leaves no
     margin at the bus rate. Shaper accuracy assumes a burst of at least one
     maximum packet plus the tokens of 8 + NUM_PORTS cycles.
-26. The descriptor free list of `tn_qm` is one list striped over four RAMs
+23. The descriptor free list of `tn_qm` is one list striped over four RAMs
     rather than banked with the pool, and a head refetch takes a registered
     bank pick and one of two read lanes with no read bypass, so one queue can
     be dequeued at most once every seven cycles, within the one in eight
     required (`dv/unit/test_qm.py`, `one_queue_rate`).
-27. The link and skip write-queue bounds of `tn_buf` are proven over an
+24. The link and skip write-queue bounds of `tn_buf` are proven over an
     abstract ingress model that counts ports, not over the real cellizers.
-28. The top-level scoreboard identifies frames shorter than 7 bytes by
+25. The top-level scoreboard identifies frames shorter than 7 bytes by
     content and order.
-29. The `PENDING_FULL` interrupt and counter saturation are tested in the
+26. The `PENDING_FULL` interrupt and counter saturation are tested in the
     register block's unit test only, because a saturating 32-bit counter is
     out of reach of a top-level run.
-30. The `tn_mcr_ref` proof harness has a formal-only environment and is not
+27. The `tn_mcr_ref` proof harness has a formal-only environment and is not
     run in Verilator. The unit's own no-underflow assertion runs in every
     simulation.
-31. The watchdog visits one queue per cycle, so storm entry and restore can
+28. The watchdog visits one queue per cycle, so storm entry and restore can
     come up to 2 x NUM_QUEUES - 2 cycles (254 cycles, 0.6 us) later than an
     exact timer would give. The specification gives the window.
-32. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
+29. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
     2 x NUM_QUEUES cycles after the counter reaches its top, because these
     counters are folded into their RAM by a sweep.
-33. `tn_ram_1r1w` with a latency of one cycle still takes its read address
+30. `tn_ram_1r1w` with a latency of one cycle still takes its read address
     from the user's logic to every macro (up to 16), and its write copies
     have no reset, so a random row can be written in the first cycle after
     power-up. Every user sweeps the RAM or forms entries before reading
     them.
-34. A lossless packet can be dropped as `DROP_PENDING_FULL` while
+31. A lossless packet can be dropped as `DROP_PENDING_FULL` while
     `PEND_WATERMARK` reads 1,022 at 4 ports, because a decision sees a
     released entry up to two cycles late. With the pending queue full under
     periodic traffic, freed entries can go to the same ports in every grant
@@ -493,21 +507,21 @@ Weaknesses:
     entries. At 4 ports the lossless fill of `test_pending_full` keeps a thin
     margin to the descriptor pool, so a change of egress rate could turn its
     drops into `DROP_DESC_POOL`.
-35. Full-size synthesis of `tn_adm`, `tn_ing` and `tn_egr` relies on
+32. Full-size synthesis of `tn_adm`, `tn_ing` and `tn_egr` relies on
     slang's instance caching (`--disable-instance-caching=false`), which
     upstream calls experimental. Without it each of the 16 port blocks is
     mapped on its own.
-36. The `tn_qm` proof harness has 675 lines and a local macro, above the
+33. The `tn_qm` proof harness has 675 lines and a local macro, above the
     size at which a file is split.
-37. Each `tn_buf_bank` takes both 1,024-bit write lanes and picks one
+34. Each `tn_buf_bank` takes both 1,024-bit write lanes and picks one
     inside, so a partition of one bank would have twice the data input pins
     it needs, and its `o_overflow` is combinational from the next count, so
     the path into the unit's error register would cross a partition boundary
     twice.
-38. The error flag of `tn_adm` is an OR of the per-block wrap bits taken
+35. The error flag of `tn_adm` is an OR of the per-block wrap bits taken
     after the counter adders. It meets timing at full size, but registering
     it per block would take it off the counters' paths at the cost of one
     cycle of error latency.
-39. `tn_adm_pool` names some of its inputs `i_*_nxt` after the registers
+36. `tn_adm_pool` names some of its inputs `i_*_nxt` after the registers
     that drive them, which stretches the rule that `_nxt` names the next
     value of a register.
