@@ -394,7 +394,7 @@ by a second look at earlier decisions.
      - medium
      - The testbench reads payload and lane fields only under their valid
        bits and counts through ports.
-     - ``make gate`` (``tn_egr_port``, 13 testcases)
+     - ``make gate`` (``tn_egr_port``, 17 testcases)
    * - 19
      - Mutant 91 (every max shaper charged) was recorded as equivalent, but
        it charges every class of a port for one class's packet.
