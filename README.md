@@ -263,7 +263,9 @@ tested instance uses with partial writes.
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
 each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
 corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period).
-Every row describes the RTL of this build. `tn_arb`, `tn_fl`, `tn_ing` and
+Every row describes the logic of this build. `tn_adm` was run on this build,
+and `tn_sch` again with the same result. `tn_buf` was run before its banks
+were moved into `tn_buf_bank`, a move that changes no logic. `tn_arb`, `tn_fl`, `tn_ing` and
 `tn_egr` were run with `make synth SYNTH_UNITS="tn_arb tn_fl tn_ing tn_egr"`,
 `tn_buf`, `tn_wd`, `tn_mcr` and `tn_csr` with `make synth` on unchanged RTL,
 and `tn_sch`, `tn_qm` and `tn_adm` with `make synth-units UNITS=<unit>
@@ -285,13 +287,14 @@ connection check are in `syn/README`.
 | tn_ing with 16 `tn_ing_port` | 303,123 | 55,565 | 0 | +945 | |
 
 The connection check (`syn/port_budget.py`, the last step of `make synth`)
-was run over these unit runs. Of the 103 connections between units, 92 are
+was run over the unit runs of the previous build and not again. Of the 103 connections between units, 92 are
 timed and every one of them has at least 971 ps to spare, the least on
 `u_buf.o_wr_bank_free_next` to `u_fl.i_bank_free_next` (arrival 959 ps,
 required 1,930 ps), and one ends at an input that reaches no register
 (`u_fl.i_bank_free`, read by an assertion only). The 10 connections into and
 out of `tn_sch` have no figures, because the port-figure step of its report
-had not finished after 35 minutes, so the check fails.
+was stopped twice (after 35 minutes, and after 25 minutes with one virtual
+clock per input bus on this build), so the check fails.
 
 Layout (`make pnr`, small size, through detailed route): four partitions
 are routed with no router violation and no negative slack at either corner.
