@@ -330,7 +330,11 @@ proofs passed, and 224 tests passed with the two expected failures of the
 known issues (items 8 and 10). That run came before the lint steps of the
 macro build and two small review fixes were added, which add about one
 CPU-minute.
-@@CI@@
+`make check` through `.ci/run` on a clean clone with an empty HOME, on the
+eight shared cores of the build machine, passed in 21 minutes on the final
+RTL and tests of this build: lint (Verilator and slang at both ends, with
+and without the macros, and the C header), elaboration, the 8 proofs, and
+224 tests passed with the same two expected failures.
 
 ## Known issues
 
