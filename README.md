@@ -359,7 +359,13 @@ Unbuilt or not run:
    delays were referred to the clock tree, and `tn_fl` on its RTL before the
    write grant was registered. `tn_egr_port` failed detailed route twice
    after a clean global route (8,542 and 8,287 violations after the first
-   pass, mostly M2 end-of-line rules). @@SCH@@ The units above 50,000 cells
+   pass, mostly M2 end-of-line rules). `tn_sch` was laid out twice and neither run
+   finished. Both were stopped in the first pass of detailed route, the first
+   by a restart of the build machine and the second when work stopped, with
+   2,853 violations at 60% and at 70% of the pass. After global route the second
+   had no overflow, no hold violation and +73 ps of setup slack at the WC
+   corner, 21,176 cells at 41% utilization. `tn_egr_rel` was in global route
+   in its first run when work stopped. The units above 50,000 cells
    are not split into partitions. `tn_buf` now has its bank module
    (`tn_buf_bank`), but no bank was laid out, and `tn_qm`, `tn_adm`,
    `tn_egr`, `tn_csr` and `tn_mcr` have no split yet. The top assembly is
