@@ -61,10 +61,7 @@ async def release_chains_ahead(dut):
                              f"{bound} and one register read")
     env.log.info(f"last copies ended within {last - min(ends)} cycles of each other, every "
                  f"cell free {lag} cycles after the last (bound {bound})")
-    await env.drain()
-    await env.check_drops()
-    await env.check_idle_counters()
-    env.assert_clean()
+    await env.finish()
 
 
 # hold-back of a port by the records of the others
