@@ -393,19 +393,15 @@ async def timer_saturates(dut):
     await bench.run(2 * bench.num_queues)
 
     # the model steps once per cycle in Python, too slow for 2 x 65,536 cycles
-    bench.pause[port][cls] = 1
-    start = bench.cycle + 1
-    bench.drive()
-    first, last = window(start, TIME_MAX, 0, bench.num_queues)
-    seen = await first_change(bench, q, 1, last - bench.cycle + 4)
-    assert seen is not None and first <= seen <= last, (
-        f"storm in cycle {seen}, window {first}..{last}")
-    assert value(dut.o_wd_drop) == 1 << q and value(dut.o_wd_fwd) == 0
+    async def hold_pause(level, what):
+        bench.pause[port][cls] = level
+        start = bench.cycle + 1
+        bench.drive()
+        first, last = window(start, TIME_MAX, 0, bench.num_queues)
+        seen = await first_change(bench, q, level, last - bench.cycle + 4)
+        assert seen is not None and first <= seen <= last, (
+            f"{what} in cycle {seen}, window {first}..{last}")
 
-    bench.pause[port][cls] = 0
-    xon = bench.cycle + 1
-    bench.drive()
-    first, last = window(xon, TIME_MAX, 0, bench.num_queues)
-    seen = await first_change(bench, q, 0, last - bench.cycle + 4)
-    assert seen is not None and first <= seen <= last, (
-        f"restore in cycle {seen}, window {first}..{last}")
+    await hold_pause(1, "storm")
+    assert value(dut.o_wd_drop) == 1 << q and value(dut.o_wd_fwd) == 0
+    await hold_pause(0, "restore")
