@@ -9,7 +9,7 @@ from model.tn_model import FREE_MARGIN, Drop, GlbCfg, PgCfg, QCfg
 from regs import default_shared_size
 from test_admission import make_env, meta_of, program
 from test_corners import accepted, wait_for
-from tn_env import run_top_module
+from tn_env import HandshakeProbe, run_top_module
 
 SETTLE = 200
 
@@ -314,30 +314,6 @@ META_LATE = 400
 META_READY_CYCLES = 2
 
 
-class MetaProbe:
-    """Cycles of the metadata and first-beat handshakes of one port."""
-
-    def __init__(self, env, port):
-        self.env = env
-        self.bit = 1 << port
-        self.words = []
-        self.first_beats = []
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.env.dut
-        inside = False
-        while self.running:
-            await FallingEdge(dut.clk)
-            if int(dut.meta_valid_all.value) & int(dut.meta_ready_all.value) & self.bit:
-                self.words.append(self.env.cycle)
-            if int(dut.rx_tvalid_all.value) & int(dut.rx_tready_all.value) & self.bit:
-                if not inside:
-                    self.first_beats.append(self.env.cycle)
-                inside = not int(dut.rx_tlast_all.value) & self.bit
-
-
 def offer_word(env, pkt):
     env.scoreboard.add(pkt)
     env.meta_queue[pkt.port].append(pkt)
@@ -357,7 +333,8 @@ async def meta_held_early(dut):
     env, _, _ = make_env(dut, seed=83, line_rate=False)
     env.watchdog(60000)
     await env.start()
-    probe = MetaProbe(env, META_PORT)
+    words = HandshakeProbe(env, META_PORT, "meta")
+    beats = HandshakeProbe(env, META_PORT, "rx")
     packets = [env.make_packet(META_PORT, 3, 300, tc=1),
                env.make_packet(META_PORT, 0, 1000, tc=0),
                env.make_packet(META_PORT, 1, 64, tc=1)]
@@ -369,17 +346,17 @@ async def meta_held_early(dut):
     for pkt in others:
         env.send(pkt)
     await ClockCycles(dut.clk, META_HOLD)
-    if len(probe.words) != 1:
-        env.scoreboard.error(f"{len(probe.words)} words taken on port {META_PORT} before its "
+    if len(words.transfers) != 1:
+        env.scoreboard.error(f"{len(words.transfers)} words taken on port {META_PORT} before its "
                              f"packet, expected 1")
     if not all(pkt.delivered for pkt in others):
         env.scoreboard.error("the other ports' packets did not leave while a word was held")
 
     offer_data(env, packets[0])
-    await wait_for(env, lambda: len(probe.words) == 2, 200, "the second word")
-    if probe.first_beats and len(probe.words) == 2:
-        lag = probe.words[1] - probe.first_beats[0]
-        env.log.info(f"first word held {probe.first_beats[0] - probe.words[0]} cycles, the "
+    await wait_for(env, lambda: len(words.transfers) == 2, 200, "the second word")
+    if beats.first_beats and len(words.transfers) == 2:
+        lag = words.transfers[1] - beats.first_beats[0]
+        env.log.info(f"first word held {beats.first_beats[0] - words.transfers[0]} cycles, the "
                      f"second taken {lag} cycles after the first beat")
         if not 0 < lag <= META_READY_CYCLES:
             env.scoreboard.error(f"the second word was taken {lag} cycles after the first beat "
@@ -390,11 +367,12 @@ async def meta_held_early(dut):
     await wait_for(env, accepted(packets[1:2]), 2000, "the second packet")
     offer_data(env, packets[2])
     await ClockCycles(dut.clk, META_LATE)
-    if len(probe.first_beats) != 2:
-        env.scoreboard.error(f"{len(probe.first_beats)} first beats taken with 2 words held")
+    if len(beats.first_beats) != 2:
+        env.scoreboard.error(f"{len(beats.first_beats)} first beats taken with 2 words held")
     offer_word(env, packets[2])
     await env.drain()
-    probe.running = False
+    words.running = False
+    beats.running = False
     for pkt in packets:
         ports = [port for port, _, _ in pkt.delivered]
         if ports != [pkt.dest]:

@@ -1,12 +1,12 @@
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 from model.tn_model import cells_of
 from regs import DROP_REASONS, IRQ_BITS
 from test_admission import make_env
 from test_corners import accepted, wait_for
-from tn_env import run_top_module
+from tn_env import HandshakeProbe, run_top_module
 from traffic import wire_cycles
 
 SETTLE = 200
@@ -73,36 +73,6 @@ HOLD_BACKLOG = 120
 HOLD_GROUP_BASE = 40
 
 
-class GapProbe:
-    """Cycles from the last beat of one packet of a port to the first beat of its next."""
-
-    def __init__(self, env, port):
-        self.env = env
-        self.bit = 1 << port
-        self.gaps = []
-        self.end = None
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    def restart(self):
-        self.gaps = []
-        self.end = None
-
-    async def _run(self):
-        dut = self.env.dut
-        inside = False
-        while self.running:
-            await FallingEdge(dut.clk)
-            valid = int(dut.tx_tvalid_all.value) & self.bit
-            if valid and not inside:
-                inside = True
-                if self.end is not None:
-                    self.gaps.append(self.env.cycle - self.end)
-            if valid & int(dut.tx_tready_all.value) & int(dut.tx_tlast_all.value):
-                inside = False
-                self.end = self.env.cycle
-
-
 @cocotb.test()
 async def record_holdback(dut):
     """A port sends a backlog of one-beat multicast copies of every class, once alone and
@@ -131,7 +101,7 @@ async def record_holdback(dut):
                 env.set_pause(port, cls, value)
 
     pause([spare, HOLD_VICTIM] + others, 1)
-    probe = GapProbe(env, HOLD_VICTIM)
+    probe = HandshakeProbe(env, HOLD_VICTIM, "tx")
     longest = {}
     for loaded in (False, True):
         start = env.cycle + 5

@@ -7,7 +7,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 
 import traffic
 from cover import Cover, current_test_name
@@ -820,6 +820,58 @@ class Env:
             "offered_gbps_per_port": offered * 8 / ((stop - start) * CLOCK_PS * 1e-3)
             / self.num_ports,
         }
+
+
+# prefixes of the whole-vector buses of tn_tb
+BUSES = {"rx": "rx_t", "tx": "tx_t", "meta": "meta_"}
+
+
+class HandshakeProbe:
+    """Cycles of the handshakes of one port on one bus, sampled at the falling edge.
+
+    A packet begins when its first beat is presented and ends when its last beat is taken.
+    The metadata bus has no last bit, so each of its words is a packet of one beat.
+    """
+
+    def __init__(self, env, port, bus):
+        dut = env.dut
+        prefix = BUSES[bus]
+        self.env = env
+        self.bit = 1 << port
+        self.valid = getattr(dut, f"{prefix}valid_all")
+        self.ready = getattr(dut, f"{prefix}ready_all")
+        self.last = getattr(dut, f"{prefix}last_all") if bus != "meta" else None
+        self.running = True
+        self.restart()
+        cocotb.start_soon(self._run())
+
+    def restart(self):
+        self.transfers = []
+        self.first_beats = []
+        self.gaps = []
+        self.end = None
+
+    async def _run(self):
+        clk = self.env.dut.clk
+        presented = False
+        taken = False
+        while self.running:
+            await FallingEdge(clk)
+            valid = int(self.valid.value) & self.bit
+            if valid and not presented:
+                presented = True
+                if self.end is not None:
+                    self.gaps.append(self.env.cycle - self.end)
+            if not valid & int(self.ready.value):
+                continue
+            self.transfers.append(self.env.cycle)
+            if not taken:
+                self.first_beats.append(self.env.cycle)
+            taken = True
+            if self.last is None or int(self.last.value) & self.bit:
+                presented = False
+                taken = False
+                self.end = self.env.cycle
 
 
 
