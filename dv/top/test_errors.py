@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
+from model.tn_model import cells_of  # noqa: E402
 from regs import ERROR_BITS, IRQ_BITS  # noqa: E402
 from test_irq import IRQ_EDGES, expect_irq_after, timed_write  # noqa: E402
 from tn_env import FULL, SMALL, Env, popcount, record_result, top_sources  # noqa: E402
@@ -24,6 +25,7 @@ NUM_BANKS = 8
 CELL_W = 15
 PORT_W = 4
 MAX_PORTS = 16
+REF_W = 5
 PEND_DEPTH = 1024
 READY_CYCLES = 2000
 LOAD = 0.9
@@ -63,12 +65,17 @@ class Hold:
 
 
 class Fault:
-    """The signals held together, and the cycles in which the hold harms no traffic."""
+    """The signals held together, and the cycles in which the hold harms no traffic.
 
-    def __init__(self, name, holds, ready=None):
+    A unit that finds the fault some cycles after the hold gives raised(), and the
+    assertions stay off until it is true.
+    """
+
+    def __init__(self, name, holds, ready=None, raised=None):
         self.name = name
         self.holds = holds
         self.ready = ready or (lambda: True)
+        self.raised = raised
 
 
 def lane_valid(value, lane, lane_width):
@@ -195,6 +202,29 @@ def pending_queue(env):
                   Hold(mcr.i_pend, held_push)], ready=idle)
 
 
+def reference_update(env):
+    """The first update of a shared copy names no copies, so the count of its tail is
+    already at or above them."""
+    mcr = env.dut.u_top.u_mcr
+    lane_width = len(mcr.i_ref_upd) // 2
+    copies_at = lane_width - 1 - CELL_W - REF_W
+    sample = {}
+
+    def ready():
+        updates = int(mcr.i_ref_upd.value)
+        lanes = [lane for lane in range(2) if lane_valid(updates, lane, lane_width)]
+        sample["lane"] = lanes[0] if lanes else None
+        return bool(lanes)
+
+    def held():
+        updates = int(mcr.i_ref_upd.value)
+        word = field(updates, sample["lane"], lane_width) & ~(((1 << REF_W) - 1) << copies_at)
+        return replace_lane(updates, sample["lane"], lane_width, word)
+
+    return Fault("copies of a reference update", [Hold(mcr.i_ref_upd, held)], ready=ready,
+                 raised=lambda: int(mcr.o_error.value))
+
+
 def orphan_return(env):
     """A read return for a port that has no read in flight, on an idle return lane."""
     egr = env.dut.u_top.u_egr
@@ -250,6 +280,13 @@ async def hold(env, fault, watch_irq=False):
             item.handle.value = value
     # checks that look back one cycle still see the held value at the next edge
     await RisingEdge(dut.clk)
+    if fault.raised is not None:
+        for _ in range(IRQ_EDGE_BOUND):
+            await ReadOnly()
+            if fault.raised():
+                break
+            await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
     await Timer(1, "ps")
     dut.u_assert_quiet.quiet.value = 0
     env.log.info(f"held the {fault.name} for one cycle at {held}, gave back {restored}")
@@ -364,12 +401,92 @@ async def err_mcr(dut):
     await error_case(dut, "ERR_MCR", pending_queue, seed=74, own_unit=False)
 
 
+# a multicast packet whose first finished copy finds its count at or above its copies
+
+REF_GROUP = 12
+REF_MASK = 0b110
+REF_SIZE = 1000
+REF_SENDER = 0
+RELEASE_CYCLES = 4000
+
+
+async def free_count_after(env, expected, cycles):
+    """FREE_COUNT once it reads expected or the cycles have passed."""
+    settle = env.cycle + cycles
+    free = await env.regs.read("FREE_COUNT")
+    while free != expected and env.cycle < settle:
+        await ClockCycles(env.dut.clk, 32)
+        free = await env.regs.read("FREE_COUNT")
+    return free
+
+
+@cocotb.test()
+async def err_mcr_ref(dut):
+    """The reference-count half of ERR_MCR: the bit and the interrupt are set, the packet's
+    cells are never released, a later packet of the group is replicated and freed without
+    an error, and a reset of the block frees every cell."""
+    env = Env(dut, seed=76)
+    env.watchdog(120000)
+    await env.start()
+    regs = env.regs
+    bit = ERROR_BITS["ERR_MCR"]
+    cells = cells_of(REF_SIZE)
+
+    await expect_register(env, "ERROR_STATUS", 0, "after initialization")
+    await regs.write("IRQ_STATUS", IRQ_INIT_DONE)
+    await regs.write("IRQ_MASK", IRQ_ERROR)
+    await env.write_group(REF_GROUP, REF_MASK)
+
+    # the count is found wrong, and the second copy finishes nothing either
+    first = env.make_multicast(REF_SENDER, REF_GROUP, size=REF_SIZE, start=env.cycle + 5)
+    env.send(first)
+    edges = await hold(env, reference_update(env), watch_irq=True)
+    if edges is None:
+        env.scoreboard.error(f"o_irq did not rise within {IRQ_EDGE_BOUND} edges of the hold")
+    await ClockCycles(dut.clk, 4)
+    await expect_register(env, "ERROR_STATUS", bit, "after the hold")
+    await expect_register(env, "IRQ_STATUS", IRQ_ERROR, "after the hold")
+    await regs.write("ERROR_STATUS", bit)
+    await timed_write(env, "IRQ_STATUS", IRQ_ERROR)
+    await expect_irq_after(env, 0, IRQ_EDGES, "clear ERROR", {})
+    await env.drain()
+    copies = sorted(port for port, _, _ in first.delivered)
+    if copies != [port for port in range(env.num_ports) if REF_MASK >> port & 1]:
+        env.scoreboard.error(f"the packet of the held update left on {copies}")
+    await ClockCycles(dut.clk, RELEASE_CYCLES)
+    free = await regs.read("FREE_COUNT")
+    if free != env.num_cells - cells:
+        env.scoreboard.error(f"FREE_COUNT is {free} after the held update, its packet holds "
+                             f"{cells} cells")
+
+    # replication goes on
+    second = env.make_multicast(REF_SENDER, REF_GROUP, size=REF_SIZE, start=env.cycle + 5)
+    env.send(second)
+    await env.drain()
+    free = await free_count_after(env, env.num_cells - cells, RELEASE_CYCLES)
+    if free != env.num_cells - cells:
+        env.scoreboard.error(f"FREE_COUNT is {free} after a second packet of the group, "
+                             f"expected {env.num_cells - cells}")
+    await expect_register(env, "ERROR_STATUS", 0, "after the second packet")
+
+    # software resets the block after an error
+    await env.reset()
+    await expect_register(env, "ERROR_STATUS", 0, "after reset")
+    free = await free_count_after(env, env.num_cells, RELEASE_CYCLES)
+    if free != env.num_cells:
+        env.scoreboard.error(f"FREE_COUNT is {free} after reset, expected {env.num_cells}")
+    await env.write_group(REF_GROUP, REF_MASK)
+    env.send(env.make_multicast(REF_SENDER, REF_GROUP, size=REF_SIZE, start=env.cycle + 5))
+    await env.finish()
+
+
 @cocotb.test()
 async def err_egr(dut):
     await error_case(dut, "ERR_EGR", orphan_return, seed=75, own_unit=False)
 
 
-CASES = ("err_adm_count", "err_fl", "err_buf_link", "err_qm", "err_mcr", "err_egr")
+CASES = ("err_adm_count", "err_fl", "err_buf_link", "err_qm", "err_mcr", "err_mcr_ref",
+         "err_egr")
 
 
 def run_errors(monkeypatch, build, testcases, name):
@@ -395,8 +512,8 @@ def test_errors(monkeypatch, testcase):
     run_errors(monkeypatch, "small", [testcase], testcase)
 
 
-# one simulator per bit, so that the bits run side by side; make test runs the free-list
-# bit at 16 ports, whose cell index is widest there, and make measure the other five
+# one simulator per case, so that the cases run side by side; make test runs the free-list
+# bit at 16 ports, whose cell index is widest there, and make measure the others
 @pytest.mark.parametrize("testcase", [name if name == "err_fl"
                                       else pytest.param(name, marks=pytest.mark.measure)
                                       for name in CASES])

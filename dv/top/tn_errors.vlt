@@ -9,6 +9,7 @@ forceable -module "tn_fl_bank" -var "full_r"
 forceable -module "tn_fl" -var "i_free"
 forceable -module "tn_mcr_pend" -var "held_r"
 forceable -module "tn_mcr" -var "i_pend"
+forceable -module "tn_mcr" -var "i_ref_upd"
 forceable -module "tn_egr" -var "i_rd_ret"
 
 // the same registers are written back after the hold
@@ -20,4 +21,5 @@ public_flat_rw -module "tn_fl_bank" -var "full_r"
 public_flat_rw -module "tn_fl" -var "i_free"
 public_flat_rw -module "tn_mcr_pend" -var "held_r"
 public_flat_rw -module "tn_mcr" -var "i_pend"
+public_flat_rw -module "tn_mcr" -var "i_ref_upd"
 public_flat_rw -module "tn_egr" -var "i_rd_ret"
