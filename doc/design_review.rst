@@ -655,8 +655,8 @@ last changes. Figures name the make target that measured them.
      - medium
      - Each rule is checked against the reference model or the stated
        bound.
-     - ``dv/top/test_spec_cases.py``; ``dv/top/test_spec_egress.py`` (4
-       ports, and two cases at 16)
+     - ``dv/top/test_spec_cases.py``; ``dv/top/test_spec_egress.py`` (both
+       ends, ``free_and_charge`` at 16 ports in ``make measure``)
    * - 41
      - ``tn_adm`` took the copy count of lane 0's decision after its pool
        and pending checks had settled, so the count sat in series with the

@@ -453,6 +453,9 @@ async def free_and_charge(dut):
 
 TESTS = ["mcast_ingress_limit", "last_cell_lanes", "rx_ready_uniform", "meta_held_early",
          "free_and_charge"]
+# free_and_charge runs for over a minute at 16 ports, so make measure repeats it there
+FULL_CASES = [pytest.param(name, marks=pytest.mark.measure) if name == "free_and_charge"
+              else name for name in TESTS]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
@@ -461,5 +464,6 @@ def test_spec_cases_small(monkeypatch, testcase):
 
 
 @pytest.mark.slow
-def test_spec_cases_full(monkeypatch):
-    run_top_module(monkeypatch, "test_spec_cases", "full", "rx_ready_uniform")
+@pytest.mark.parametrize("testcase", FULL_CASES)
+def test_spec_cases_full(monkeypatch, testcase):
+    run_top_module(monkeypatch, "test_spec_cases", "full", testcase)

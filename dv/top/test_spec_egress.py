@@ -308,19 +308,18 @@ async def egress_short_packets(dut):
 
 TESTS = ["release_chains_ahead", "record_holdback", "flush_held_by_tready",
          "egress_short_packets"]
-FULL_TESTS = ["release_chains_ahead", "record_holdback"]
 SHORT_FAILURE = ("one-beat packets leave a backlogged port once in 6.4 cycles, below the "
                  "line rate of one in 3.8")
+CASES = [pytest.param(name, marks=pytest.mark.xfail(reason=SHORT_FAILURE, strict=False))
+         if name == "egress_short_packets" else name for name in TESTS]
 
 
-@pytest.mark.parametrize("testcase", [
-    pytest.param(name, marks=pytest.mark.xfail(reason=SHORT_FAILURE, strict=False))
-    if name == "egress_short_packets" else name for name in TESTS])
+@pytest.mark.parametrize("testcase", CASES)
 def test_spec_egress_small(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_spec_egress", "small", testcase)
 
 
 @pytest.mark.slow
-@pytest.mark.parametrize("testcase", FULL_TESTS)
+@pytest.mark.parametrize("testcase", CASES)
 def test_spec_egress_full(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_spec_egress", "full", testcase)

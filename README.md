@@ -109,7 +109,7 @@ Outside `make check`, each with the reason it was left out:
 |---|---|---|
 | `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 38 CPU-minutes |
-| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
+| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
 | `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 50 CPU-minutes for the 14 tasks that pass, and one does not finish (see the known issues) |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
@@ -170,7 +170,7 @@ loaded machine, all passed). `make test` runs the random mix over an
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
 | pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
-| rules of the specification first tested in this build: a multicast packet dropped by the ingress limit, two admissions into the last free cell, `o_rx_tready` under uniform traffic, a metadata word held long before its packet, a free and a charge to one group in one cycle, release behind other chains, the record hold-back of egress, a flush held by `i_tx_tready` low | as the model or the bound the specification states | pass at 4 ports; every cell of two 72-cell chains free 468 cycles after the last copy against a bound of 1,036 at 4 ports, of eight chains 544 against 4,096 at 16; the longest gap between a port's packets 10 cycles alone and 23 beside the other ports' discard records at 16 ports, where 48 more are allowed; `o_rx_tready` never low beyond the write grant latency at both ends | `make test`, `dv/top/test_spec_cases.py`, `dv/top/test_spec_egress.py` |
+| rules of the specification first tested in this build: a multicast packet dropped by the ingress limit, two admissions into the last free cell, `o_rx_tready` under uniform traffic, a metadata word held long before its packet, a free and a charge to one group in one cycle, release behind other chains, the record hold-back of egress, a flush held by `i_tx_tready` low | as the model or the bound the specification states | pass at 4 ports; at 16 ports the cases added to `make test` and `free_and_charge` (`make measure`) passed in runs of their own; every cell of two 72-cell chains free 468 cycles after the last copy against a bound of 1,036 at 4 ports, of eight chains 544 against 4,096 at 16; the longest gap between a port's packets 10 cycles alone and 23 beside the other ports' discard records at 16 ports, where 48 more are allowed; `o_rx_tready` never low beyond the write grant latency at both ends | `make test`, `dv/top/test_spec_cases.py`, `dv/top/test_spec_egress.py` |
 | every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 ports and for `ERR_FL` at 16 ports; the other cases at 16 ports are in `make measure`; the reference-count half of `ERR_MCR` (`err_mcr_ref`) passed at both ends in runs of its own, its packet keeping its cells until reset and a later packet of the group replicated and freed without an error | `make test`, `dv/top/test_errors.py` |
 | interrupt status, mask and clear of `FLUSH_DONE`, `HEADROOM_DROP` and `INIT_DONE` | as the register description says | `o_irq` follows each status change after 2 edges, and a flush write after 7, at both ends | `make test`, `dv/top/test_irq.py` |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
@@ -431,8 +431,8 @@ Missed targets and failing checks:
     (250 cycles for the 40 in `make coverage`), where the line rate with
     preamble and gap needs one every 3.8 (149 cycles). The specification
     asks for line rate from 64 bytes, the smallest size of the requirements,
-    so the case checks beyond it and stays as it was written. The case is not
-    run at 16 ports.
+    so the case checks beyond it and stays as it was written. It fails in the
+    same way at 16 ports (250 cycles), where it is also an expected failure.
 
 Weaknesses:
 
@@ -450,10 +450,10 @@ Weaknesses:
 13. The DWRR quanta of a round are added one queue per port per cycle, so a
     round's refill is spread over up to 8 cycles. The worst byte-share error
     rose from 0.0152 to 0.0173 of the 0.02 allowed (`dv/unit/test_sch.py`).
-14. The cases of `dv/top/test_spec_cases.py` and
-    `dv/top/test_spec_egress.py` run at 4 ports, and only
-    `rx_ready_uniform`, `release_chains_ahead` and `record_holdback` also
-    run at 16 ports.
+14. `free_and_charge` of `dv/top/test_spec_cases.py` runs at 16 ports in
+    `make measure` only, because its run there took 87 and 95 seconds in two
+    runs on a loaded machine. Every other case of `dv/top/test_spec_cases.py` and
+    `dv/top/test_spec_egress.py` runs at both ends in `make test`.
 15. The start hold of egress slows one-beat packets at the bus rate to about
     1.5 reads per cycle while release has work, more than the reserved slot
     needs, because the hold has no hysteresis.
