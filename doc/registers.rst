@@ -383,7 +383,8 @@ one to them or the block is reset. A bit asserted in the same cycle as its
 W1C clear stays set. ``ERROR_STATUS`` and ``IRQ_STATUS.ERROR`` are cleared
 separately. tn_buf and tn_qm assert their bit in the cycle after the one in
 which the fault is present, so an unmasked error from them raises ``o_irq``
-at the third clock edge after that cycle.
+at the third clock edge after that cycle. The bit of tn_buf is the OR of the
+queue overflow registers of its eight banks.
 
 No error stops a unit. The block goes on as the table below says, but its
 lists and counts can no longer be trusted, so software resets the block

@@ -80,7 +80,6 @@ module tn_buf
 
   // write lanes
   tn_cell_wr_t [           1:0]                  wr_r;
-  logic        [           1:0][CELL_DATA_W-1:0] wr_data_r;
 
   // bank requests, chosen a cycle ahead of the ram cycle
   logic        [ NUM_BANKS-1:0]                  bank_rd_nxt;
@@ -94,7 +93,7 @@ module tn_buf
   logic        [ NUM_BANKS-1:0]                  bank_rd_late_r;
   logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row_r;
   logic        [ NUM_BANKS-1:0]                  bank_wr_r;
-  logic        [ NUM_BANKS-1:0]                  bank_wr_lane_r;
+  logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_wr_data_r;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata_r;
   logic        [ NUM_BANKS-1:0][            1:0] link_wr;
   logic        [           1:0][  ROW_IDX_W-1:0] link_wr_row;
@@ -264,12 +263,6 @@ module tn_buf
   assign o_wr_bank_free      = wr_bank_free_r;
   assign o_wr_bank_free_next = ~rd_bank_busy;
 
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      if (i_wr[lane].valid) wr_data_r[lane] <= i_wr_data[lane];
-    end
-  end
-
   // Data bank requests are chosen in the cycle before the ram cycle and
   // registered per group of macros in tn_ram_sp, because one gate driving the
   // address of every macro of a bank took most of a cycle.
@@ -293,9 +286,11 @@ module tn_buf
     end
   end
 
+  // The lane of each bank's write data is picked here, beside the bank
+  // request, so that the data reach the macros of a bank straight from a flop.
   always_ff @(posedge i_clk) begin
-    bank_rd_row_r  <= bank_rd_row_nxt;
-    bank_wr_lane_r <= bank_wr_lane_nxt;
+    bank_rd_row_r <= bank_rd_row_nxt;
+    for (int b = 0; b < NUM_BANKS; b++) bank_wr_data_r[b] <= i_wr_data[bank_wr_lane_nxt[b]];
   end
 
   // link controls in the ram cycle
@@ -325,29 +320,28 @@ module tn_buf
     tn_buf_bank #(
         .NUM_CELLS(NUM_CELLS)
     ) u_bank (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_data_rd     (bank_rd_nxt[b]),
-        .i_data_rd_row (bank_rd_row_nxt[b]),
-        .i_data_wr     (bank_wr_nxt[b]),
-        .i_data_wr_row (bank_wr_row_nxt[b]),
-        .i_data_wr_lane(bank_wr_lane_r[b]),
-        .i_wr_data     (wr_data_r),
-        .i_rdata_en    (bank_rd_late_r[b]),
-        .o_rdata       (bank_rdata_r[b]),
-        .i_link_rd     (bank_rd_r[b]),
-        .i_link_rd_row (bank_rd_row_r[b]),
-        .i_link_wr     (link_wr[b]),
-        .i_link_wr_row (link_wr_row),
-        .i_skip_wr     (skip_wr[b]),
-        .i_skip_wr_row (skip_wr_row),
-        .i_wr_next     ({wr_r[1].addr, wr_r[0].addr}),
-        .o_link_next   (link_next[b]),
-        .o_skip_next   (skip_next[b]),
-        .i_copy_rd     (copy_rd[b]),
-        .i_copy_rd_row (copy_rd_row[b]),
-        .o_copy_next   (copy_next[b]),
-        .o_overflow    (queue_overflow[b])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_data_rd    (bank_rd_nxt[b]),
+        .i_data_rd_row(bank_rd_row_nxt[b]),
+        .i_data_wr    (bank_wr_nxt[b]),
+        .i_data_wr_row(bank_wr_row_nxt[b]),
+        .i_wr_data    (bank_wr_data_r[b]),
+        .i_rdata_en   (bank_rd_late_r[b]),
+        .o_rdata      (bank_rdata_r[b]),
+        .i_link_rd    (bank_rd_r[b]),
+        .i_link_rd_row(bank_rd_row_r[b]),
+        .i_link_wr    (link_wr[b]),
+        .i_link_wr_row(link_wr_row),
+        .i_skip_wr    (skip_wr[b]),
+        .i_skip_wr_row(skip_wr_row),
+        .i_wr_next    ({wr_r[1].addr, wr_r[0].addr}),
+        .o_link_next  (link_next[b]),
+        .o_skip_next  (skip_next[b]),
+        .i_copy_rd    (copy_rd[b]),
+        .i_copy_rd_row(copy_rd_row[b]),
+        .o_copy_next  (copy_next[b]),
+        .o_overflow   (queue_overflow[b])
     );
   end
 
@@ -367,14 +361,9 @@ module tn_buf
   end
 
   // detected errors
-  logic error_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) error_r <= 1'b0;
-    else error_r <= |queue_overflow;
-  end
-
-  assign o_error = error_r;
+  // Every bank registers its own queue overflow, so the bits are only combined
+  // here and the error keeps its latency of one cycle.
+  assign o_error = |queue_overflow;
 
   // assertions
   logic [NUM_PORTS-1:0][PORT_IDX_W:0] rd_wait_r;

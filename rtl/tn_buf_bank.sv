@@ -5,33 +5,34 @@ module tn_buf_bank
     localparam int unsigned ROWS      = NUM_CELLS / NUM_BANKS,
     localparam int unsigned ROW_IDX_W = $clog2(ROWS)
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_data_rd,
-    input  logic [  ROW_IDX_W-1:0]                  i_data_rd_row,
-    input  logic                                    i_data_wr,
-    input  logic [  ROW_IDX_W-1:0]                  i_data_wr_row,
-    input  logic                                    i_data_wr_lane,
-    input  logic [            1:0][CELL_DATA_W-1:0] i_wr_data,
-    input  logic                                    i_rdata_en,
-    output logic [CELL_DATA_W-1:0]                  o_rdata,
-    input  logic                                    i_link_rd,
-    input  logic [  ROW_IDX_W-1:0]                  i_link_rd_row,
-    input  logic [            1:0]                  i_link_wr,
-    input  logic [            1:0][  ROW_IDX_W-1:0] i_link_wr_row,
-    input  logic [            1:0]                  i_skip_wr,
-    input  logic [            1:0][  ROW_IDX_W-1:0] i_skip_wr_row,
-    input  logic [            1:0][     CELL_W-1:0] i_wr_next,
-    output logic [     CELL_W-1:0]                  o_link_next,
-    output logic [     CELL_W-1:0]                  o_skip_next,
-    input  logic                                    i_copy_rd,
-    input  logic [  ROW_IDX_W-1:0]                  i_copy_rd_row,
-    output logic [     CELL_W-1:0]                  o_copy_next,
-    output logic [            2:0]                  o_overflow
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_data_rd,
+    input  logic [  ROW_IDX_W-1:0]                i_data_rd_row,
+    input  logic                                  i_data_wr,
+    input  logic [  ROW_IDX_W-1:0]                i_data_wr_row,
+    input  logic [CELL_DATA_W-1:0]                i_wr_data,
+    input  logic                                  i_rdata_en,
+    output logic [CELL_DATA_W-1:0]                o_rdata,
+    input  logic                                  i_link_rd,
+    input  logic [  ROW_IDX_W-1:0]                i_link_rd_row,
+    input  logic [            1:0]                i_link_wr,
+    input  logic [            1:0][ROW_IDX_W-1:0] i_link_wr_row,
+    input  logic [            1:0]                i_skip_wr,
+    input  logic [            1:0][ROW_IDX_W-1:0] i_skip_wr_row,
+    input  logic [            1:0][   CELL_W-1:0] i_wr_next,
+    output logic [     CELL_W-1:0]                o_link_next,
+    output logic [     CELL_W-1:0]                o_skip_next,
+    input  logic                                  i_copy_rd,
+    input  logic [  ROW_IDX_W-1:0]                i_copy_rd_row,
+    output logic [     CELL_W-1:0]                o_copy_next,
+    output logic [            2:0]                o_overflow
 );
 
   logic [CELL_DATA_W-1:0] ram_rdata;
   logic [CELL_DATA_W-1:0] rdata_r;
+  logic [            2:0] overflow;
+  logic [            2:0] overflow_r;
 
   // cell data
   tn_ram_sp #(
@@ -43,7 +44,7 @@ module tn_buf_bank
       .i_raddr(i_data_rd_row),
       .i_we   (i_data_wr),
       .i_waddr(i_data_wr_row),
-      .i_wdata(i_wr_data[i_data_wr_lane]),
+      .i_wdata(i_wr_data),
       .o_rdata(ram_rdata)
   );
 
@@ -65,7 +66,7 @@ module tn_buf_bank
       .i_rd_en   (i_link_rd),
       .i_rd_row  (i_link_rd_row),
       .o_rd_next (o_link_next),
-      .o_overflow(o_overflow[0])
+      .o_overflow(overflow[0])
   );
 
   // a bank can owe a skip to the last two cells of every port, so its queue is twice as deep
@@ -81,7 +82,7 @@ module tn_buf_bank
       .i_rd_en   (i_link_rd),
       .i_rd_row  (i_link_rd_row),
       .o_rd_next (o_skip_next),
-      .o_overflow(o_overflow[1])
+      .o_overflow(overflow[1])
   );
 
   // link copy for the link-only reads
@@ -96,7 +97,15 @@ module tn_buf_bank
       .i_rd_en   (i_copy_rd),
       .i_rd_row  (i_copy_rd_row),
       .o_rd_next (o_copy_next),
-      .o_overflow(o_overflow[2])
+      .o_overflow(overflow[2])
   );
+
+  // queue overflow
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) overflow_r <= '0;
+    else overflow_r <= overflow;
+  end
+
+  assign o_overflow = overflow_r;
 
 endmodule

@@ -86,10 +86,12 @@ Write path
 
 tn_buf registers the write lanes in *s+1* and writes the data banks in
 *s+2*. The bank and row of each lane are decoded from the lanes as they
-arrive in *s+1* and registered in the data RAM wrapper, and the write data
-follow in *s+2*. A lane with ``link_valid`` places
-``link[link_prev] = addr`` in the write queue of the link bank of
-``link_prev`` in the same cycle.
+arrive in *s+1* and registered in the data RAM wrapper. In the same cycle
+each bank picks the data of the lane that writes it into a 1,024-bit write
+data register of tn_buf, which drives the bank in *s+2*. A bank that no lane
+writes loads the data of lane 0 and ignores them. A lane with
+``link_valid`` places ``link[link_prev] = addr`` in the write queue of the
+link bank of ``link_prev`` in the same cycle.
 
 Each of the eight link banks is a ``tn_ram_1r1w`` of ``CELL_W`` bits by
 ``NUM_CELLS/8`` words behind a 16-entry write queue. The queue takes two
@@ -120,6 +122,11 @@ the occupancy never exceeds ``NUM_PORTS``. A skip write goes to the cell
 before a port's last cell, so up to two cells per port can still receive
 one, and the skip queue holds ``2 * MAX_PORTS`` (32) entries.
 
+A write that finds its queue full overwrites a waiting entry. Each bank
+registers the overflow of its three queues, and ``o_error`` of tn_buf is the
+OR of these 24 registers, so ``ERR_BUF_LINK`` is asserted in the cycle after
+the overflow without a further register in tn_buf.
+
 Read scheduler
 ~~~~~~~~~~~~~~
 
@@ -149,9 +156,9 @@ Banks
 Each bank is a ``tn_buf_bank``, which contains the data RAM, the link, skip
 and link copy stores with their write queues, and the read data register of
 the bank (1,024 flops). tn_buf keeps the read scheduler, the write lanes, the
-last cells of the ports and the request registers of every bank, and places
-one ``tn_buf_bank`` per bank, so that a bank can be laid out once as a
-partition. The bank takes ``NUM_CELLS`` like tn_buf and holds
+last cells of the ports, and the request and write data registers of every
+bank, and places one ``tn_buf_bank`` per bank, so that a bank can be laid
+out once as a partition. The bank takes ``NUM_CELLS`` like tn_buf and holds
 ``NUM_CELLS/8`` rows, so it can be synthesized on its own with the
 parameters of the other units. In the table, *r* is the RAM cycle of the
 data RAM, which is also the cycle in which the link stores are read and
@@ -169,9 +176,9 @@ written.
    * - ``i_data_wr``, ``i_data_wr_row``
      - *r-1*
      - data write, registered in ``tn_ram_sp``
-   * - ``i_data_wr_lane``, ``i_wr_data``
+   * - ``i_wr_data``
      - *r*
-     - lane of the data write, and the data of both write lanes
+     - data of the write, from the write data register of the bank
    * - ``i_rdata_en``
      - *r+1*
      - loads the RAM output into the read data register
@@ -198,8 +205,9 @@ written.
      - *r+2*
      - link, skip and link copy of the row read in *r*
    * - ``o_overflow``
-     - *r*
-     - overflow of the link, skip and link copy queues (bits 0 to 2)
+     - *r+1*
+     - overflow in *r* of the link, skip and link copy queues (bits 0 to 2),
+       registered in the bank
 
 Read-grant bound
 ~~~~~~~~~~~~~~~~
