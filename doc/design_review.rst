@@ -723,3 +723,16 @@ last changes. Figures name the make target that measured them.
        ``make lint`` runs Verilator and slang on the macro build at both
        ends.
      - ``make lint``
+   * - 49
+     - A ``tn_buf_bank`` took both 1,024-bit write lanes and picked one
+       inside, so a bank partition had twice the data input pins it needs.
+       Its ``o_overflow`` was combinational from the queue counts, so the
+       path into the error register of tn_buf crossed the bank boundary
+       twice.
+     - low
+     - tn_buf picks each bank's lane beside the bank request, into a write
+       data register per bank, with no added write latency. The bank
+       registers its overflow, and ``o_error`` of tn_buf is the OR of those
+       registers, which keeps the one-cycle error latency.
+     - ``dv/unit/test_buf.py`` (behavioral and macro builds, both sizes);
+       ``dv/top/test_errors.py`` (``err_buf_link``)
