@@ -43,6 +43,8 @@ module tn_adm_ing
   logic       [   NUM_PORTS-1:0][  NUM_LANES-1:0] free_headroom_hit;
   logic       [   NUM_PORTS-1:0]                  ing_wrap;
   logic       [             1:0]                  pool_wrap;
+  logic                                           pool_wrap_r;
+  logic                                           wrapped;
   logic                                           wrapped_r;
   logic       [   NUM_LANES-1:0]                  charge_shared_r;
   logic       [   NUM_LANES-1:0]                  charge_shared_nxt;
@@ -101,7 +103,7 @@ module tn_adm_ing
         .i_xoff_thr       (pg_xoff_thr_r),
         .i_desc           (i_desc[p]),
         .i_pend           (i_pend[p]),
-        .i_wrapped        (wrapped_r),
+        .i_wrapped        (wrapped),
         .o_xoff           (o_xoff[p]),
         .o_doom           (o_doom[p]),
         .o_cells          (o_cells[p]),
@@ -147,6 +149,7 @@ module tn_adm_ing
       charge_headroom_r <= '0;
       free_shared_r     <= '0;
       free_headroom_r   <= '0;
+      pool_wrap_r       <= 1'b0;
       wrapped_r         <= 1'b0;
     end else begin
       shared_r          <= shared_nxt;
@@ -155,7 +158,8 @@ module tn_adm_ing
       charge_headroom_r <= charge_headroom_nxt;
       free_shared_r     <= free_shared_nxt;
       free_headroom_r   <= free_headroom_nxt;
-      wrapped_r         <= wrapped_r || o_wrap;
+      pool_wrap_r       <= pool_wrap != '0;
+      wrapped_r         <= wrapped;
     end
   end
 
@@ -213,5 +217,9 @@ module tn_adm_ing
   assign o_shared_used = shared_r;
   assign o_headroom_used = headroom_r;
 
-  assign o_wrap = ing_wrap != '0 || pool_wrap != '0;
+  assign o_wrap = ing_wrap != '0 || pool_wrap_r;
+
+  // The wrap flags are registered, so they are high in the first cycle after a wrap, in which
+  // the port checks must already stop.
+  assign wrapped = wrapped_r || o_wrap;
 endmodule

@@ -67,6 +67,7 @@ module tn_adm_ing_port
   logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] icells_r;
   logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] icells_nxt;
   logic        [ NUM_CLASSES-1:0][             3:0] ing_wrap;
+  logic                                             wrap_r;
   logic        [ NUM_CLASSES-1:0]                   xoff_r;
   logic        [ NUM_CLASSES-1:0]                   xoff_nxt;
   logic        [ NUM_CLASSES-1:0]                   doom_r;
@@ -228,6 +229,7 @@ module tn_adm_ing_port
       icells_r <= '0;
       xoff_r   <= '0;
       doom_r   <= '0;
+      wrap_r   <= 1'b0;
     end else begin
       imin_r   <= imin_nxt;
       ishr_r   <= ishr_nxt;
@@ -235,13 +237,14 @@ module tn_adm_ing_port
       icells_r <= icells_nxt;
       xoff_r   <= xoff_nxt;
       doom_r   <= doom_nxt;
+      wrap_r   <= ing_wrap != '0;
     end
   end
 
   assign o_xoff  = xoff_r;
   assign o_doom  = doom_r;
   assign o_cells = icells_r;
-  assign o_wrap  = ing_wrap != '0;
+  assign o_wrap  = wrap_r;
 
   // the parts of a count held at a bound no longer add up
   for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_check

@@ -32,6 +32,7 @@ module tn_adm_pend
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] group_wrap;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_wrap;
   logic used_wrap;
+  logic wrap_r;
 
   // count plus takes less releases, held inside [0, max] when it would leave it
   function automatic logic [PEND_CNT_W:0] update(
@@ -86,10 +87,12 @@ module tn_adm_pend
       used_r  <= '0;
       group_r <= '0;
       class_r <= '0;
+      wrap_r  <= 1'b0;
     end else begin
       used_r  <= used_nxt;
       group_r <= group_nxt;
       class_r <= class_nxt;
+      wrap_r  <= used_wrap || group_wrap != '0 || class_wrap != '0;
     end
   end
 
@@ -97,7 +100,7 @@ module tn_adm_pend
   assign o_used_next = used_nxt;
   assign o_group = group_r;
   assign o_class = class_r;
-  assign o_wrap = used_wrap || group_wrap != '0 || class_wrap != '0;
+  assign o_wrap = wrap_r;
 
   a_pend_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= PEND_CNT_W'(PEND_DEPTH));

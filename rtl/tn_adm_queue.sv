@@ -37,6 +37,7 @@ module tn_adm_queue
   logic [COUNT_W-1:0] free_desc_r;
   logic [COUNT_W-1:0] free_desc_nxt;
   logic dused_wrap;
+  logic wrap_r;
 
   // egress profile fields, the cell alpha code picked per lane by its color
   typedef struct packed {
@@ -80,9 +81,11 @@ module tn_adm_queue
     if (!i_rst_n) begin
       dused_r     <= '0;
       free_desc_r <= '0;
+      wrap_r      <= 1'b0;
     end else begin
       dused_r     <= dused_nxt;
       free_desc_r <= free_desc_nxt;
+      wrap_r      <= dused_wrap;
     end
   end
 
@@ -133,5 +136,5 @@ module tn_adm_queue
   end
 
   assign o_desc_used = dused_r;
-  assign o_wrap = dused_wrap;
+  assign o_wrap = wrap_r;
 endmodule

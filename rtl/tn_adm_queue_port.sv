@@ -70,6 +70,7 @@ module tn_adm_queue_port
   logic        [NUM_CLASSES-1:0]                 dpg_wrap;
   logic        [NUM_CLASSES-1:0]                 qcells_wrap;
   logic        [NUM_CLASSES-1:0]                 qdesc_wrap;
+  logic                                          wrap_r;
 
   logic        [  NUM_LANES-1:0][ PROFILE_W-1:0] profile_r;
   logic        [  NUM_LANES-1:0]                 lossless_r;
@@ -163,10 +164,12 @@ module tn_adm_queue_port
       dpg_r    <= '0;
       qcells_r <= '0;
       qdesc_r  <= '0;
+      wrap_r   <= 1'b0;
     end else begin
       dpg_r    <= dpg_nxt;
       qcells_r <= qcells_nxt;
       qdesc_r  <= qdesc_nxt;
+      wrap_r   <= dpg_wrap != '0 || qcells_wrap != '0 || qdesc_wrap != '0;
     end
   end
 
@@ -252,5 +255,5 @@ module tn_adm_queue_port
   assign o_over_cells_first = over_cells_first_r;
   assign o_marked_first = marked_first_r;
   assign o_over_desc_first = over_desc_first_r;
-  assign o_wrap = dpg_wrap != '0 || qcells_wrap != '0 || qdesc_wrap != '0;
+  assign o_wrap = wrap_r;
 endmodule

@@ -240,10 +240,12 @@ Accounting errors
 Every accounting count is checked in the cycle it is updated. A count that
 would pass zero or the top of its width (``COUNT_W`` bits for the ingress
 parts and sums, S, H, Qc, Qd, Dpg and Dused, ``PEND_CNT_W`` bits for Ppg and
-Pcnt) raises the flag, and so does Pused above ``PEND_DEPTH``. The flag is
-registered as ``o_error`` (``ERR_ADM_COUNT``, bit 0 of ``i_error`` in
-``tn_csr``), which is high in the cycle after the update for as long as
-updates keep failing the check.
+Pcnt) raises the flag, and so does Pused above ``PEND_DEPTH``. Each block
+registers its own flag (``tn_adm_queue``, ``tn_adm_pend``, every port block,
+and ``tn_adm_ing`` for S and H), so the flag logic is off the counter paths.
+``tn_adm`` registers the OR of these flags as ``o_error`` (``ERR_ADM_COUNT``,
+bit 0 of ``i_error`` in ``tn_csr``). It is high in the second cycle after the
+update, for as long as updates keep failing the check.
 
 The count is then held at the bound it would have passed, zero or its
 maximum (``PEND_DEPTH`` for Pused), and the block keeps running. The
@@ -321,9 +323,9 @@ test                        what it covers
                             setting, at every offset of its charges, frees and
                             packets
 ``test_count_error``        a dequeue of an empty queue written into ``deq_r``
-                            for one cycle: ``o_error`` high in the next cycle
-                            only, Qd, Dpg and Dused held at zero, and admission
-                            and drain go on as the model says
+                            for one cycle: ``o_error`` high in the second cycle
+                            after it only, Qd, Dpg and Dused held at zero, and
+                            admission and drain go on as the model says
 =========================== =====================================================
 
 Known limitations

@@ -1024,6 +1024,8 @@ async def test_count_error(dut):
     # lane 0 of the registered dequeue: valid, queue 0, no cells, port 0, group 0
     dut.deq_r.value = 1 << (width(ENQ_FIELDS) - 1)
     await bench.cycle()
+    # the block registers its wrap, and o_error follows one cycle later
+    await bench.cycle()
     bench.error = 1
     await bench.cycle()
     bench.error = 0
