@@ -158,7 +158,6 @@ module tn_adm
   port_mask_t    [   NUM_PORTS-1:0][   NUM_LANES-1:0]                 out_decided;
 
   // counter updates of this cycle, seen from each lane
-  logic signed   [     DELTA_W-1:0]                                   now_pool_delta;
   logic signed   [   NUM_LANES-1:0][     DELTA_W-1:0]                 now_pcnt_delta;
   logic          [   NUM_LANES-1:0]                                   out_admit;
 
@@ -326,14 +325,6 @@ module tn_adm
   endfunction
 
   always_comb begin
-    now_pool_delta = '0;
-    for (int k = 0; k < NUM_LANES; k++) begin
-      if (out_admit[k])
-        now_pool_delta = now_pool_delta + DELTA_W'(tn_count_copies(
-          MAX_PORTS'(out_info_r[k].copies)
-        ));
-      if (deq_r[k].valid) now_pool_delta = now_pool_delta - 1'b1;
-    end
     for (int l = 0; l < NUM_LANES; l++) begin
       now_pcnt_delta[l] = pcnt_delta(look_info_r[l].desc.port, look_info_r[l].tc, out_info_r,
                                      out_admit, pend_done_r);
@@ -450,19 +441,18 @@ module tn_adm
       .NUM_CELLS  (NUM_CELLS),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_pool (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_desc_used     (dused_r),
-      .i_used_delta    (now_pool_delta),
-      .i_pool_thr      (cfg_pool_thr_r),
-      .i_look_copies   ({look_info_r[1].copies, look_info_r[0].copies}),
-      .i_look_lossless (look_lossless_r),
-      .i_own_copies_nxt({look_info_nxt[1].copies, look_info_nxt[0].copies}),
-      .i_admit_nxt     (out_admit_nxt),
-      .i_decided_nxt   (out_copies),
-      .i_deq_nxt       ({i_deq[1].valid, i_deq[0].valid}),
-      .o_short         (slack_pool_short),
-      .o_decided       (out_decided)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_desc_used      (dused_r),
+      .i_pool_thr       (cfg_pool_thr_r),
+      .i_look_copies    ({look_info_r[1].copies, look_info_r[0].copies}),
+      .i_look_lossless  (look_lossless_r),
+      .i_lookup_copies  ({look_info_nxt[1].copies, look_info_nxt[0].copies}),
+      .i_decision_admit (out_admit_nxt),
+      .i_decision_copies(out_copies),
+      .i_deq_valid      ({i_deq[1].valid, i_deq[0].valid}),
+      .o_short          (slack_pool_short),
+      .o_decided        (out_decided)
   );
 
   // Pused in the decision stage is the count after this cycle's updates, so its compares are

@@ -6,20 +6,20 @@ module tn_adm_pool
     parameter  int unsigned NUM_CLASSES = 8,
     localparam int unsigned NUM_LANES   = 2,
     localparam int unsigned FREE_W      = COUNT_W + 2,
-    localparam int unsigned DELTA_W     = NCELL_W + 4,
     localparam int unsigned POOL_N      = 3 * NUM_PORTS + 1
 ) (
     input  logic                                                      i_clk,
     input  logic                                                      i_rst_n,
     input  logic        [  COUNT_W-1:0]                               i_desc_used,
-    input  logic signed [  DELTA_W-1:0]                               i_used_delta,
     input  logic signed [   FREE_W-1:0]                               i_pool_thr,
+    // slack stage
     input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_look_copies,
     input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_look_lossless,
-    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_own_copies_nxt,
-    input  logic        [NUM_LANES-1:0]                               i_admit_nxt,
-    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_decided_nxt,
-    input  logic        [NUM_LANES-1:0]                               i_deq_nxt,
+    // lookup and decision results and dequeues, registered in every slice
+    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_lookup_copies,
+    input  logic        [NUM_LANES-1:0]                               i_decision_admit,
+    input  logic        [NUM_LANES-1:0][NUM_PORTS-1:0]                i_decision_copies,
+    input  logic        [NUM_LANES-1:0]                               i_deq_valid,
     output logic        [NUM_LANES-1:0][   POOL_N-1:0]                o_short,
     output logic        [NUM_PORTS-1:0][NUM_LANES-1:0][NUM_PORTS-1:0] o_decided
 );
@@ -43,17 +43,13 @@ module tn_adm_pool
   logic        [NUM_LANES-1:0][      POOL_N-1:0] short_r;
 
   // pool room after this cycle's updates, offset by NUM_LANES so that the shift is never negative
+  // The updates are taken from the last slice, whose shift drives the fewest results. They carry
+  // an offset of NUM_LANES of their own.
   always_ff @(posedge i_clk) begin
-    room_cap_r <= $signed(
-        SLACK_W'(DESC_CAP + NUM_LANES)
-    ) - $signed(
-        SLACK_W'(i_desc_used)
-    ) - SLACK_W'(i_used_delta);
-    room_thr_r <= SLACK_W'(i_pool_thr) + $signed(
-        SLACK_W'(NUM_LANES)
-    ) - $signed(
-        SLACK_W'(i_desc_used)
-    ) - SLACK_W'(i_used_delta);
+    room_cap_r <= $signed(SLACK_W'(DESC_CAP + 2 * NUM_LANES)) - $signed(SLACK_W'(i_desc_used)) -
+        $signed(SLACK_W'(g_slice[NUM_SLICES-1].updates));
+    room_thr_r <= SLACK_W'(i_pool_thr) + $signed(SLACK_W'(2 * NUM_LANES)) -
+        $signed(SLACK_W'(i_desc_used)) - $signed(SLACK_W'(g_slice[NUM_SLICES-1].updates));
   end
 
   // compares against every shift
@@ -94,13 +90,13 @@ module tn_adm_pool
       (* keep *)
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) admit_r <= 1'b0;
-        else admit_r <= i_admit_nxt[k];
+        else admit_r <= i_decision_admit[k];
       end
 
       (* keep *)
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) deq_r <= 1'b0;
-        else deq_r <= i_deq_nxt[k];
+        else deq_r <= i_deq_valid[k];
       end
 
       assign admit_copy[k] = admit_r;
@@ -111,7 +107,7 @@ module tn_adm_pool
 
         (* keep *)
         always_ff @(posedge i_clk) begin
-          decided_r <= i_decided_nxt[k][b];
+          decided_r <= i_decision_copies[k][b];
         end
 
         assign decided_copy[k][b] = decided_r;
@@ -137,7 +133,7 @@ module tn_adm_pool
         (* keep *)
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) own_r <= 1'b0;
-          else own_r <= i_own_copies_nxt[l][b];
+          else own_r <= i_lookup_copies[l][b];
         end
 
         assign own_copy[b] = own_r;

@@ -112,9 +112,11 @@ compares the room of the lane's reserve against every value from 0 to
 the copies and dequeues of the output stage, so that the copy counts, which
 arrive late, drive a shift and not the compares. Each slice of eight results
 takes its shift from register copies of its own (marked keep), which keeps
-the fanout of the late count small. The same copies of the decided masks feed
-the Dpg counters, two or three queue blocks per slice, and each block counts
-the copies itself. The decision loop from one cycle's
+the fanout of the late count small. The room registers take the updates of
+their cycle from the count of the last slice, whose shift drives the fewest
+results, rather than from a count of their own. The same copies of the
+decided masks feed the Dpg counters, two or three queue blocks per slice, and
+each block counts the copies itself. The decision loop from one cycle's
 decisions to the next thus holds selects, lane 0's copy count and the lane 1
 resolution, and no adder or magnitude compare.
 
