@@ -338,14 +338,17 @@ Known limitations
 * At full size (``make synth-units UNITS=tn_adm TN_SIZE=full``) the RTL
   before the pool room registers had 577,905 cells and a worst path of
   +100 ps, from the copy masks of the output stage through the pool sum into
-  the pool compares, with one stage of 368 ps at fanout 66. The present RTL
-  has 629,759 cells and 25,973 flops, and its worst path (+192 ps, 35 cells) is
-  still short of the 300 ps margin. It runs from the copy masks of the output
-  stage through their copy count, which drives the Dpg counters of every
-  queue block at fanout 97 (one stage of 450 ps), into the error flag. At the
-  small size (``make synth-units UNITS=tn_adm``) the present RTL has 84,741
-  cells and 6,031 flops, and its worst path (+825 ps) runs from ``i_pg_cfg``
-  into the XOFF thresholds, with +950 ps from register to register.
+  the pool compares, with one stage of 368 ps at fanout 66. The RTL with the
+  pool room registers had 629,759 cells and 25,973 flops, and its worst path
+  (+192 ps, 35 cells) was still short of the 300 ps margin. It ran from the
+  copy masks of the output stage through their copy count, which drives the
+  Dpg counters of every queue block at fanout 97 (one stage of 450 ps), into
+  the error flag. The wrap flags are now registered in each block, which ends
+  such a path at the block's own flag, and the full size was not run after
+  that change. At the small size (``make synth-units UNITS=tn_adm``) the
+  present RTL has 82,578 cells and 6,050 flops, and its worst path (+800 ps)
+  runs from ``i_pg_cfg`` into the XOFF thresholds, with +976 ps from register
+  to register.
 * The cell count is not within the budget of 350,000. At full size
   ``tn_adm_ing_port`` takes 19,974 cells and ``tn_adm_queue_port`` 14,706,
   each sixteen times, because every (port, group) entry computes the charge
