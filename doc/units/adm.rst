@@ -112,9 +112,11 @@ compares the room of the lane's reserve against every value from 0 to
 the copies and dequeues of the output stage, so that the copy counts, which
 arrive late, drive a shift and not the compares. Each slice of eight results
 takes its shift from register copies of its own (marked keep), which keeps
-the fanout of the late count small. The same copies of the decided masks feed
-the Dpg counters, two or three queue blocks per slice, and each block counts
-the copies itself. The decision loop from one cycle's
+the fanout of the late count small. The room registers take the updates of
+their cycle from the count of the last slice, whose shift drives the fewest
+results, rather than from a count of their own. The same copies of the
+decided masks feed the Dpg counters, two or three queue blocks per slice, and
+each block counts the copies itself. The decision loop from one cycle's
 decisions to the next thus holds selects, lane 0's copy count and the lane 1
 resolution, and no adder or magnitude compare.
 
@@ -240,10 +242,12 @@ Accounting errors
 Every accounting count is checked in the cycle it is updated. A count that
 would pass zero or the top of its width (``COUNT_W`` bits for the ingress
 parts and sums, S, H, Qc, Qd, Dpg and Dused, ``PEND_CNT_W`` bits for Ppg and
-Pcnt) raises the flag, and so does Pused above ``PEND_DEPTH``. The flag is
-registered as ``o_error`` (``ERR_ADM_COUNT``, bit 0 of ``i_error`` in
-``tn_csr``), which is high in the cycle after the update for as long as
-updates keep failing the check.
+Pcnt) raises the flag, and so does Pused above ``PEND_DEPTH``. Each block
+registers its own flag (``tn_adm_queue``, ``tn_adm_pend``, every port block,
+and ``tn_adm_ing`` for S and H), so the flag logic is off the counter paths.
+``tn_adm`` registers the OR of these flags as ``o_error`` (``ERR_ADM_COUNT``,
+bit 0 of ``i_error`` in ``tn_csr``). It is high in the second cycle after the
+update, for as long as updates keep failing the check.
 
 The count is then held at the bound it would have passed, zero or its
 maximum (``PEND_DEPTH`` for Pused), and the block keeps running. The
@@ -321,9 +325,9 @@ test                        what it covers
                             setting, at every offset of its charges, frees and
                             packets
 ``test_count_error``        a dequeue of an empty queue written into ``deq_r``
-                            for one cycle: ``o_error`` high in the next cycle
-                            only, Qd, Dpg and Dused held at zero, and admission
-                            and drain go on as the model says
+                            for one cycle: ``o_error`` high in the second cycle
+                            after it only, Qd, Dpg and Dused held at zero, and
+                            admission and drain go on as the model says
 =========================== =====================================================
 
 Known limitations
@@ -334,14 +338,17 @@ Known limitations
 * At full size (``make synth-units UNITS=tn_adm TN_SIZE=full``) the RTL
   before the pool room registers had 577,905 cells and a worst path of
   +100 ps, from the copy masks of the output stage through the pool sum into
-  the pool compares, with one stage of 368 ps at fanout 66. The present RTL
-  has 629,759 cells and 25,973 flops, and its worst path (+192 ps, 35 cells) is
-  still short of the 300 ps margin. It runs from the copy masks of the output
-  stage through their copy count, which drives the Dpg counters of every
-  queue block at fanout 97 (one stage of 450 ps), into the error flag. At the
-  small size (``make synth-units UNITS=tn_adm``) the present RTL has 84,741
-  cells and 6,031 flops, and its worst path (+825 ps) runs from ``i_pg_cfg``
-  into the XOFF thresholds, with +950 ps from register to register.
+  the pool compares, with one stage of 368 ps at fanout 66. The RTL with the
+  pool room registers had 629,759 cells and 25,973 flops, and its worst path
+  (+192 ps, 35 cells) was still short of the 300 ps margin. It ran from the
+  copy masks of the output stage through their copy count, which drives the
+  Dpg counters of every queue block at fanout 97 (one stage of 450 ps), into
+  the error flag. The wrap flags are now registered in each block, which ends
+  such a path at the block's own flag, and the full size was not run after
+  that change. At the small size (``make synth-units UNITS=tn_adm``) the
+  present RTL has 82,578 cells and 6,050 flops, and its worst path (+800 ps)
+  runs from ``i_pg_cfg`` into the XOFF thresholds, with +976 ps from register
+  to register.
 * The cell count is not within the budget of 350,000. At full size
   ``tn_adm_ing_port`` takes 19,974 cells and ``tn_adm_queue_port`` 14,706,
   each sixteen times, because every (port, group) entry computes the charge
