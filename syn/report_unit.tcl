@@ -1,3 +1,6 @@
+# setup is checked at the WC corner only, and the BC corner more than doubled
+# the time of each timing update
+set ::env(CORNERS) WC
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
@@ -69,26 +72,36 @@ dict for {master count} $macro_types {
 }
 report_design_area
 
-set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
-path_summary "worst path" $worst
+# input delays
+# OpenSTA gives the arrival at each input port with a delay a tag of its own,
+# and finding a new tag takes time in proportion to the tags already made, so
+# a timing update grows with the square of the input count (six minutes for
+# the 14,129 inputs of tn_sch). The delays of the sdc are removed, and the
+# inputs are timed in groups of at most input_group_size ports.
+set input_group_size 2000
+set start_time [clock seconds]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set register_data [all_registers -data_pins]
 
-# register to register, the inputs and outputs carry the 20% budget of the sdc
-set internal [lindex [find_timing_paths -path_delay max -group_path_count 1 \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
-path_summary "internal path" $internal
+set input_delay [dict create]
+set sdc_file [open $::env(RESULTS_DIR)/1_synth.sdc]
+foreach line [split [read $sdc_file] "\n"] {
+  if {[regexp {^set_input_delay (\S+) -clock \[get_clocks \{i_clk\}\] (?:-rise )?(?:-fall )?-max .*\[get_ports \{(.+)\}\]$} \
+         $line -> delay port]} {
+    if {![dict exists $input_delay $port] || $delay > [dict get $input_delay $port]} {
+      dict set input_delay $port $delay
+    }
+  }
+}
+close $sdc_file
+foreach port $inputs {
+  if {![dict exists $input_delay [get_full_name $port]]} {
+    error "no maximum input delay for [get_full_name $port] in 1_synth.sdc"
+  }
+}
+unset_input_delay -clock i_clk $inputs
 
-report_checks -path_delay max -fields {fanout} -digits 0
-
-# port figures for the connection check, in ps from the clock edge
-# An output bus gets the latest arrival of its paths from registers, an input
-# bus the latest arrival that its paths into registers allow, and each pair of
-# an input and an output bus joined by a path its worst delay. A bus with no
-# such path gets "none", which the check reports.
-#
-# A query with -from pins runs a filtered search of its own, which took more
-# than 35 minutes over the buses of tn_sch. Each input bus is launched by a
-# virtual clock of its own instead, so one plain search finds every figure and
-# the queries pick their paths by launching clock.
 proc edge_arrival {path_end index} {
   return [get_property [lindex [get_property $path_end points] $index] arrival]
 }
@@ -102,25 +115,19 @@ proc worst_ends {clock pins} {
             -group_path_count [llength $pins] -endpoint_path_count 1]
 }
 
-set outputs [all_outputs]
-set register_data [all_registers -data_pins]
-set buses [dict create]
-foreach port [concat [all_inputs -no_clocks] $outputs] {
-  dict lappend buses "[get_property $port direction] [bus_of $port]" $port
+proc worst_end {clock args} {
+  return [lindex [find_timing_paths -path_delay max -from [get_clocks $clock] {*}$args \
+                    -group_path_count 1] 0]
 }
 
-# one launching clock per input bus
-set period [get_property [get_clocks i_clk] period]
-set bus_clock [dict create]
-dict for {key ports} $buses {
-  lassign $key direction name
-  if {$direction eq "input"} {
-    set clock "port_clock_[dict size $bus_clock]"
-    create_clock -name $clock -period $period
-    set_input_delay -max 0 -clock $clock $ports
-    set_input_delay -min 0 -clock $clock $ports
-    dict set bus_clock $name $clock
-  }
+# port figures for the connection check, in ps from the clock edge
+# An output bus gets the latest arrival of its paths from registers, an input
+# bus the latest arrival that its paths into registers allow, and each pair of
+# an input and an output bus joined by a path its worst delay. A bus with no
+# such path gets "none", which the check reports.
+set buses [dict create]
+foreach port [concat $inputs $outputs] {
+  dict lappend buses "[get_property $port direction] [bus_of $port]" $port
 }
 
 set output_arrival [dict create]
@@ -131,6 +138,86 @@ foreach path_end [worst_ends i_clk $outputs] {
     dict set output_arrival $name $arrival
   }
 }
+set worst_slack [get_property [lindex [find_timing_paths -path_delay max -group_path_count 1] 0] slack]
+
+# one virtual clock per input bus, with the period of i_clk
+set period [get_property [get_clocks i_clk] period]
+set bus_clock [dict create]
+set groups [list]
+set group [list]
+set group_ports 0
+dict for {key ports} $buses {
+  lassign $key direction name
+  if {$direction ne "input"} {
+    continue
+  }
+  set clock "port_clock_[dict size $bus_clock]"
+  create_clock -name $clock -period $period
+  dict set bus_clock $name $clock
+  while {[llength $ports] > 0} {
+    if {$group_ports == $input_group_size} {
+      lappend groups $group
+      set group [list]
+      set group_ports 0
+    }
+    set count [expr {min([llength $ports], $input_group_size - $group_ports)}]
+    lappend group $name [lrange $ports 0 [expr {$count - 1}]]
+    set ports [lrange $ports $count end]
+    incr group_ports $count
+  }
+}
+if {$group_ports > 0} {
+  lappend groups $group
+}
+
+# input groups
+# Each bus of a group is launched at 0 ps by its own clock, so a search from
+# that clock picks its paths without a filtered search. The worst path from an
+# input under the sdc is the worst from its clock, less its input delay.
+set input_required [dict create]
+set through [dict create]
+set input_worst_slack ""
+set input_worst_port ""
+foreach group $groups {
+  sta::arrivals_invalid
+  foreach {name ports} $group {
+    set_input_delay -max 0 -clock [dict get $bus_clock $name] $ports
+  }
+
+  foreach {name ports} $group {
+    set clock [dict get $bus_clock $name]
+    set path_end [worst_end $clock -to $register_data]
+    if {$path_end ne ""} {
+      set required [expr {[edge_arrival $path_end 0] + [get_property $path_end slack]}]
+      if {![dict exists $input_required $name] || $required < [dict get $input_required $name]} {
+        dict set input_required $name $required
+      }
+    }
+
+    foreach path_end [worst_ends $clock $outputs] {
+      set sink [bus_of [get_property $path_end endpoint]]
+      set delay [expr {[edge_arrival $path_end end] - [edge_arrival $path_end 0]}]
+      if {![dict exists $through $name $sink] || $delay > [dict get $through $name $sink]} {
+        dict set through $name $sink $delay
+      }
+    }
+
+    set path_end [worst_end $clock]
+    if {$path_end ne ""} {
+      set port [get_full_name [get_property $path_end startpoint]]
+      set slack [expr {[get_property $path_end slack] - [dict get $input_delay $port]}]
+      if {$input_worst_slack eq "" || $slack < $input_worst_slack} {
+        set input_worst_slack $slack
+        set input_worst_port $port
+      }
+    }
+  }
+
+  foreach {name ports} $group {
+    unset_input_delay -clock [dict get $bus_clock $name] $ports
+  }
+}
+puts "port figures from [llength $groups] input groups in [expr {[clock seconds] - $start_time}] s"
 
 set port_file [open $::env(REPORTS_DIR)/unit_ports.txt w]
 dict for {key ports} $buses {
@@ -143,24 +230,32 @@ dict for {key ports} $buses {
     puts $port_file "output $name arrival $figure"
     continue
   }
-
-  set clock [dict get $bus_clock $name]
-  set path_end [lindex [find_timing_paths -path_delay max -from [get_clocks $clock] \
-                          -to $register_data -group_path_count 1] 0]
-  if {$path_end ne ""} {
-    set figure [format %.0f [expr {[edge_arrival $path_end 0] + [get_property $path_end slack]}]]
+  if {[dict exists $input_required $name]} {
+    set figure [format %.0f [dict get $input_required $name]]
   }
   puts $port_file "input $name required $figure"
-  set through [dict create]
-  foreach path_end [worst_ends $clock $outputs] {
-    set sink [bus_of [get_property $path_end endpoint]]
-    set delay [expr {[edge_arrival $path_end end] - [edge_arrival $path_end 0]}]
-    if {![dict exists $through $sink] || $delay > [dict get $through $sink]} {
-      dict set through $sink $delay
+  if {[dict exists $through $name]} {
+    dict for {sink delay} [dict get $through $name] {
+      puts $port_file "through $name $sink [format %.0f $delay]"
     }
-  }
-  dict for {sink delay} $through {
-    puts $port_file "through $name $sink [format %.0f $delay]"
   }
 }
 close $port_file
+
+# worst path under the sdc
+# Only the input that starts the worst path gets its delay back, which gives
+# the same worst path as all of them.
+sta::arrivals_invalid
+if {$input_worst_slack ne "" && $input_worst_slack < $worst_slack} {
+  set_input_delay -max [dict get $input_delay $input_worst_port] -clock i_clk \
+    [get_ports $input_worst_port]
+}
+set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
+path_summary "worst path" $worst
+
+# register to register, the inputs and outputs carry the 20% budget of the sdc
+set internal [lindex [find_timing_paths -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
+path_summary "internal path" $internal
+
+report_checks -path_delay max -fields {fanout} -digits 0
