@@ -730,8 +730,9 @@ last changes. Figures name the make target that measured them.
        path into the error register of tn_buf crossed the bank boundary
        twice.
      - low
-     - tn_buf picks each bank's lane beside the bank request, into a write
-       data register per bank, with no added write latency. The bank
+     - tn_buf picks each bank's lane from its two lane data registers in
+       the RAM cycle, as the bank did, so a bank has one data input and
+       nothing is added to the area or the write latency. The bank
        registers its overflow, and ``o_error`` of tn_buf is the OR of those
        registers, which keeps the one-cycle error latency.
      - ``dv/unit/test_buf.py`` (behavioral and macro builds, both sizes);

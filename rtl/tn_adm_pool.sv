@@ -41,15 +41,26 @@ module tn_adm_pool
   logic        [NUM_LANES-1:0][POOL_EARLY_N-1:0] early;
   logic        [NUM_LANES-1:0][      POOL_N-1:0] short_nxt;
   logic        [NUM_LANES-1:0][      POOL_N-1:0] short_r;
+  logic        [  SHIFT_W-1:0]                   last_updates;
 
   // pool room after this cycle's updates, offset by NUM_LANES so that the shift is never negative
   // The updates are taken from the last slice, whose shift drives the fewest results. They carry
   // an offset of NUM_LANES of their own.
   always_ff @(posedge i_clk) begin
-    room_cap_r <= $signed(SLACK_W'(DESC_CAP + 2 * NUM_LANES)) - $signed(SLACK_W'(i_desc_used)) -
-        $signed(SLACK_W'(g_slice[NUM_SLICES-1].updates));
-    room_thr_r <= SLACK_W'(i_pool_thr) + $signed(SLACK_W'(2 * NUM_LANES)) -
-        $signed(SLACK_W'(i_desc_used)) - $signed(SLACK_W'(g_slice[NUM_SLICES-1].updates));
+    room_cap_r <= $signed(
+        SLACK_W'(DESC_CAP + 2 * NUM_LANES)
+    ) - $signed(
+        SLACK_W'(i_desc_used)
+    ) - $signed(
+        SLACK_W'(last_updates)
+    );
+    room_thr_r <= SLACK_W'(i_pool_thr) + $signed(
+        SLACK_W'(2 * NUM_LANES)
+    ) - $signed(
+        SLACK_W'(i_desc_used)
+    ) - $signed(
+        SLACK_W'(last_updates)
+    );
   end
 
   // compares against every shift
@@ -121,6 +132,10 @@ module tn_adm_pool
           updates = updates + SHIFT_W'(tn_count_copies(MAX_PORTS'(decided_copy[k])));
         if (deq_copy[k]) updates = updates - 1'b1;
       end
+    end
+
+    if (g == NUM_SLICES - 1) begin : g_last
+      assign last_updates = updates;
     end
 
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane

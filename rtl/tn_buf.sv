@@ -80,6 +80,7 @@ module tn_buf
 
   // write lanes
   tn_cell_wr_t [           1:0]                  wr_r;
+  logic        [           1:0][CELL_DATA_W-1:0] wr_data_r;
 
   // bank requests, chosen a cycle ahead of the ram cycle
   logic        [ NUM_BANKS-1:0]                  bank_rd_nxt;
@@ -93,7 +94,7 @@ module tn_buf
   logic        [ NUM_BANKS-1:0]                  bank_rd_late_r;
   logic        [ NUM_BANKS-1:0][  ROW_IDX_W-1:0] bank_rd_row_r;
   logic        [ NUM_BANKS-1:0]                  bank_wr_r;
-  logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_wr_data_r;
+  logic        [ NUM_BANKS-1:0]                  bank_wr_lane_r;
   logic        [ NUM_BANKS-1:0][CELL_DATA_W-1:0] bank_rdata_r;
   logic        [ NUM_BANKS-1:0][            1:0] link_wr;
   logic        [           1:0][  ROW_IDX_W-1:0] link_wr_row;
@@ -286,11 +287,15 @@ module tn_buf
     end
   end
 
-  // The lane of each bank's write data is picked here, beside the bank
-  // request, so that the data reach the macros of a bank straight from a flop.
   always_ff @(posedge i_clk) begin
-    bank_rd_row_r <= bank_rd_row_nxt;
-    for (int b = 0; b < NUM_BANKS; b++) bank_wr_data_r[b] <= i_wr_data[bank_wr_lane_nxt[b]];
+    for (int lane = 0; lane < 2; lane++) begin
+      if (i_wr[lane].valid) wr_data_r[lane] <= i_wr_data[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_rd_row_r  <= bank_rd_row_nxt;
+    bank_wr_lane_r <= bank_wr_lane_nxt;
   end
 
   // link controls in the ram cycle
@@ -326,7 +331,7 @@ module tn_buf
         .i_data_rd_row(bank_rd_row_nxt[b]),
         .i_data_wr    (bank_wr_nxt[b]),
         .i_data_wr_row(bank_wr_row_nxt[b]),
-        .i_wr_data    (bank_wr_data_r[b]),
+        .i_wr_data    (wr_data_r[bank_wr_lane_r[b]]),
         .i_rdata_en   (bank_rd_late_r[b]),
         .o_rdata      (bank_rdata_r[b]),
         .i_link_rd    (bank_rd_r[b]),

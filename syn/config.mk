@@ -66,9 +66,9 @@ export PRE_CTS_TCL = $(TN_ROOT)/syn/layout_io.tcl
 
 # each regfile macro has its 210 pins on one 33.6 um edge, and with a 2 um halo
 # the first pass of detailed route on tn_fl (eight macros) was left with 1,401
-# violations after an hour, so tn_fl gets wider channels beside its macros and a
-# lower cell density
-ifeq ($(TN_UNIT),tn_fl)
+# violations after an hour, so tn_fl and the bank of tn_buf (three regfiles and
+# eight data macros) get wider channels beside their macros and a lower cell density
+ifneq ($(filter $(TN_UNIT),tn_fl tn_buf_bank),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 8 4

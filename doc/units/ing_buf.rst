@@ -86,10 +86,10 @@ Write path
 
 tn_buf registers the write lanes in *s+1* and writes the data banks in
 *s+2*. The bank and row of each lane are decoded from the lanes as they
-arrive in *s+1* and registered in the data RAM wrapper. In the same cycle
-each bank picks the data of the lane that writes it into a 1,024-bit write
-data register of tn_buf, which drives the bank in *s+2*. A bank that no lane
-writes loads the data of lane 0 and ignores them. A lane with
+arrive in *s+1* and registered in the data RAM wrapper, beside the data of
+both lanes and the lane that writes each bank. In *s+2* tn_buf picks each
+bank's write data from the two lane registers, so a bank takes one 1,024-bit
+data input. A lane with
 ``link_valid`` places ``link[link_prev] = addr`` in the write queue of the
 link bank of ``link_prev`` in the same cycle.
 
@@ -156,8 +156,8 @@ Banks
 Each bank is a ``tn_buf_bank``, which contains the data RAM, the link, skip
 and link copy stores with their write queues, and the read data register of
 the bank (1,024 flops). tn_buf keeps the read scheduler, the write lanes, the
-last cells of the ports, and the request and write data registers of every
-bank, and places one ``tn_buf_bank`` per bank, so that a bank can be laid
+last cells of the ports, the request registers of every bank and the data
+registers of the two write lanes, and places one ``tn_buf_bank`` per bank, so that a bank can be laid
 out once as a partition. The bank takes ``NUM_CELLS`` like tn_buf and holds
 ``NUM_CELLS/8`` rows, so it can be synthesized on its own with the
 parameters of the other units. In the table, *r* is the RAM cycle of the
@@ -178,7 +178,7 @@ written.
      - data write, registered in ``tn_ram_sp``
    * - ``i_wr_data``
      - *r*
-     - data of the write, from the write data register of the bank
+     - data of the write, picked by tn_buf from its two lane data registers
    * - ``i_rdata_en``
      - *r+1*
      - loads the RAM output into the read data register
