@@ -21,6 +21,21 @@ ifeq ($(TN_SIZE),small)
 # slang ignores a parameter the top module does not have, so every unit takes
 # the same list, NUM_REQ and GNT_REG set tn_arb as tn_top does
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CELLS 4096 NUM_CLASSES 4 NUM_GROUPS 256 NUM_REQ 4 GNT_REG 1
+# a submodule laid out on its own gets the values its parent passes it, because
+# its own defaults are full-size values or those of another instance
+ifeq ($(TN_UNIT),tn_qm_bank)
+export VERILOG_TOP_PARAMS += ROWS 512 WIDTH 76 DEPTH 16 SEQ_W 6
+endif
+ifeq ($(TN_UNIT),tn_qm_fifo)
+export VERILOG_TOP_PARAMS += WIDTH 68 DEPTH 32 PUSH_N 4 POP_N 4
+endif
+ifeq ($(TN_UNIT),tn_qm_free)
+export VERILOG_TOP_PARAMS += NUM_QUEUES 16
+endif
+# one reference-count RAM of tn_mcr_ref, built from flops at this size
+ifeq ($(TN_UNIT),tn_ram_1r1w)
+export VERILOG_TOP_PARAMS += WIDTH 5 DEPTH 256 MASK_W 1 LATENCY 1
+endif
 else
 export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CELLS 32768 NUM_CLASSES 8 NUM_GROUPS 4096 NUM_REQ 16 GNT_REG 1
 # map each unit on its own with the single-pass area script, because abc on
