@@ -124,7 +124,7 @@ synth-units:
 PARTITIONS ?= tn_fl tn_sch tn_egr_port tn_ing_port tn_wd tn_arb tn_egr_rel \
               tn_adm_pool tn_adm_pend tn_qm_free tn_ram_1r1w tn_mcr_grp tn_adm_queue_port \
               tn_adm_queue tn_mcr_pend tn_qm_bank tn_qm_fifo tn_csr_sch tn_csr_cnt \
-              tn_csr_cfg tn_adm_ing
+              tn_csr_cfg tn_adm_ing tn_buf_bank
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }

@@ -737,3 +737,34 @@ last changes. Figures name the make target that measured them.
        registers, which keeps the one-cycle error latency.
      - ``dv/unit/test_buf.py`` (behavioral and macro builds, both sizes);
        ``dv/top/test_errors.py`` (``err_buf_link``)
+   * - 50
+     - The error flag of tn_adm was an OR of the blocks' wrap bits taken
+       after the counter adders, so the flag sat at the end of the longest
+       counter paths.
+     - low
+     - Each block registers its own wrap bit and tn_adm ORs the registered
+       bits, so the error bit rises one cycle later. The port checks still
+       stop in the first cycle after a wrap.
+     - ``dv/unit/test_adm.py`` (``test_count_error``, both sizes);
+       ``dv/top/test_errors.py`` (``err_adm_count``)
+   * - 51
+     - The connection check between units could not run, because the port
+       figures of tn_sch did not finish. Each input port with a delay gets
+       a tag of its own in the timer, and finding a tag took longer the
+       more there were, so one update of the 14,129 inputs of tn_sch took
+       minutes and every search by bus repeated it.
+     - medium
+     - The report step loads the WC corner only and times the inputs in
+       groups of at most 2,000 ports, each bus launched by a clock of its
+       own. The figures agree line for line with the earlier method on
+       every unit that had them.
+     - ``make synth`` (``syn/port_budget.py`` passes, 102 connections
+       timed)
+   * - 52
+     - The reference-count half of ``ERR_MCR`` was raised by no test,
+       because the assertion on the same condition stopped the simulation
+       one edge after the assertions were turned back on.
+     - low
+     - The error testcases keep the assertions off until the unit raises
+       its error.
+     - ``dv/top/test_errors.py`` (``err_mcr_ref``, both sizes)

@@ -262,39 +262,40 @@ tested instance uses with partial writes.
 
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
 each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
-corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period).
-Every row describes the logic of this build. `tn_adm` was run on this build,
-and `tn_sch` again with the same result. `tn_buf` was run before its banks
-were moved into `tn_buf_bank`, a move that changes no logic. `tn_arb`, `tn_fl`, `tn_ing` and
-`tn_egr` were run with `make synth SYNTH_UNITS="tn_arb tn_fl tn_ing tn_egr"`,
-`tn_buf`, `tn_wd`, `tn_mcr` and `tn_csr` with `make synth` on unchanged RTL,
-and `tn_sch`, `tn_qm` and `tn_adm` with `make synth-units UNITS=<unit>
-TN_SIZE=full`. The full tables, the largest structures of each unit and the
-connection check are in `syn/README`.
+corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period),
+measured with `make synth` over all 13 units. `tn_arb`, `tn_wd`, `tn_fl`,
+`tn_sch` and `tn_adm` were mapped earlier by the same step on unchanged RTL
+and their netlists reused. Two later changes were not synthesized again at
+full size: the registered wrap flags and pool update count of `tn_adm`
+(synthesized at the small size with `make synth-units UNITS=tn_adm`, worst
++800 ps, register to register +976 ps) and the one data input and
+registered overflow of `tn_buf_bank`. The full tables, the largest
+structures of each unit and the connection check are in `syn/README`.
 
 | unit | cells | flops | macros | worst setup slack (ps) | note |
 |---|---|---|---|---|---|
 | tn_arb | 912 | 58 | 0 | +608 | grant registered, was +304 |
-| tn_wd | 5,736 | 771 | 1 regfile | +1,011 | |
-| tn_fl | 23,418 | 2,704 | 64 regfile | +1,053 | allocation promised a cycle ahead |
+| tn_wd | 5,738 | 771 | 1 regfile | +1,011 | |
+| tn_fl | 23,405 | 2,704 | 64 regfile | +1,035 | allocation promised a cycle ahead |
 | tn_sch | 132,928 | 10,148 | 0 | +457 | bucket sweep, was 239,045 cells and +324 ps |
-| tn_csr | 216,976 | 39,229 | 1 regfile | +975 | |
+| tn_csr | 216,595 | 39,229 | 1 regfile | +980 | |
 | tn_adm | 615,823 | 25,976 | 0 | +568 | was 629,759 cells and +192 ps before the third timing attempt |
-| tn_mcr | 28,551 | 5,182 | 64 regfile | +1,066 | |
-| tn_qm | 344,911 | 42,119 | 576 regfile | +764 | own logic 179,555 cells, was 366,099; unit was 531,389 cells and -994 ps |
+| tn_mcr | 29,078 | 5,182 | 64 regfile | +1,052 | |
+| tn_qm | 344,928 | 42,119 | 576 regfile | +764 | own logic 179,555 cells, was 366,099; unit was 531,389 cells and -994 ps |
 | tn_egr with 16 `tn_egr_port` | 539,650 | 96,848 | 0 | +901 | |
-| tn_buf | 540,818 | 33,086 | 512 ram, 192 regfile | +580 | was -1,475 ps |
+| tn_buf | 555,654 | 33,086 | 512 ram, 192 regfile | +559 | was -1,475 ps |
 | tn_ing with 16 `tn_ing_port` | 303,123 | 55,565 | 0 | +945 | |
 
-The connection check (`syn/port_budget.py`, the last step of `make synth`)
-was run over the unit runs of the previous build and not again. Of the 103 connections between units, 92 are
-timed and every one of them has at least 971 ps to spare, the least on
-`u_buf.o_wr_bank_free_next` to `u_fl.i_bank_free_next` (arrival 959 ps,
-required 1,930 ps), and one ends at an input that reaches no register
-(`u_fl.i_bank_free`, read by an assertion only). The 10 connections into and
-out of `tn_sch` have no figures, because the port-figure step of its report
-was stopped twice (after 35 minutes, and after 25 minutes with one virtual
-clock per input bus on this build), so the check fails.
+The whole netlist of `tn_top` was not timed with OpenSTA. Instead each unit
+reports the arrival and required times at its ports, and the connection
+check (`syn/port_budget.py`, the last step of `make synth`) adds them along
+every path through the units with a margin of 300 ps. It passes: of the 103
+connections between units, 102 are timed and every one has at least 828 ps
+to spare, the least on `u_csr.o_sch_cfg` to `u_sch.i_sch_cfg`, and one ends
+at an input that reaches no register (`u_fl.i_bank_free`, read by an
+assertion only). The port figures of `tn_sch` took 80 seconds, where two
+earlier methods had not finished in 35 and 25 minutes, because its inputs
+are now timed in groups of 2,000 ports (`syn/README`).
 
 Layout (`make pnr`, small size, through detailed route): four partitions
 are routed with no router violation and no negative slack at either corner.
@@ -528,15 +529,7 @@ Weaknesses:
     mapped on its own.
 33. The `tn_qm` proof harness has 675 lines and a local macro, above the
     size at which a file is split.
-34. Each `tn_buf_bank` takes both 1,024-bit write lanes and picks one
-    inside, so a partition of one bank would have twice the data input pins
-    it needs, and its `o_overflow` is combinational from the next count, so
-    the path into the unit's error register would cross a partition boundary
-    twice.
-35. The error flag of `tn_adm` is an OR of the per-block wrap bits taken
-    after the counter adders. It meets timing at full size, but registering
-    it per block would take it off the counters' paths at the cost of one
-    cycle of error latency.
-36. `tn_adm_pool` names some of its inputs `i_*_nxt` after the registers
-    that drive them, which stretches the rule that `_nxt` names the next
-    value of a register.
+34. `tn_adm` counts the copies of its output stage in several places: in
+    every slice of `tn_adm_pool`, in every `tn_adm_queue_port` and in
+    `tn_adm_queue` for the descriptor count. Each count is taken from
+    registers kept beside its user for timing, so the adders are repeated.
