@@ -130,12 +130,16 @@ pnr:
 	python3 syn/pnr_table.py $(BUILD)/units $(PARTITIONS)
 
 # unit tests on the small netlists of tn_sch and tn_egr_port in Icarus Verilog,
-# tn_egr_port inside a generic netlist of the rest of tn_egr
+# tn_egr_port inside a generic netlist of the rest of tn_egr, then reset from X and one
+# top-level test on a generic gate netlist of tn_top
 GATE_UNITS := tn_sch tn_egr_port
+GATE_TOP   := $(BUILD)/gate/top
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
 	$(foreach unit,$(GATE_UNITS),$(UNIT_FLOW) synth &&) true
+	mkdir -p $(GATE_TOP)
+	TN_GATE_NETLIST=$(GATE_TOP)/tn_top.v yosys -q -l $(GATE_TOP)/yosys.log -c syn/gate_top.tcl
 	python3 -m pytest -q -n 2 dv/gate/run_gate.py
 
 clean:

@@ -38,3 +38,16 @@ def start(clock, budget):
 
 
 watchdog.start = start
+
+# the top-level environment starts its cycle watchdog from Env.watchdog instead
+if os.environ.get("TN_GATE_TOP") == "1":
+    import tn_env
+
+    env_watchdog = tn_env.Env.watchdog
+
+    def top_watchdog(env, cycles):
+        if DEADLINE:
+            cocotb.start_soon(wall_limit(env.dut.clk))
+        return env_watchdog(env, cycles)
+
+    tn_env.Env.watchdog = top_watchdog

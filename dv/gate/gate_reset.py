@@ -1,12 +1,18 @@
 """Netlist leaves reset with every output known."""
 
+import os
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import ValueObjectBase
 from cocotb.triggers import FallingEdge, RisingEdge
 
+import watchdog
+
 RESET_CYCLES = 16
 SETTLE_CYCLES = 8
+# idle cycles after the first check in which every output is checked again
+IDLE_CYCLES = int(os.environ.get("TN_GATE_IDLE_CYCLES", "0"))
 
 # payload outputs and the control output that qualifies them, a payload may stay
 # unknown while its qualifier is low
@@ -16,6 +22,7 @@ QUALIFIED = {
     "o_tx_tkeep": "o_tx_tvalid",
     "o_tx_tlast": "o_tx_tvalid",
     "o_tx_tuser": "o_tx_tvalid",
+    "o_prdata": "o_pready",
 }
 
 
@@ -48,6 +55,7 @@ def unknown_outputs(dut):
 async def outputs_known_after_reset(dut):
     dut._discover_all()
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    watchdog.start(dut.i_clk, RESET_CYCLES + SETTLE_CYCLES + IDLE_CYCLES + 4)
     dut.i_rst_n.value = 0
     for handle in inputs(dut):
         handle.value = 0
@@ -61,3 +69,9 @@ async def outputs_known_after_reset(dut):
     assert signals(dut, "o_"), "no output ports found"
     unknown = unknown_outputs(dut)
     assert not unknown, f"outputs unknown {SETTLE_CYCLES} cycles after reset: {unknown}"
+
+    for cycle in range(IDLE_CYCLES):
+        await FallingEdge(dut.i_clk)
+        unknown = unknown_outputs(dut)
+        assert not unknown, \
+            f"outputs unknown {SETTLE_CYCLES + cycle + 1} cycles after reset: {unknown}"

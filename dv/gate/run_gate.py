@@ -10,20 +10,37 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Icarus, get_results
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 BUILD = Path(os.environ.get("TN_BUILD_DIR", ROOT / "build"))
 NETLISTS = BUILD / "units" / "results" / "asap7"
 GATE = BUILD / "gate"
+TOP_NETLIST = GATE / "top" / "tn_top.v"
 # the simulator takes its python path from this process
-for folder in ("dv", "dv/unit", "dv/gate"):
+for folder in ("dv", "dv/unit", "dv/top", "dv/gate"):
     if str(ROOT / folder) not in sys.path:
         sys.path.insert(0, str(ROOT / folder))
 
 SMALL = {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4}
+TOP_SMALL = {**SMALL, "NUM_GROUPS": 256}
 # clock periods of the testbenches (ns), to count cycles
-PERIOD = {"gate_reset": 2, "test_sch": 10, "test_egr": 2}
+PERIOD = {"gate_reset": 2, "test_sch": 10, "test_egr": 2, "test_mcast_smoke": 2.352}
+# idle cycles checked after reset, past the end of the initialization sweep
+TOP_IDLE_CYCLES = 1000
+# wall-clock limit of each compile and each run on the tn_top netlist (s)
+TOP_SECONDS = 7200
+
+
+class TimedIcarus(Icarus):
+    """Icarus runner that stops each of its commands after a time limit."""
+
+    seconds = None
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        if self.seconds is not None:
+            cmds = [["timeout", str(self.seconds), *cmd] for cmd in cmds]
+        return super()._execute_cmds(cmds, cwd, stdout)
 
 # shortest first by the last run times, both netlists in one list so that the two workers
 # finish the short testcases of each before the long tn_sch shaper runs
@@ -96,6 +113,30 @@ def egr_with_gate_ports():
     return [rest, netlist("tn_egr_port")]
 
 
+def top_with_parameters():
+    """The tn_top netlist with its parameters put back as constants.
+
+    The testbench overrides them, which Icarus refuses for a module that has none.
+    """
+    if not TOP_NETLIST.is_file():
+        raise RuntimeError(f"no netlist {TOP_NETLIST}, run make gate")
+    copy = TOP_NETLIST.with_name("tn_top_params.v")
+    if copy.is_file() and copy.stat().st_mtime >= TOP_NETLIST.stat().st_mtime:
+        return copy
+    text = TOP_NETLIST.read_text()
+    header = re.search(r"^module tn_top\(.*?\);\n", text, re.MULTILINE | re.DOTALL)
+    if header is None:
+        raise RuntimeError(f"no tn_top module in {TOP_NETLIST}")
+    constants = "".join(f"  parameter {key} = {value};\n" for key, value in TOP_SMALL.items())
+    copy.write_text(text[:header.end()] + constants + text[header.end():])
+    return copy
+
+
+def top_sources():
+    rtl = [ROOT / "rtl" / name for name in ("tn_pkg.sv", "tn_ram_sp.sv", "tn_ram_1r1w.sv")]
+    return rtl + [top_with_parameters()]
+
+
 def record(toplevel, test_module, results):
     """Append each testcase's result, cycles and run time to results.tsv."""
     rows = []
@@ -112,17 +153,22 @@ def record(toplevel, test_module, results):
         log.writelines(rows)
 
 
-def run(toplevel, sources, test_module, testcase):
+def run(toplevel, sources, test_module, testcase, parameters=None, extra_env=None,
+        budget=None):
     """Build once per netlist under a lock, then run one testcase in its own folder."""
     build_dir = GATE / toplevel
     build_dir.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("icarus")
+    runner = TimedIcarus()
+    runner.seconds = budget
+    # the two tn_top compiles take one lock, because each holds gigabytes while it runs
+    lock_path = TOP_NETLIST.with_name("compile.lock") if budget else build_dir / "build.lock"
     # every path delay in the cell models is zero, and Icarus skips their timing checks, so
     # the specify blocks are left out, which runs about three times faster
-    with open(build_dir / "build.lock", "w") as lock:
+    with open(lock_path, "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(sources=[str(s) for s in sources()], hdl_toplevel=toplevel,
-                     build_dir=build_dir, timescale=("1ns", "1ps"), always=False)
+                     build_dir=build_dir, timescale=("1ns", "1ps"), always=False,
+                     parameters=parameters or {})
     deadline = {key: os.environ[key] for key in ("TN_GATE_DEADLINE",) if key in os.environ}
     if deadline and time.time() > float(deadline["TN_GATE_DEADLINE"]):
         pytest.fail("not started, the deadline has passed")
@@ -131,7 +177,7 @@ def run(toplevel, sources, test_module, testcase):
         results = runner.test(
             test_module=["gate_limit", test_module], hdl_toplevel=toplevel,
             hdl_toplevel_lang="verilog", testcase=testcase, build_dir=build_dir,
-            test_dir=test_dir, extra_env=deadline)
+            test_dir=test_dir, extra_env={**deadline, **(extra_env or {})})
     except SystemExit:
         # the runner exits on a failed testcase, after writing its results
         record(toplevel, test_module, max(test_dir.glob("*.xml"), key=os.path.getmtime))
@@ -156,3 +202,16 @@ def test_reset_gate(unit):
 @pytest.mark.parametrize("unit,testcase", GATE_RUNS, ids=[f"{u}-{c}" for u, c in GATE_RUNS])
 def test_unit_gate(unit, testcase):
     run(unit, SOURCES[unit], TEST_MODULES[unit], testcase)
+
+
+def test_reset_top_gate():
+    run("tn_top", top_sources, "gate_reset", "outputs_known_after_reset",
+        extra_env={"TN_GATE_IDLE_CYCLES": str(TOP_IDLE_CYCLES)}, budget=TOP_SECONDS)
+
+
+# tn_tb drives and reads only the ports of tn_top, the smoke test needs no internal signal
+def test_top_gate():
+    params = {f"TN_{key}": str(value) for key, value in TOP_SMALL.items()}
+    run("tn_tb", lambda: top_sources() + [ROOT / "dv" / "top" / "tn_tb.sv"],
+        "test_mcast_smoke", "broadcast", parameters=TOP_SMALL,
+        extra_env={**params, "TN_GATE_TOP": "1"}, budget=TOP_SECONDS)

@@ -512,6 +512,11 @@ class Env:
             cycle = self.cycle
             in_window = self.window is not None and self.window[0] <= cycle < self.window[1]
 
+            # a netlist started from X has unknown outputs until its first edge in reset
+            if self.in_reset and self.reset_cycles == 0:
+                self.reset_cycles = 1
+                continue
+
             rx_valid = int(dut.rx_tvalid_all.value)
             rx_ready = int(dut.rx_tready_all.value)
             meta_ready = int(dut.meta_ready_all.value)
