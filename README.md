@@ -334,7 +334,7 @@ detailed route in two attempts (known issue 2). The units above about
 into partitions that were each synthesized below that limit, listed with
 their figures in `syn/README`. One bank of `tn_buf` (`tn_buf_bank`, 24,817
 cells with 11 macros) ended global route with no overflow and +973 ps of
-setup slack and was still in detailed route when work stopped.
+setup slack and was in the first pass of detailed route when work stopped.
 
 Gate level (`make gate`, Icarus Verilog with the ASAP7 cell models, every
 flop starting at X with reset the only initialization): the `tn_sch` netlist
@@ -383,8 +383,9 @@ Unbuilt or not run:
    violations (mostly M2 end-of-line rules). `tn_egr_rel` reached global
    route with no overflow and +506 ps, and its second run was stopped at
    30% of the first pass of detailed route with 4,228 violations. The
-   bank of `tn_buf` ended global route with no overflow and +973 ps and
-   was in its first run of detailed route when work stopped. The other
+   bank of `tn_buf` ended global route with no overflow and +973 ps, and
+   its first run had 2,280 violations at 30% of the first pass of detailed
+   route when work stopped, as `tn_mcr_grp` had 1,459 at 80%. The other
    partitions of the split units (those of `tn_mcr` and `tn_csr`, the banks
    and input queue of `tn_qm` and the larger ones of `tn_adm`, `syn/README`)
    were sized below the limit of about 50,000 cells and not laid out, so
