@@ -1,18 +1,10 @@
 # elaborate the whole design and fail on latches, loops, undriven or multiply driven nets
 set small [expr {[info exists ::env(YOSYS_ELAB_SMALL)] && $::env(YOSYS_ELAB_SMALL) eq "1"}]
-set files {}
-set fh [open rtl/tn_top.f r]
-foreach line [split [read $fh] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "//*" $line]} { lappend files $line }
-}
-close $fh
-
 set params {}
 if {$small} {
   set params {-G NUM_PORTS=4 -G NUM_CELLS=4096 -G NUM_CLASSES=4 -G NUM_GROUPS=256}
 }
-yosys read_slang --ignore-assertions --top tn_top {*}$params {*}$files
+yosys read_slang --ignore-assertions --top tn_top {*}$params -f rtl/tn_top.f
 yosys hierarchy -check -top tn_top
 yosys proc
 yosys flatten

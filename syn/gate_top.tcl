@@ -1,17 +1,10 @@
 # tn_top at the small size as a generic gate netlist for make gate
 set out $::env(TN_GATE_NETLIST)
-set files {}
-set fh [open rtl/tn_top.f r]
-foreach line [split [read $fh] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "//*" $line]} { lappend files $line }
-}
-close $fh
 
 # the RAM wrappers stay behavioral models, the packet banks alone are 4 Mbit
 yosys read_slang --ignore-assertions --top tn_top \
   -G NUM_PORTS=4 -G NUM_CELLS=4096 -G NUM_CLASSES=4 -G NUM_GROUPS=256 \
-  --blackboxed-module tn_ram_sp --blackboxed-module tn_ram_1r1w {*}$files
+  --blackboxed-module tn_ram_sp --blackboxed-module tn_ram_1r1w -f rtl/tn_top.f
 yosys proc
 
 # every flop starts at X in simulation, so no initial value survives
