@@ -410,16 +410,6 @@ REF_SENDER = 0
 RELEASE_CYCLES = 4000
 
 
-async def free_count_after(env, expected, cycles):
-    """FREE_COUNT once it reads expected or the cycles have passed."""
-    settle = env.cycle + cycles
-    free = await env.regs.read("FREE_COUNT")
-    while free != expected and env.cycle < settle:
-        await ClockCycles(env.dut.clk, 32)
-        free = await env.regs.read("FREE_COUNT")
-    return free
-
-
 @cocotb.test()
 async def err_mcr_ref(dut):
     """The reference-count half of ERR_MCR: the bit and the interrupt are set, the packet's
@@ -463,7 +453,7 @@ async def err_mcr_ref(dut):
     second = env.make_multicast(REF_SENDER, REF_GROUP, size=REF_SIZE, start=env.cycle + 5)
     env.send(second)
     await env.drain()
-    free = await free_count_after(env, env.num_cells - cells, RELEASE_CYCLES)
+    free = await env.free_count_after(env.num_cells - cells, RELEASE_CYCLES)
     if free != env.num_cells - cells:
         env.scoreboard.error(f"FREE_COUNT is {free} after a second packet of the group, "
                              f"expected {env.num_cells - cells}")
@@ -472,7 +462,7 @@ async def err_mcr_ref(dut):
     # software resets the block after an error
     await env.reset()
     await expect_register(env, "ERROR_STATUS", 0, "after reset")
-    free = await free_count_after(env, env.num_cells, RELEASE_CYCLES)
+    free = await env.free_count_after(env.num_cells, RELEASE_CYCLES)
     if free != env.num_cells:
         env.scoreboard.error(f"FREE_COUNT is {free} after reset, expected {env.num_cells}")
     await env.write_group(REF_GROUP, REF_MASK)

@@ -512,22 +512,20 @@ class Env:
             cycle = self.cycle
             in_window = self.window is not None and self.window[0] <= cycle < self.window[1]
 
-            # a netlist started from X has unknown outputs until its first edge in reset
-            if self.in_reset and self.reset_cycles == 0:
-                self.reset_cycles = 1
+            if self.in_reset or dut.rst_n.value == 0:
+                # outputs take their reset values at the first edge with reset low, and a
+                # netlist started from X has unknown outputs before it, so they are read after
+                self.reset_cycles += 1
+                if self.reset_cycles > 1:
+                    self._check_reset_outputs(cycle, int(dut.rx_tready_all.value),
+                                              int(dut.meta_ready_all.value))
+                if not self.in_reset:
+                    self._feed(cycle)
                 continue
 
             rx_valid = int(dut.rx_tvalid_all.value)
             rx_ready = int(dut.rx_tready_all.value)
             meta_ready = int(dut.meta_ready_all.value)
-            if self.in_reset or dut.rst_n.value == 0:
-                # outputs take their reset values at the first edge with reset low
-                self.reset_cycles += 1
-                if self.reset_cycles > 1:
-                    self._check_reset_outputs(cycle, rx_ready, meta_ready)
-                if not self.in_reset:
-                    self._feed(cycle)
-                continue
             self.reset_cycles = 0
 
             # a packet started now is presented from the next edge on
@@ -712,15 +710,20 @@ class Env:
             self.scoreboard.error(f"ERROR_STATUS is {value:#x} after drain ({', '.join(names)})")
         return value
 
+    async def free_count_after(self, expected, cycles):
+        """FREE_COUNT once it reads expected or the cycles have passed."""
+        settle = self.cycle + cycles
+        free = await self.regs.read("FREE_COUNT")
+        while free != expected and self.cycle < settle:
+            await ClockCycles(self.dut.clk, 32)
+            free = await self.regs.read("FREE_COUNT")
+        return free
+
     async def check_idle_counters(self):
         """After drain every cell is free and every accounting counter is zero."""
         regs = self.regs
         # the release engine may still be walking dropped chains
-        settle = self.cycle + 4000
-        free = await regs.read("FREE_COUNT")
-        while free != self.num_cells and self.cycle < settle:
-            await ClockCycles(self.dut.clk, 32)
-            free = await regs.read("FREE_COUNT")
+        free = await self.free_count_after(self.num_cells, 4000)
         if free != self.num_cells:
             self.scoreboard.error(f"FREE_COUNT is {free} after drain, expected {self.num_cells}")
         for name in ("SHARED_USED", "HEADROOM_USED", "DESC_USED"):
@@ -877,7 +880,6 @@ class HandshakeProbe:
                 presented = False
                 taken = False
                 self.end = self.env.cycle
-
 
 
 # shared by the test modules below dv/top
