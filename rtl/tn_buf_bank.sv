@@ -40,6 +40,7 @@ module tn_buf_bank
       .DEPTH(ROWS)
   ) u_data (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_data_rd),
       .i_raddr(i_data_rd_row),
       .i_we   (i_data_wr),

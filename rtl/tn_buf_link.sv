@@ -124,6 +124,7 @@ module tn_buf_link
       .MASK_W(1)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_rd_en),
       .i_raddr(i_rd_row),
       .o_rdata(ram_rdata),

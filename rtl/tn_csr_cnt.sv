@@ -366,6 +366,7 @@ module tn_csr_cnt
       .MASK_W(1)
   ) u_count (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),

@@ -242,6 +242,7 @@ module tn_fl_bank #(
       .MASK_W(2)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),

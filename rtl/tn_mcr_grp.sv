@@ -116,6 +116,7 @@ module tn_mcr_grp
           .DEPTH(NUM_WORDS)
       ) u_ram (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_re   (lane_re[lane] && lane_slot[lane] == 1'(h)),
           .i_raddr(lane_raddr[lane]),
           .o_rdata(lane_rdata[lane][h]),

@@ -150,6 +150,7 @@ module tn_mcr_pend
         .DEPTH(HALF_DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (bank_re[b]),
         .i_raddr(bank_raddr[b]),
         .o_rdata(bank_rdata[b]),

@@ -89,6 +89,7 @@ module tn_mcr_ref
           .DEPTH(NUM_WORDS)
       ) u_ram (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_re   (ram_re[h]),
           .i_raddr(req_row[b][ROW_BITS-1:1]),
           .o_rdata(ram_rdata[h]),

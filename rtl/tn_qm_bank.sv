@@ -61,6 +61,7 @@ module tn_qm_bank #(
       .LATENCY(2)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_re),
       .i_raddr(i_raddr),
       .o_rdata(o_rdata),

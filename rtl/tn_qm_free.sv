@@ -135,6 +135,7 @@ module tn_qm_free
         .MASK_W(1)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (ram_rd[s]),
         .i_raddr(rd_ptr_r[s]),
         .o_rdata(ram_rdata[s]),

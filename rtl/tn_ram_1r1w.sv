@@ -6,6 +6,10 @@ module tn_ram_1r1w #(
     localparam int unsigned ADDR_W  = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    // a flop build registers no enable
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata,
@@ -163,7 +167,8 @@ module tn_ram_1r1w #(
 
     always_ff @(posedge i_clk) begin
       for (int r = 0; r < ROWS; r++) begin
-        wen_row_r[r] <= wen && (wrow == ROW_SEL_W'(r));
+        if (!i_rst_n) wen_row_r[r] <= 1'b0;
+        else wen_row_r[r] <= wen && (wrow == ROW_SEL_W'(r));
       end
     end
 
@@ -213,9 +218,14 @@ module tn_ram_1r1w #(
       logic [GROUPS-1:0][MACRO_ADDR_W-1:0] raddr_copy;
 
       always_ff @(posedge i_clk) begin
-        re_r <= i_re;
-        for (int r = 0; r < ROWS; r++) begin
-          ren_row_r[r] <= i_re && (rrow == ROW_SEL_W'(r));
+        if (!i_rst_n) begin
+          re_r <= 1'b0;
+          ren_row_r <= '0;
+        end else begin
+          re_r <= i_re;
+          for (int r = 0; r < ROWS; r++) begin
+            ren_row_r[r] <= i_re && (rrow == ROW_SEL_W'(r));
+          end
         end
         if (i_re) begin
           rrow_r  <= rrow;
@@ -330,7 +340,8 @@ module tn_ram_1r1w #(
       logic [WIDTH-1:0] hit_data_r;
 
       always_ff @(posedge i_clk) begin
-        fwd_valid_r <= i_we;
+        if (!i_rst_n) fwd_valid_r <= 1'b0;
+        else fwd_valid_r <= i_we;
         if (i_we) begin
           fwd_addr_r <= i_waddr;
           fwd_mask_r <= i_wmask;
@@ -354,11 +365,10 @@ module tn_ram_1r1w #(
     end
 
 `ifndef SYNTHESIS
-    // the registers hold no reset, so the check starts one edge late
     a_one_row_written :
-    assert property (@(posedge i_clk) 1'b1 |=> $onehot0(wen_row_r));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wen_row_r));
     a_one_row_read :
-    assert property (@(posedge i_clk) 1'b1 |=> $onehot0(macro_ren));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(macro_ren));
 `endif
   end
 `endif

@@ -4,6 +4,7 @@ module tn_ram_sp #(
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     input  logic              i_we,
@@ -45,10 +46,16 @@ module tn_ram_sp #(
     logic [ADDR_W-1:0] addr_r;
 
     always_ff @(posedge i_clk) begin
-      re_r   <= i_re;
-      we_r   <= i_we && !i_re;
-      addr_r <= i_re ? i_raddr : i_waddr;
+      if (!i_rst_n) begin
+        re_r <= 1'b0;
+        we_r <= 1'b0;
+      end else begin
+        re_r <= i_re;
+        we_r <= i_we && !i_re;
+      end
     end
+
+    always_ff @(posedge i_clk) addr_r <= i_re ? i_raddr : i_waddr;
 
     always_ff @(posedge i_clk) begin
       if (re_r) rdata <= mem[addr_r];
@@ -98,7 +105,8 @@ module tn_ram_sp #(
 
     always_ff @(posedge i_clk) begin
       for (int r = 0; r < ROWS; r++) begin
-        ce_row_r[r] <= (i_re && rrow == ROW_SEL_W'(r)) || (i_we && wrow == ROW_SEL_W'(r));
+        if (!i_rst_n) ce_row_r[r] <= 1'b0;
+        else ce_row_r[r] <= (i_re && rrow == ROW_SEL_W'(r)) || (i_we && wrow == ROW_SEL_W'(r));
       end
       if (i_re) rrow_r <= rrow;
     end
@@ -111,10 +119,16 @@ module tn_ram_sp #(
       logic write_r;
 
       (* keep *)
-      always_ff @(posedge i_clk) read_r <= i_re;
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) read_r <= 1'b0;
+        else read_r <= i_re;
+      end
 
       (* keep *)
-      always_ff @(posedge i_clk) write_r <= i_we && !i_re;
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) write_r <= 1'b0;
+        else write_r <= i_we && !i_re;
+      end
 
       for (genvar b = 0; b < MACRO_ADDR_W; b++) begin : g_addr_bit
         logic raddr_r;

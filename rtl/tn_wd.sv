@@ -107,6 +107,7 @@ module tn_wd
       .MASK_W(1)
   ) u_entry (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (1'b1),
       .i_raddr(sweep_r),
       .o_rdata(entry_rdata),

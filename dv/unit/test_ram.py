@@ -40,6 +40,10 @@ async def random_access(dut):
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     for name in ("i_re", "i_we", "i_raddr", "i_waddr", "i_wmask", "i_wdata"):
         getattr(dut, name).value = 0
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
 
     def pick_addr():
         # neighbours share a macro word when entries are packed
