@@ -29,6 +29,7 @@ module tn_egr_port
     output tn_ref_upd_t                    o_upd,
     input  logic                           i_fin_ack,
     input  logic         [            1:0] i_credit_ret,
+    output logic         [            1:0] o_credit,
     output logic                           o_tx_tvalid,
     input  logic                           i_tx_tready,
     output logic         [     DATA_W-1:0] o_tx_tdata,
@@ -512,6 +513,7 @@ module tn_egr_port
   assign o_disc       = disc_r;
   assign o_rel        = rel_r;
   assign o_upd        = upd_r;
+  assign o_credit     = 2'(credit_r);
   assign o_tx_tvalid  = tx_valid_r;
   assign o_tx_tdata   = tx_data_r;
   assign o_tx_tkeep   = tx_keep_r;

@@ -3,7 +3,9 @@ module tn_sch
 #(
     parameter  int unsigned NUM_PORTS   = 16,
     parameter  int unsigned NUM_CLASSES = 8,
-    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
+    parameter  int unsigned EGR_CREDITS = 2,
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES,
+    localparam int unsigned RELEASE_W   = $clog2(EGR_CREDITS + 1)
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
@@ -17,7 +19,8 @@ module tn_sch
     input  logic           [NUM_QUEUES-1:0]                  i_q_backlog,
     output tn_deq_t        [           1:0]                  o_deq,
     input  tn_enq_t        [           1:0]                  i_deq_desc,
-    input  logic           [ NUM_PORTS-1:0]                  i_desc_taken
+    input  logic           [ NUM_PORTS-1:0]                  i_desc_taken,
+    input  logic           [ NUM_PORTS-1:0][  RELEASE_W-1:0] i_rel_credit
 );
   localparam int unsigned Q_W = $clog2(NUM_QUEUES);
   localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
@@ -27,6 +30,7 @@ module tn_sch
   localparam int unsigned FLIGHT_W = 2;
   localparam int unsigned CHARGE_W = BYTES_W + 1;
   localparam int unsigned NUM_LEVELS = 1 << CLASS_W;
+  localparam int unsigned WAIT_W = $clog2(SEL_DEPTH + 1);
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
@@ -112,6 +116,16 @@ module tn_sch
   logic           [           1:0][ PORT_IDX_W-1:0] grant_port;
   logic           [ NUM_PORTS-1:0]                  granted;
 
+  // release credits of egress, and whether each selection still waiting there was drained
+  logic           [ NUM_PORTS-1:0][  RELEASE_W-1:0] rel_credit_r;
+  logic           [ NUM_PORTS-1:0][  SEL_DEPTH-1:0] drained_r;
+  logic           [ NUM_PORTS-1:0][  SEL_DEPTH-1:0] drained_nxt;
+  logic           [ NUM_PORTS-1:0][     WAIT_W-1:0] drained_wait;
+  logic           [ NUM_PORTS-1:0]                  room_offer;
+  logic           [ NUM_PORTS-1:0]                  room_choice;
+  logic           [NUM_QUEUES-1:0]                  held;
+  logic           [ NUM_PORTS-1:0]                  req_held;
+
   // token buckets
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -165,6 +179,19 @@ module tn_sch
     end
   end
 
+  // discard room
+  // A drained selection takes a release credit of egress when its discard begins. A watchdog
+  // drain is selected only while the credits exceed the drained selections still waiting,
+  // counting the request in the second stage, so the egress port never holds its other classes
+  // behind a discard that waits for a credit. A flushed port has no other class and is exempt.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      drained_wait[p] = WAIT_W'($countones(drained_r[p]));
+      room_offer[p]   = 32'(rel_credit_r[p]) > 32'(drained_wait[p]);
+      room_choice[p]  = 32'(rel_credit_r[p]) > 32'(drained_wait[p]) + 32'(req_r[p] && req_drain[p]);
+    end
+  end
+
   // eligibility
   // The wait for a charge reads whether a shaper is on from the bucket, which takes it at the
   // refill that also fills the bucket, so a selection made before a shaper is on is covered by
@@ -178,7 +205,8 @@ module tn_sch
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
         charge_wait[q] = !drain[q] && ((max_on[q] && q_busy_r[q]) || (port_on[p] && p_busy_r[p]));
         waiting[q] = charge_wait[q] || (!drain[q] && max_on[q] && selected_last[q]);
-        eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q];
+        held[q] = wd_drop_r[q] && !flush_r[p] && !room_choice[p];
+        eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q] && !held[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
     end
@@ -213,6 +241,7 @@ module tn_sch
       for (int c = 0; c < NUM_CLASSES; c++) begin
         candidate[c] = top[p*NUM_CLASSES+c] && (top_min || (deficit_r[p*NUM_CLASSES+c] > 0));
         open[c] = i_q_backlog[p*NUM_CLASSES+c] && allowed[p*NUM_CLASSES+c]
+            && !held[p*NUM_CLASSES+c]
             && (deficit_r[p*NUM_CLASSES+c] > 0)
             && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
       end
@@ -249,8 +278,9 @@ module tn_sch
     for (int p = 0; p < NUM_PORTS; p++) begin
       repeated[p] = granted_r[p] && (granted_class_r[p] == req_class_r[p]);
       req_drain[p] = drain[p*NUM_CLASSES+int'(req_class_r[p])];
+      req_held[p] = !flush_r[p] && !room_offer[p];
       offer[p] = req_r[p] && !repeated[p]
-          && (req_drain[p] || (allowed[p*NUM_CLASSES+int'(req_class_r[p])]
+          && (req_drain[p] ? !req_held[p] : (allowed[p*NUM_CLASSES+int'(req_class_r[p])]
           && !charge_wait[p*NUM_CLASSES+int'(req_class_r[p])]));
     end
   end
@@ -319,6 +349,19 @@ module tn_sch
         q_flight_nxt[charge_r[k].qid[Q_W-1:0]] = q_flight_nxt[charge_r[k].qid[Q_W-1:0]] - 1'b1;
         p_flight_nxt[charge_r[k].qid[Q_W-1:CLASS_SH]] =
             p_flight_nxt[charge_r[k].qid[Q_W-1:CLASS_SH]] - 1'b1;
+      end
+    end
+  end
+
+  // drain bits of the waiting selections, oldest first, shifted out as egress takes them
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned waiting_after;
+      waiting_after = SEL_DEPTH - 32'(credit_r[p]) - 32'(i_desc_taken[p]);
+      for (int k = 0; k < SEL_DEPTH; k++) begin
+        if (i_desc_taken[p]) drained_nxt[p][k] = (k + 1 < SEL_DEPTH) && drained_r[p][k+1];
+        else drained_nxt[p][k] = drained_r[p][k];
+        if (granted[p] && (k == waiting_after)) drained_nxt[p][k] = req_drain[p];
       end
     end
   end
@@ -450,6 +493,16 @@ module tn_sch
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_credit_r <= {NUM_PORTS{RELEASE_W'(EGR_CREDITS)}};
+      drained_r    <= '0;
+    end else begin
+      rel_credit_r <= i_rel_credit;
+      drained_r    <= drained_nxt;
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       o_deq[k].valid = sel_r[k].valid;
@@ -475,6 +528,15 @@ module tn_sch
 
     a_port_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(p_flight_r[p]) <= SEL_DEPTH);
+
+    a_drained_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(drained_r[p]) >> (SEL_DEPTH - 32'(credit_r[p]))) == 0);
+
+    a_drain_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(granted[p] && req_drain[p] && !flush_r[p])
+      || (32'(rel_credit_r[p]) > 32'(drained_wait[p])));
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_select_check

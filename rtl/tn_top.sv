@@ -100,6 +100,7 @@ module tn_top
   tn_deq_t      [           1:0]                               deq;
   tn_enq_t      [           1:0]                               deq_desc;
   logic         [ NUM_PORTS-1:0]                               desc_taken;
+  logic         [ NUM_PORTS-1:0][            1:0]              rel_credit;
 
   // configuration, status and counters
   tn_glb_cfg_t                                                 glb_cfg;
@@ -375,7 +376,8 @@ module tn_top
       .i_q_backlog  (q_backlog),
       .o_deq        (deq),
       .i_deq_desc   (deq_desc),
-      .i_desc_taken (desc_taken)
+      .i_desc_taken (desc_taken),
+      .i_rel_credit (rel_credit)
   );
 
   tn_wd #(
@@ -404,6 +406,7 @@ module tn_top
       .i_rst_n     (i_rst_n),
       .i_deq_desc  (deq_desc),
       .o_desc_taken(desc_taken),
+      .o_rel_credit(rel_credit),
       .i_flush     (flush),
       .i_wd_drop   (wd_drop),
       .o_port_idle (port_idle),

@@ -13,6 +13,7 @@ import tn_runner
 import watchdog
 
 SEL_DEPTH = 2
+EGR_CREDITS = 2
 QUEUE_W = 7
 DESC_W = 64
 ENQ_W = 1 + QUEUE_W + DESC_W
@@ -79,6 +80,13 @@ class Bench:
         self.flush_seen = [0] * self.num_ports
         self.driven_pause = [[0] * self.num_classes for _ in range(self.num_ports)]
         self.driven_flush = [0] * self.num_ports
+        # egress release credits; with release set, a drained packet at the head of its port
+        # is discarded in one cycle and holds a credit for that many cycles
+        self.release = None
+        self.rel_credit = [EGR_CREDITS] * self.num_ports
+        self.rel_returns = []
+        self.credit_stalls = [0] * self.num_ports
+        self.discards = [[] for _ in range(self.num_ports)]
         self.history = []
         self.prev_sel = set()
         self.selections = 0
@@ -92,10 +100,15 @@ class Bench:
         for name in ("i_pause", "i_flush", "i_q_ready", "i_q_backlog", "i_deq_desc",
                      "i_desc_taken", "i_wd_fwd", "i_wd_drop"):
             getattr(dut, name).value = 0
+        dut.i_rel_credit.value = self.credit_word()
         self.write_cfg()
         await ClockCycles(dut.i_clk, 4)
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
+
+    def credit_word(self):
+        width = (EGR_CREDITS).bit_length()
+        return sum(c << (p * width) for p, c in enumerate(self.rel_credit))
 
     def shaped(self):
         return any(r for r, _ in self.min_shaper + self.max_shaper + self.port_shaper)
@@ -126,7 +139,7 @@ class Bench:
             port, cls = divmod(qid, self.num_classes)
             assert port not in ports, f"cycle {self.cycle}: two selections for port {port}"
             ports.add(port)
-            for age, (ready, pause, flush, prev, credit, wd) in zip((2, 1), self.history):
+            for age, (ready, pause, flush, prev, credit, wd, _) in zip((2, 1), self.history):
                 assert ready[qid], f"cycle {self.cycle}: queue {qid} not ready {age} cycles ago"
                 assert qid not in prev, f"cycle {self.cycle}: queue {qid} selected twice in a row"
                 assert flush[port] or wd[0][qid] or wd[1][qid] or not pause[port][cls], (
@@ -135,16 +148,22 @@ class Bench:
                 f"cycle {self.cycle}: port {port} selected without a credit")
             if self.shaped():
                 continue
-            ready, pause, flush, prev, _, wd = self.history[0]
-            eligible = [port * self.num_classes + c for c in range(self.num_classes)
-                        if ready[port * self.num_classes + c]
-                        and port * self.num_classes + c not in prev
-                        and (flush[port] or wd[0][port * self.num_classes + c]
-                             or wd[1][port * self.num_classes + c] or not pause[port][c])]
-            top = max(self.group[q] for q in eligible)
-            assert self.group[qid] == top, (
+            ready, pause, flush, prev, _, wd, room = self.history[0]
+            # a drained queue needs a release credit free, and it may wait for a second one
+            # while another drained selection of its port can still be granted
+            tops = []
+            for need in (2, 1):
+                eligible = [port * self.num_classes + c for c in range(self.num_classes)
+                            if ready[port * self.num_classes + c]
+                            and port * self.num_classes + c not in prev
+                            and (flush[port] or wd[0][port * self.num_classes + c]
+                                 or wd[1][port * self.num_classes + c] or not pause[port][c])
+                            and (flush[port] or not wd[1][port * self.num_classes + c]
+                                 or room[port] >= need)]
+                tops.append(max((self.group[q] for q in eligible), default=-1))
+            assert tops[0] <= self.group[qid] <= tops[1], (
                 f"cycle {self.cycle}: queue {qid} of group {self.group[qid]} "
-                f"selected while group {top} was eligible")
+                f"selected while groups {tops[0]} to {tops[1]} were the top eligible")
 
     async def step(self):
         dut = self.dut
@@ -179,15 +198,29 @@ class Bench:
         dut.i_deq_desc.value = word
 
         # egress model: take the next descriptor once the current packet is out
+        for cycle, port in [r for r in self.rel_returns if r[0] <= self.cycle]:
+            self.rel_credit[port] += 1
+        self.rel_returns = [r for r in self.rel_returns if r[0] > self.cycle]
         taken = 0
         for port in range(self.num_ports):
             if self.fifo[port] and self.busy_until[port] <= self.cycle:
-                qid, size = self.fifo[port].popleft()
-                self.busy_until[port] = self.cycle + math.ceil((size + GAP_BYTES) / self.rate)
+                qid, size = self.fifo[port][0]
+                if self.release is not None and (self.flush[port] or self.wd_drop[qid]):
+                    if not self.rel_credit[port]:
+                        self.credit_stalls[port] += 1
+                        continue
+                    self.rel_credit[port] -= 1
+                    self.rel_returns.append((self.cycle + self.release, port))
+                    self.busy_until[port] = self.cycle + 1
+                    self.discards[port].append((self.cycle, qid, size))
+                else:
+                    self.busy_until[port] = self.cycle + math.ceil((size + GAP_BYTES) / self.rate)
+                    self.starts[port].append((self.cycle, qid, size))
+                self.fifo[port].popleft()
                 self.outstanding[port] -= 1
-                self.starts[port].append((self.cycle, qid, size))
                 taken |= 1 << port
         dut.i_desc_taken.value = taken
+        dut.i_rel_credit.value = self.credit_word()
 
         ready_word = 0
         backlog_word = 0
@@ -212,8 +245,11 @@ class Bench:
 
         # what tn_sch sees in this cycle: pause and flush registered from the last cycle
         credit = [SEL_DEPTH - self.outstanding[p] for p in range(self.num_ports)]
+        room = list(self.rel_credit)
+        for qid, _ in self.returning + [entry for fifo in self.fifo for entry in fifo]:
+            room[qid // self.num_classes] -= self.wd_drop[qid]
         self.history = (self.history + [(ready, self.driven_pause, list(self.driven_flush),
-                                         set(picks), credit, self.driven_wd)])[-2:]
+                                         set(picks), credit, self.driven_wd, room)])[-2:]
         self.driven_pause = [list(row) for row in self.pause]
         self.driven_flush = list(self.flush)
         self.driven_wd = (list(self.wd_fwd), list(self.wd_drop))
@@ -589,6 +625,66 @@ async def watchdog_actions(dut):
 
 
 @cocotb.test()
+async def drain_isolation(dut):
+    """A drained queue of 9,216-byte packets in the top group, whose discards hold a release
+    credit for 300 cycles, never makes its port wait for a credit at its head, so the other
+    classes keep line rate. With the other classes idle, the drained queue is discarded two
+    packets per credit round trip."""
+    random.seed(37)
+    sizes = list(range(64, 1519))
+    bench = Bench(dut, lambda qid: 9216 if qid % bench.num_classes == 0 else random.choice(sizes))
+    bench.release = 300
+    drained = [port * bench.num_classes for port in range(bench.num_ports)]
+    for qid in range(bench.num_queues):
+        bench.group[qid] = 7 if qid in drained else 0
+        bench.backlog[qid] = 10 ** 9
+    for port in range(bench.num_ports):
+        bench.pause[port][0] = 1
+    await bench.reset(22000)
+    for _ in range(500):
+        await bench.step()
+
+    # drained at the top priority while every other class is backlogged
+    for qid in drained:
+        bench.wd_drop[qid] = 1
+    mark = bench.cycle + 2
+    for _ in range(8000):
+        await bench.step()
+    others = {port: [q for q in range(port * bench.num_classes, (port + 1) * bench.num_classes)
+                     if q not in drained] for port in range(bench.num_ports)}
+    longest = math.ceil((1518 + GAP_BYTES) / bench.rate)
+    for port in range(bench.num_ports):
+        # cycles of the egress model spent on the other classes, whole cycles per packet
+        starts = [(c, size) for c, q, size in bench.starts[port] if c > mark and q in others[port]]
+        busy = sum(math.ceil((size + GAP_BYTES) / bench.rate) for _, size in starts[:-1])
+        share = busy / (starts[-1][0] - starts[0][0])
+        count = len([c for c, _, _ in bench.discards[port] if c > mark])
+        dut._log.info("port %d: other classes busy %.4f of the cycles, %d discards", port, share,
+                      count)
+        assert bench.credit_stalls[port] == 0, (
+            f"port {port}: a drained packet waited {bench.credit_stalls[port]} cycles for a credit")
+        assert share >= 0.99, f"port {port}: other classes busy {share:.4f} of the cycles"
+        # two credits per round trip, which can wait for two packets of the other classes
+        assert count >= 2 * 8000 // (300 + 2 * longest), f"port {port}: only {count} discards"
+
+    # the other classes empty: credits used as soon as they come back
+    for port in range(bench.num_ports):
+        for qid in others[port]:
+            bench.backlog[qid] = 0
+    for _ in range(1000):
+        await bench.step()
+    mark = bench.cycle
+    for _ in range(6000):
+        await bench.step()
+    for port in range(bench.num_ports):
+        times = [c for c, _, _ in bench.discards[port] if c > mark]
+        assert bench.credit_stalls[port] == 0, f"port {port}: a drained packet waited for a credit"
+        assert len(times) >= 2 * 6000 // 310, f"port {port}: only {len(times)} discards"
+        dut._log.info("port %d: %d discards in 6,000 cycles with the other classes idle", port,
+                      len(times))
+
+
+@cocotb.test()
 async def bucket_exact(dut):
     """Token counts of the bucket array against the sweep rule, cycle by cycle, with charges
     on the swept port and outside it, rate and burst changes in the cycle of a charge, bursts
@@ -716,7 +812,8 @@ LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
 TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
          "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
-         "shaper_reconfigured", "max_shaper_burst", "watchdog_actions", "lone_queue_refetch"]
+         "shaper_reconfigured", "max_shaper_burst", "watchdog_actions", "lone_queue_refetch",
+         "drain_isolation"]
 
 
 # the long shaper measurements run at 4 ports in make test and at 16 ports in make measure
