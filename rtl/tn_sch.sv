@@ -20,7 +20,8 @@ module tn_sch
     output tn_deq_t        [           1:0]                  o_deq,
     input  tn_enq_t        [           1:0]                  i_deq_desc,
     input  logic           [ NUM_PORTS-1:0]                  i_desc_taken,
-    input  logic           [ NUM_PORTS-1:0][  RELEASE_W-1:0] i_rel_credit
+    input  logic           [ NUM_PORTS-1:0][  RELEASE_W-1:0] i_rel_credit,
+    input  logic           [ NUM_PORTS-1:0]                  i_port_idle
 );
   localparam int unsigned Q_W = $clog2(NUM_QUEUES);
   localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
@@ -31,6 +32,10 @@ module tn_sch
   localparam int unsigned CHARGE_W = BYTES_W + 1;
   localparam int unsigned NUM_LEVELS = 1 << CLASS_W;
   localparam int unsigned WAIT_W = $clog2(SEL_DEPTH + 1);
+
+  // cycles between drained selections of a port that is sending other classes
+  localparam int unsigned DRAIN_PACE = 4096;
+  localparam int unsigned PACE_W = $clog2(DRAIN_PACE + 1);
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
@@ -125,6 +130,12 @@ module tn_sch
   logic           [ NUM_PORTS-1:0]                  room_choice;
   logic           [NUM_QUEUES-1:0]                  held;
   logic           [ NUM_PORTS-1:0]                  req_held;
+  logic           [ NUM_PORTS-1:0]                  port_idle_r;
+  logic           [ NUM_PORTS-1:0][     PACE_W-1:0] pace_r;
+  logic           [ NUM_PORTS-1:0][     PACE_W-1:0] pace_nxt;
+  logic           [ NUM_PORTS-1:0]                  drain_due;
+  logic           [ NUM_PORTS-1:0]                  taken_drained_r;
+  logic           [ NUM_PORTS-1:0]                  taken_drained_nxt;
 
   // token buckets
   always_comb begin
@@ -179,16 +190,20 @@ module tn_sch
     end
   end
 
-  // discard room
+  // discard room and pace
   // A drained selection takes a release credit of egress when its discard begins. A watchdog
   // drain is selected only while the credits exceed the drained selections still waiting,
   // counting the request in the second stage, so the egress port never holds its other classes
-  // behind a discard that waits for a credit. A flushed port has no other class and is exempt.
+  // behind a discard that waits for a credit. Every discard still costs the port a few cycles
+  // of line time, so a port that holds a packet of another class takes one drained selection
+  // per DRAIN_PACE cycles. A flushed port has no other class and is exempt.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       drained_wait[p] = WAIT_W'($countones(drained_r[p]));
-      room_offer[p]   = 32'(rel_credit_r[p]) > 32'(drained_wait[p]);
-      room_choice[p]  = 32'(rel_credit_r[p]) > 32'(drained_wait[p]) + 32'(req_r[p] && req_drain[p]);
+      drain_due[p] = port_idle_r[p] || (32'(pace_r[p]) == DRAIN_PACE)
+          || (taken_drained_r[p] && (32'(drained_wait[p]) + 32'(credit_r[p]) == SEL_DEPTH));
+      room_offer[p] = 32'(rel_credit_r[p]) > 32'(drained_wait[p]);
+      room_choice[p] = 32'(rel_credit_r[p]) > 32'(drained_wait[p]) + 32'(req_r[p] && req_drain[p]);
     end
   end
 
@@ -205,7 +220,7 @@ module tn_sch
         allowed[q] = drain[q] || ((!pause_r[p][c] || wd_fwd_r[q]) && !max_debt[q] && !port_debt[p]);
         charge_wait[q] = !drain[q] && ((max_on[q] && q_busy_r[q]) || (port_on[p] && p_busy_r[p]));
         waiting[q] = charge_wait[q] || (!drain[q] && max_on[q] && selected_last[q]);
-        held[q] = wd_drop_r[q] && !flush_r[p] && !room_choice[p];
+        held[q] = wd_drop_r[q] && !flush_r[p] && !(room_choice[p] && drain_due[p]);
         eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q] && !held[q];
         below_min[q] = min_credit[q] && !drain[q];
       end
@@ -278,7 +293,7 @@ module tn_sch
     for (int p = 0; p < NUM_PORTS; p++) begin
       repeated[p] = granted_r[p] && (granted_class_r[p] == req_class_r[p]);
       req_drain[p] = drain[p*NUM_CLASSES+int'(req_class_r[p])];
-      req_held[p] = !flush_r[p] && !room_offer[p];
+      req_held[p] = !flush_r[p] && !(room_offer[p] && drain_due[p]);
       offer[p] = req_r[p] && !repeated[p]
           && (req_drain[p] ? !req_held[p] : (allowed[p*NUM_CLASSES+int'(req_class_r[p])]
           && !charge_wait[p*NUM_CLASSES+int'(req_class_r[p])]));
@@ -363,6 +378,16 @@ module tn_sch
         else drained_nxt[p][k] = drained_r[p][k];
         if (granted[p] && (k == waiting_after)) drained_nxt[p][k] = req_drain[p];
       end
+    end
+  end
+
+  // cycles since the last drained selection, and whether egress last took a drained one
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      taken_drained_nxt[p] = i_desc_taken[p] ? drained_r[p][0] : taken_drained_r[p];
+      if (granted[p] && req_drain[p]) pace_nxt[p] = '0;
+      else if (32'(pace_r[p]) < DRAIN_PACE) pace_nxt[p] = pace_r[p] + 1'b1;
+      else pace_nxt[p] = pace_r[p];
     end
   end
 
@@ -495,11 +520,17 @@ module tn_sch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_credit_r <= {NUM_PORTS{RELEASE_W'(EGR_CREDITS)}};
-      drained_r    <= '0;
+      rel_credit_r    <= {NUM_PORTS{RELEASE_W'(EGR_CREDITS)}};
+      drained_r       <= '0;
+      port_idle_r     <= '1;
+      pace_r          <= {NUM_PORTS{PACE_W'(DRAIN_PACE)}};
+      taken_drained_r <= '0;
     end else begin
-      rel_credit_r <= i_rel_credit;
-      drained_r    <= drained_nxt;
+      rel_credit_r    <= i_rel_credit;
+      drained_r       <= drained_nxt;
+      port_idle_r     <= i_port_idle;
+      pace_r          <= pace_nxt;
+      taken_drained_r <= taken_drained_nxt;
     end
   end
 
@@ -536,7 +567,7 @@ module tn_sch
     a_drain_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(granted[p] && req_drain[p] && !flush_r[p])
-      || (32'(rel_credit_r[p]) > 32'(drained_wait[p])));
+      || ((32'(rel_credit_r[p]) > 32'(drained_wait[p])) && drain_due[p]));
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_select_check

@@ -377,7 +377,8 @@ module tn_top
       .o_deq        (deq),
       .i_deq_desc   (deq_desc),
       .i_desc_taken (desc_taken),
-      .i_rel_credit (rel_credit)
+      .i_rel_credit (rel_credit),
+      .i_port_idle  (port_idle)
   );
 
   tn_wd #(

@@ -21,6 +21,7 @@ NCELL_W = 7
 CELL_BYTES = 128
 BEATS_PER_CELL = 16
 SEL_DEPTH = 2
+EGR_CREDITS = 2
 PKT_SKID = 16
 DROP_FLUSH = 8
 DROP_WATCHDOG = 12
@@ -149,6 +150,8 @@ class Env:
         self.extra_rd_ret = None
         self.extra_lnk_ret = None
         self.extra_ref_ret = None
+        self.taken = 0
+        self.rel_credit = [EGR_CREDITS] * num_ports
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -237,6 +240,12 @@ class Env:
         for p in range(n):
             if taken >> p & 1:
                 self.credits[p] += 1
+        self.taken = taken
+        rel_credit = int(dut.o_rel_credit.value)
+        self.rel_credit = [rel_credit >> (2 * p) & 3 for p in range(n)]
+        for p in range(n):
+            if self.rel_credit[p] > EGR_CREDITS:
+                self.error(f"port {p} shows {self.rel_credit[p]} release credits")
 
         # frees
         self.last_freed = []
@@ -825,6 +834,10 @@ async def flush_long_chains(dut):
         for _ in range(count):
             env.add_packet(p, 8)
     env.flush = 1
+    tails = [pkt["tail"] for pkt in env.pending[0]]
+    begun = 0
+    reported = 0
+    lowest = EGR_CREDITS
     await env.run(20)
     window = 0
     stalls = env.rel_stalls
@@ -836,6 +849,20 @@ async def flush_long_chains(dut):
         await FallingEdge(dut.i_clk)
         env.step()
         window += 1
+
+        # every discard of port 0 leaves a chain: its credit is taken when the discard begins
+        # (o_desc_taken), is still out when its event is reported, and is back once its last
+        # cell has been freed
+        begun += env.taken & 1
+        walked = sum(1 for tail in tails[:begun] if tail in env.mem.freed)
+        credit = env.rel_credit[0]
+        lowest = min(lowest, credit)
+        if not EGR_CREDITS - (begun - walked) <= credit <= EGR_CREDITS - (begun - reported):
+            env.error(f"port 0 shows {credit} release credits with {begun} discards begun, "
+                      f"{reported} reported and {walked} walked")
+        if env.rel_credit[1:] != [EGR_CREDITS] * (n - 1):
+            env.error(f"release credits {env.rel_credit} on ports that discard nothing")
+        reported = len(env.discards)
     stalls = env.rel_stalls - stalls
     discarded = len(env.discards)
     env.flush = 0
@@ -844,6 +871,8 @@ async def flush_long_chains(dut):
     dut._log.info("%d cycles at the bus rate, %d packets discarded, o_rel_ready low for %d "
                   "cycles (longest run %d)", window, discarded, stalls, env.rel_low_max)
     assert discarded >= 2, f"only {discarded} long packets discarded"
+    assert lowest == 0, f"port 0 always held {lowest} release credits"
+    assert env.rel_credit == [EGR_CREDITS] * n, f"release credits {env.rel_credit} when idle"
     assert stalls == 0, f"o_rel_ready low for {stalls} cycles"
 
 

@@ -14,6 +14,7 @@ import watchdog
 
 SEL_DEPTH = 2
 EGR_CREDITS = 2
+DRAIN_PACE = 4096
 QUEUE_W = 7
 DESC_W = 64
 ENQ_W = 1 + QUEUE_W + DESC_W
@@ -87,6 +88,10 @@ class Bench:
         self.rel_returns = []
         self.credit_stalls = [0] * self.num_ports
         self.discards = [[] for _ in range(self.num_ports)]
+        self.idle = [1] * self.num_ports
+        self.last_drained = [-DRAIN_PACE] * self.num_ports
+        self.taken_drained = [0] * self.num_ports
+        self.only_drained = [0] * self.num_ports
         self.history = []
         self.prev_sel = set()
         self.selections = 0
@@ -101,6 +106,7 @@ class Bench:
                      "i_desc_taken", "i_wd_fwd", "i_wd_drop"):
             getattr(dut, name).value = 0
         dut.i_rel_credit.value = self.credit_word()
+        dut.i_port_idle.value = (1 << self.num_ports) - 1
         self.write_cfg()
         await ClockCycles(dut.i_clk, 4)
         await FallingEdge(dut.i_clk)
@@ -152,14 +158,14 @@ class Bench:
             # a drained queue needs a release credit free, and it may wait for a second one
             # while another drained selection of its port can still be granted
             tops = []
-            for need in (2, 1):
+            for bound in (0, 1):
                 eligible = [port * self.num_classes + c for c in range(self.num_classes)
                             if ready[port * self.num_classes + c]
                             and port * self.num_classes + c not in prev
                             and (flush[port] or wd[0][port * self.num_classes + c]
                                  or wd[1][port * self.num_classes + c] or not pause[port][c])
                             and (flush[port] or not wd[1][port * self.num_classes + c]
-                                 or room[port] >= need)]
+                                 or room[bound][port])]
                 tops.append(max((self.group[q] for q in eligible), default=-1))
             assert tops[0] <= self.group[qid] <= tops[1], (
                 f"cycle {self.cycle}: queue {qid} of group {self.group[qid]} "
@@ -217,6 +223,7 @@ class Bench:
                     self.busy_until[port] = self.cycle + math.ceil((size + GAP_BYTES) / self.rate)
                     self.starts[port].append((self.cycle, qid, size))
                 self.fifo[port].popleft()
+                self.taken_drained[port] = self.wd_drop[qid] or self.flush[port]
                 self.outstanding[port] -= 1
                 taken |= 1 << port
         dut.i_desc_taken.value = taken
@@ -245,9 +252,29 @@ class Bench:
 
         # what tn_sch sees in this cycle: pause and flush registered from the last cycle
         credit = [SEL_DEPTH - self.outstanding[p] for p in range(self.num_ports)]
-        room = list(self.rel_credit)
+        for qid in picks:
+            if self.wd_drop[qid] or self.flush[qid // self.num_classes]:
+                self.last_drained[qid // self.num_classes] = self.cycle
+        free = list(self.rel_credit)
         for qid, _ in self.returning + [entry for fifo in self.fifo for entry in fifo]:
-            room[qid // self.num_classes] -= self.wd_drop[qid]
+            free[qid // self.num_classes] -= self.wd_drop[qid]
+        # whether a drained queue must be and may be eligible, a few cycles of slack either way
+        # for the registers on the way
+        since = [self.cycle - self.last_drained[p] for p in range(self.num_ports)]
+        idle = [1 if not self.fifo[p] and not self.outstanding[p]
+                and self.busy_until[p] <= self.cycle else 0 for p in range(self.num_ports)]
+        only = [self.taken_drained[p] for p in range(self.num_ports)]
+        for qid, _ in self.returning + [entry for fifo in self.fifo for entry in fifo]:
+            if not self.wd_drop[qid]:
+                only[qid // self.num_classes] = 0
+        room = ([free[p] >= 2 and ((idle[p] and self.idle[p]) or since[p] >= DRAIN_PACE + 3)
+                 for p in range(self.num_ports)],
+                [free[p] >= 1 and (idle[p] or self.idle[p] or since[p] >= DRAIN_PACE - 3
+                                   or only[p] or self.only_drained[p])
+                 for p in range(self.num_ports)])
+        dut.i_port_idle.value = sum(b << p for p, b in enumerate(idle))
+        self.idle = idle
+        self.only_drained = only
         self.history = (self.history + [(ready, self.driven_pause, list(self.driven_flush),
                                          set(picks), credit, self.driven_wd, room)])[-2:]
         self.driven_pause = [list(row) for row in self.pause]
@@ -627,9 +654,9 @@ async def watchdog_actions(dut):
 @cocotb.test()
 async def drain_isolation(dut):
     """A drained queue of 9,216-byte packets in the top group, whose discards hold a release
-    credit for 300 cycles, never makes its port wait for a credit at its head, so the other
-    classes keep line rate. With the other classes idle, the drained queue is discarded two
-    packets per credit round trip."""
+    credit for 300 cycles, never makes its port wait for a credit at its head and is paced to
+    one packet per DRAIN_PACE cycles, so the other classes keep line rate. With the other
+    classes idle, the drained queue is discarded two packets per credit round trip."""
     random.seed(37)
     sizes = list(range(64, 1519))
     bench = Bench(dut, lambda qid: 9216 if qid % bench.num_classes == 0 else random.choice(sizes))
@@ -652,7 +679,6 @@ async def drain_isolation(dut):
         await bench.step()
     others = {port: [q for q in range(port * bench.num_classes, (port + 1) * bench.num_classes)
                      if q not in drained] for port in range(bench.num_ports)}
-    longest = math.ceil((1518 + GAP_BYTES) / bench.rate)
     for port in range(bench.num_ports):
         # cycles of the egress model spent on the other classes, whole cycles per packet
         starts = [(c, size) for c, q, size in bench.starts[port] if c > mark and q in others[port]]
@@ -664,8 +690,8 @@ async def drain_isolation(dut):
         assert bench.credit_stalls[port] == 0, (
             f"port {port}: a drained packet waited {bench.credit_stalls[port]} cycles for a credit")
         assert share >= 0.99, f"port {port}: other classes busy {share:.4f} of the cycles"
-        # two credits per round trip, which can wait for two packets of the other classes
-        assert count >= 2 * 8000 // (300 + 2 * longest), f"port {port}: only {count} discards"
+        # one drained selection per DRAIN_PACE cycles while the port is busy
+        assert 1 <= count <= 8000 // DRAIN_PACE + 1, f"port {port}: {count} discards"
 
     # the other classes empty: credits used as soon as they come back
     for port in range(bench.num_ports):
