@@ -768,3 +768,20 @@ last changes. Figures name the make target that measured them.
      - The error testcases keep the assertions off until the unit raises
        its error.
      - ``dv/top/test_errors.py`` (``err_mcr_ref``, both sizes)
+   * - 53
+     - A watchdog drain of 9,216-byte packets on one class cost the other
+       classes of its port 2 to 4% of the ideal switch while every port ran
+       129-byte packets at line rate (0.9675 of the ideal at 4 ports,
+       0.9773 at 16). The scheduler chose the drained queue whenever it was
+       eligible, every discard stopped the front of the port for 3.5 to 10
+       cycles, and a discard without a release credit waited there.
+     - high
+     - A drained queue of a port that is not under flush is selected only
+       while a release credit is free for it beyond the drained selections
+       still waiting in egress (``o_rel_credit``), and, while the port holds
+       a packet of another class, only once in 4,096 cycles. The rule and
+       the drain rate with the other classes idle are in the specification
+       under "Egress port flush".
+     - ``dv/top/test_watchdog_isolation.py`` (both sizes);
+       ``dv/unit/test_sch.py`` (``drain_isolation``, both sizes);
+       ``dv/unit/test_egr.py`` (``flush_long_chains``, release credits)

@@ -871,7 +871,8 @@ A queue is eligible when it holds a packet, its class is not paused (see
 port shaper is below zero, and no earlier selection waits for its charge
 (see `Shaping`_). A queue of a port under flush, or a queue that the
 watchdog drains, is eligible whenever it holds a packet, regardless of pause
-and tokens.
+and tokens. A drained queue of a port that is not under flush is also held
+back by the drain rule of `Egress port flush`_.
 
 Among the eligible queues of a port, the scheduler selects in this order:
 
@@ -1012,6 +1013,28 @@ first, so a flush never holds back admission on another port. A port has at
 most two discarded packets waiting for the release path, and it waits for
 one of them to be taken up before it discards a third.
 
+A watchdog drain must not slow the other classes of its port. Every discard
+takes the front of the egress port for a few cycles, and a discard that
+waits for the release path holds every packet behind it. On a port that is
+not under flush, a packet of a drained queue is therefore selected only when
+both of these hold:
+
+* The packets of drained queues of the port that were selected and have not
+  yet begun or been discarded are fewer than the port's free places for
+  discarded packets (two, less the discarded packets waiting for the release
+  path).
+* The port is sending no packet of a queue that is not drained and holds no
+  selected one, or no packet of a drained queue of the port has been
+  selected in the last 4,096 cycles.
+
+Otherwise the scheduler passes over the drained queue as if it held no
+packet and serves the other queues of the port. A packet of another class
+thus never waits for a place in the release path behind a discard, except
+behind a packet that was selected before its queue was drained, and a port
+whose other classes keep it busy discards at most one drained packet in
+every 4,096 cycles. A flushed port has no other traffic, and the rule does
+not apply to it.
+
 A packet whose first beat has been presented is completed before the flush
 takes the port. A packet that was selected but has not begun is either sent
 whole or discarded and counted, never both, and which one happens is not
@@ -1026,6 +1049,12 @@ backlog of *P* packets in *C* cells is then discarded and ``FLUSH_DONE`` set
 within max(16 *P*, 4 *C*) + 2,000 cycles of the write to ``FLUSH``, counted
 from a port with no packet begun. Drops at admission share the release path
 with discarded packets, so they can lower this rate.
+
+A queue that the watchdog drains on a port whose other queues hold no packet
+is discarded at the same rate and under the same conditions. A backlog of *P*
+packets in *C* cells is then discarded within max(16 *P*, 4 *C*) + 2,000
+cycles of the first cycle in which the storm state is visible, or of the
+cycle in which the other queues became empty, whichever is later.
 
 The flush is done when every queue of port ``p`` and its egress pipeline are
 empty and no admitted packet for the port is still in flight between the

@@ -213,6 +213,15 @@ credit was taken. A port therefore never has more than two discarded chains
 between its discard and a walker, and a slow release holds back only the
 discards of that port.
 
+The credit register of each port is an output of tn_egr, ``o_rel_credit``,
+so that the scheduler can select a packet of a watchdog-drained queue only
+while its discard will find a credit, and the register is read there one
+cycle later. The scheduler also reads ``o_port_idle`` to pace such
+selections while the port has other traffic (see the scheduler's note). A
+discard at the send pointer still stops the port for a few cycles, because
+the context issues no read there and the packet behind it reads only once
+the discard has ended.
+
 ``o_port_idle[p]`` is registered and set when port *p* has no context in use,
 no beat in its output register and no record waiting.
 
@@ -420,7 +429,9 @@ classes.
        of one or two cells every 5 cycles
      - pass, ``o_rel_ready`` never low in 2,423 cycles, 15 packets
        discarded (low in 2,134 of 2,436 cycles before admission's chains had
-       walkers of their own)
+       walkers of their own), ``o_rel_credit`` of port 0 between the bounds
+       set by its discards, events and walked chains in every cycle, down to
+       zero, and two on every other port
    * - ``record_rotation``
      - ports 0, ``NUM_PORTS`` / 2 and ``NUM_PORTS`` - 1 flushed with 64-byte
        packets, broadcast copies on every port

@@ -239,6 +239,49 @@ Each port starts with ``SEL_DEPTH`` credits. A selection uses one, and a
 pulse of ``i_desc_taken`` returns one, so no more than ``SEL_DEPTH`` selected
 packets of a port are waiting to begin.
 
+Discard room
+~~~~~~~~~~~~
+
+Egress discards a drained packet only with a release credit, and a packet
+that waits for one at the front of its port holds back every packet behind
+it. Even with a credit, a discard takes the front of the port for a few
+cycles, which a port sending other classes at line rate never gets back. On
+a port that is not under flush, a queue that the watchdog drains is
+therefore held (``held``) unless its port has room for the discard and the
+discard is due.
+
+``i_rel_credit`` carries the release credits of each port, from the credit
+register of ``tn_egr_port``, and is registered in ``rel_credit_r``.
+``drained_r`` holds one bit per selection still waiting in egress, oldest
+first, set when the selection was drained. It is shifted by
+``i_desc_taken`` and written at the grant, at the place given by the
+scheduler credits. The credit register of egress and ``o_desc_taken`` are
+both updated at the edge that ends the cycle in which a discard begins, so
+``rel_credit_r`` and ``drained_r`` change together, and their difference is
+the number of credits that no waiting selection has a claim on. The first
+stage needs one more credit than the drained selections waiting when a
+drained request is still in the second stage (``room_choice``). The second
+stage needs one more than those waiting (``room_offer``).
+
+A discard is due when the port is idle (``i_port_idle``, registered in
+``port_idle_r``), when the last packet egress took was drained and every
+selection still waiting is drained (``taken_drained_r``), or when
+``DRAIN_PACE`` = 4,096 cycles have passed since the port's last drained
+grant (``pace_r``). The pace keeps the loss of a port whose other classes
+run at line rate to a few cycles in 4,096. When the other classes are idle
+the drain runs at the rate of the release credits, because a drained
+packet at the front of an otherwise empty port keeps the discard due.
+
+A held queue is neither eligible nor open for the end of a round, so the
+port's choice and its DWRR round go on among the other queues. Both stages
+read registered terms only, and ``a_drain_room`` checks room and pace at
+every drained grant of a port that is not under flush. A selection made
+before its queue was drained is not counted, so at the start of a storm
+egress can still wait for a credit behind at most ``SEL_DEPTH`` such
+packets. A drained selection that is sent or needs no chain (a shared copy,
+or one whose cells were all read) leaves its credit unused, which only
+makes the rule safe.
+
 Deficits
 ~~~~~~~~
 
@@ -359,7 +402,7 @@ Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
    python3 -m pytest -q -n 2 dv/unit/test_qm.py dv/unit/test_sch.py
 
 Each ``tn_sch`` test is its own pytest item, so the two builds are shared by
-12 items each. ``bucket_exact`` runs once on a build of its own
+14 items each. ``bucket_exact`` runs once on a build of its own
 (``test_sch_bucket``).
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
@@ -435,6 +478,14 @@ test                             check
                                  served but stays shaped, a drained queue is
                                  served at once regardless of its 1% shaper
                                  and the 2% port shaper, and the others wait
+``drain_isolation``              a drained queue of 9,216-byte packets in
+                                 the top group, whose discards hold a release
+                                 credit for 300 cycles, never waits for a
+                                 credit, is paced to one packet in 4,096
+                                 cycles while the other classes keep their
+                                 port busy for at least 0.99 of the cycles,
+                                 and takes two packets per credit round trip
+                                 once they are idle
 ``bucket_exact``                 ``tn_sch_bucket`` alone at 4 ports and 4
                                  classes, every count compared with the
                                  sweep rule in every cycle for 20,000

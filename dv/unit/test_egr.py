@@ -835,10 +835,28 @@ async def flush_long_chains(dut):
             env.add_packet(p, 8)
     env.flush = 1
     tails = [pkt["tail"] for pkt in env.pending[0]]
-    begun = 0
-    reported = 0
-    lowest = EGR_CREDITS
-    await env.run(20)
+    credits = {"begun": 0, "reported": 0, "lowest": EGR_CREDITS}
+
+    def check_credits():
+        # every discard of port 0 leaves a chain: its credit is taken when the discard begins
+        # (o_desc_taken), is still out when its event is reported, and is back once its last
+        # cell has been freed
+        credits["begun"] += env.taken & 1
+        begun, reported = credits["begun"], credits["reported"]
+        walked = sum(1 for tail in tails[:begun] if tail in env.mem.freed)
+        credit = env.rel_credit[0]
+        credits["lowest"] = min(credits["lowest"], credit)
+        if not EGR_CREDITS - (begun - walked) <= credit <= EGR_CREDITS - (begun - reported):
+            env.error(f"port 0 shows {credit} release credits with {begun} discards begun, "
+                      f"{reported} reported and {walked} walked")
+        if env.rel_credit[1:] != [EGR_CREDITS] * (n - 1):
+            env.error(f"release credits {env.rel_credit} on ports that discard nothing")
+        credits["reported"] = len(env.discards)
+
+    for _ in range(20):
+        await FallingEdge(dut.i_clk)
+        env.step()
+        check_credits()
     window = 0
     stalls = env.rel_stalls
     adm_cells = []
@@ -848,21 +866,8 @@ async def flush_long_chains(dut):
             adm_cells.append(env.rel_pending[-1]["head"])
         await FallingEdge(dut.i_clk)
         env.step()
+        check_credits()
         window += 1
-
-        # every discard of port 0 leaves a chain: its credit is taken when the discard begins
-        # (o_desc_taken), is still out when its event is reported, and is back once its last
-        # cell has been freed
-        begun += env.taken & 1
-        walked = sum(1 for tail in tails[:begun] if tail in env.mem.freed)
-        credit = env.rel_credit[0]
-        lowest = min(lowest, credit)
-        if not EGR_CREDITS - (begun - walked) <= credit <= EGR_CREDITS - (begun - reported):
-            env.error(f"port 0 shows {credit} release credits with {begun} discards begun, "
-                      f"{reported} reported and {walked} walked")
-        if env.rel_credit[1:] != [EGR_CREDITS] * (n - 1):
-            env.error(f"release credits {env.rel_credit} on ports that discard nothing")
-        reported = len(env.discards)
     stalls = env.rel_stalls - stalls
     discarded = len(env.discards)
     env.flush = 0
@@ -871,7 +876,7 @@ async def flush_long_chains(dut):
     dut._log.info("%d cycles at the bus rate, %d packets discarded, o_rel_ready low for %d "
                   "cycles (longest run %d)", window, discarded, stalls, env.rel_low_max)
     assert discarded >= 2, f"only {discarded} long packets discarded"
-    assert lowest == 0, f"port 0 always held {lowest} release credits"
+    assert credits["lowest"] == 0, f"port 0 always held {credits['lowest']} release credits"
     assert env.rel_credit == [EGR_CREDITS] * n, f"release credits {env.rel_credit} when idle"
     assert stalls == 0, f"o_rel_ready low for {stalls} cycles"
 
