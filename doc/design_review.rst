@@ -782,6 +782,11 @@ last changes. Figures name the make target that measured them.
        a packet of another class, only once in 4,096 cycles. The rule and
        the drain rate with the other classes idle are in the specification
        under "Egress port flush".
-     - ``dv/top/test_watchdog_isolation.py`` (both sizes);
-       ``dv/unit/test_sch.py`` (``drain_isolation``, both sizes);
-       ``dv/unit/test_egr.py`` (``flush_long_chains``, release credits)
+     - ``dv/top/test_watchdog_isolation.py`` passes at 4 ports (every class
+       of port 0 at 0.998 or more) and still fails at 16 ports. Port 0 is
+       at 0.9948 there, with two drained packets in the window, but classes
+       5 and 6 reach 0.9834 and 0.9796, because each discard still stops
+       the front of the port for about 10 cycles and the class of the packet
+       at the end of the window loses it. ``dv/unit/test_sch.py``
+       (``drain_isolation``, both sizes); ``dv/unit/test_egr.py``
+       (``flush_long_chains``, release credits)
