@@ -195,26 +195,29 @@ def bernoulli_schedule(rng, start, stop, load, sizes, line_rate=True):
     return arrivals
 
 
-def ideal_output_queued(packets, window_start, window_stop):
+def ideal_output_queued(packets, window_start, window_stop, counted=None):
     """Data bytes an ideal output-queued switch sends in the window.
 
     Every egress serializes its arrivals (ingress end-of-packet cycles) at
     line rate with 20 bytes of gap per packet, and data bytes are spread
-    evenly over each packet's data time.
+    evenly over each packet's data time. With counted, every packet is
+    serialized but only the bytes of those for which counted is true are
+    added, which gives the share of one class in first-come order.
     """
     by_dest = {}
-    for pkt in packets:
+    for order, pkt in enumerate(packets):
+        weight = 1 if counted is None or counted(pkt) else 0
         for dest in pkt.destinations:
-            by_dest.setdefault(dest, []).append((pkt.accept_cycle, pkt.size))
+            by_dest.setdefault(dest, []).append((pkt.accept_cycle, pkt.size, order, weight))
     total = 0.0
     for arrivals in by_dest.values():
         arrivals.sort()
         free = 0.0
-        for arrival, size in arrivals:
+        for arrival, size, _, weight in arrivals:
             begin = max(float(arrival), free)
             data_end = begin + size / LINE_BYTES_PER_CYCLE
             free = begin + (size + WIRE_OVERHEAD) / LINE_BYTES_PER_CYCLE
             overlap = min(data_end, window_stop) - max(begin, window_start)
             if overlap > 0:
-                total += overlap * LINE_BYTES_PER_CYCLE
+                total += overlap * LINE_BYTES_PER_CYCLE * weight
     return total

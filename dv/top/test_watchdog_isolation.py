@@ -1,0 +1,270 @@
+from types import SimpleNamespace
+
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles
+
+import traffic
+from flush_backlog import check_port_ratios, ideal_bytes
+from model.tn_model import cells_of, watchdog_window
+from regs import DROP_REASONS, IRQ_BITS, WD_CTRL_DROP, WD_CTRL_ENABLE
+from test_admission import make_env
+from test_watchdog import configure_watchdog, edges_until_irq, sweep_cycles
+from tn_env import Observer, record_result, run_top_module
+from traffic import BUS_BYTES
+
+TARGET = 0.99
+WATCHED_PORT = 0
+WATCHED_CLASS = 2
+WATCHDOG = DROP_REASONS["DROP_WATCHDOG"]
+
+# backlog of the watched queue, in 9,216-byte packets from every ingress port
+BACKLOG_SIZE = 9216
+BACKLOG_PER_PORT = {4: 12, 16: 4}
+
+# every ingress port sends 129-byte packets back to back to the next port, the largest read
+# load of the specification (Release), and the classes of the watched port take turns
+SIZE = 129
+
+# The window is a whole number of class turns on the watched port. Each class then arrives
+# as a strictly periodic stream, and a constant latency through the block moves as many of
+# its bytes out of the window at the start as into it at the end. At 4 ports the window has
+# to end before the 3,456 backlog cells could all be freed at two frees per cycle less the
+# reads (2,160 cycles).
+TURNS = {4: 32, 16: 49}
+
+WARMUP = 1000
+TAIL = 300
+PRESCALE = 9
+TIME_LIMIT = 4
+RECOVERY = 2
+POLL_CYCLES = 200
+DRAIN_BUDGET = 60000
+
+
+class ClassBytes(Observer):
+    """Window bytes of each class on one egress port, split at the frame ends."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.counted = 0
+        self.by_class = {}
+
+    def on_egress(self, port, packet, mark, cycle):
+        if port != self.port:
+            return
+        env = self.env
+        total = env.tx_window_bytes[port]
+        # the environment adds the last beat to tx_window_bytes after this call
+        if env.window and env.window[0] <= cycle < env.window[1]:
+            total += packet.size - BUS_BYTES * ((packet.size - 1) // BUS_BYTES)
+        self.by_class[packet.tc] = self.by_class.get(packet.tc, 0) + total - self.counted
+        self.counted = total
+
+
+def measured_classes(env):
+    return [cls for cls in range(env.num_classes) if cls != WATCHED_CLASS]
+
+
+async def configure(env, per_port):
+    """The backlog sits in the minimum of each sender's group, so that the steady traffic
+    keeps the shared pool, and the buffer is not oversubscribed."""
+    regs = env.regs
+    backlog_cells = per_port * cells_of(BACKLOG_SIZE)
+    packets = per_port * env.num_ports
+    await regs.write("PG_MIN", backlog_cells, WATCHED_CLASS)
+    await regs.write("Q_MIN", packets * cells_of(BACKLOG_SIZE), WATCHED_CLASS)
+    await regs.write("Q_DESC_MIN", packets, WATCHED_CLASS)
+    reserved = env.num_ports * ((env.num_classes - 1) * 16 + backlog_cells + 72)
+    await regs.write("SHARED_SIZE", env.num_cells - reserved)
+    await configure_watchdog(env, WATCHED_CLASS, PRESCALE, TIME_LIMIT, RECOVERY, drop=True,
+                             enable=False)
+    await regs.commit()
+
+
+async def build_backlog(env, per_port):
+    env.set_pause(WATCHED_PORT, WATCHED_CLASS, 1)
+    packets = []
+    begin = env.cycle + 10
+    for port in range(env.num_ports):
+        now = float(begin)
+        for _ in range(per_port):
+            pkt = env.make_packet(port, WATCHED_PORT, BACKLOG_SIZE, tc=WATCHED_CLASS,
+                                  start=int(now))
+            pkt.expect_drop = WATCHDOG
+            env.send(pkt)
+            packets.append(pkt)
+            now += traffic.wire_cycles(BACKLOG_SIZE)
+    while env.feeding():
+        await ClockCycles(env.dut.clk, POLL_CYCLES)
+    # let the last decisions reach the queue counts
+    await ClockCycles(env.dut.clk, 100)
+    return packets
+
+
+def line_rate_traffic(env, begin, stop):
+    packets = []
+    for port in range(env.num_ports):
+        dest = (port + 1) % env.num_ports
+        classes = measured_classes(env) if dest == WATCHED_PORT else range(env.num_classes)
+        now = float(begin)
+        turn = 0
+        while now < stop:
+            pkt = env.make_packet(port, dest, SIZE, tc=classes[turn % len(classes)],
+                                  start=int(now))
+            env.send(pkt)
+            packets.append(pkt)
+            turn += 1
+            now += traffic.wire_cycles(SIZE)
+    return packets
+
+
+def class_ratios(env, packets, by_class, start, stop):
+    """Bytes of each measured class of the watched port against its first-come share of an
+    ideal switch fed the same arrivals. The backlog is left out of packets, because an ideal
+    switch drops the stormed queue without spending line time on it."""
+    arrivals = [SimpleNamespace(destinations=(WATCHED_PORT,), size=pkt.size, tc=pkt.tc,
+                                accept_cycle=pkt.start_cycle + traffic.wire_cycles(pkt.size))
+                for pkt in packets if pkt.dest == WATCHED_PORT]
+    ratios = {}
+    for cls in measured_classes(env):
+        ideal = traffic.ideal_output_queued(arrivals, start, stop,
+                                            counted=lambda pkt, cls=cls: pkt.tc == cls)
+        sent = by_class.get(cls, 0)
+        ratios[cls] = sent / ideal if ideal else 1.0
+        if sent < TARGET * ideal:
+            env.scoreboard.error(f"class {cls} of port {WATCHED_PORT} sent {sent} bytes during "
+                                 f"the drain, {ratios[cls]:.4f} of the ideal {ideal:.0f}")
+    return ratios
+
+
+async def wait_empty(env, budget):
+    stop = env.cycle + budget
+    while env.cycle < stop:
+        if not await env.regs.read("Q_DESC", port=WATCHED_PORT, entry=WATCHED_CLASS):
+            return env.cycle
+        await ClockCycles(env.dut.clk, POLL_CYCLES)
+    return None
+
+
+@cocotb.test()
+async def watchdog_isolation(dut):
+    """A queue holding a backlog of 9,216-byte packets is drained by the watchdog while the
+    other classes of its port and every other port run at line rate; each of them keeps 99%
+    of the ideal switch, and every drained packet is counted once."""
+    env, _, _ = make_env(dut, seed=151)
+    env.watchdog(200000)
+    await env.start()
+    regs = env.regs
+    num_ports = env.num_ports
+    per_port = BACKLOG_PER_PORT[num_ports]
+    counter = ClassBytes(env, WATCHED_PORT)
+    env.observer = counter
+    await configure(env, per_port)
+
+    # backlog in the paused queue
+    backlog = await build_backlog(env, per_port)
+    queued = await regs.read("Q_DESC", port=WATCHED_PORT, entry=WATCHED_CLASS)
+    backlog_cells = await regs.read("Q_CELLS", port=WATCHED_PORT, entry=WATCHED_CLASS)
+    if queued != len(backlog) or backlog_cells != len(backlog) * cells_of(BACKLOG_SIZE):
+        env.scoreboard.error(f"the paused queue holds {queued} packets in {backlog_cells} "
+                             f"cells, {len(backlog)} were offered")
+    if await regs.read("DROP_COUNT", WATCHDOG):
+        env.scoreboard.error("DROP_WATCHDOG counted before the storm")
+
+    # line rate everywhere, then the storm
+    classes = measured_classes(env)
+    window = round(TURNS[num_ports] * len(classes) * traffic.wire_cycles(SIZE))
+    entry_budget = watchdog_window(0, TIME_LIMIT, PRESCALE, num_ports * env.num_classes)[1] + 16
+    begin = env.cycle + 10
+    steady = line_rate_traffic(env, begin, begin + WARMUP + entry_budget + window + TAIL)
+    await ClockCycles(dut.clk, begin + WARMUP - env.cycle)
+    free = await regs.read("FREE_COUNT")
+    steady_cells = env.num_cells - free - await regs.read("Q_CELLS", port=WATCHED_PORT,
+                                                          entry=WATCHED_CLASS)
+    await regs.write("IRQ_MASK", IRQ_BITS["WD_STORM"])
+    await regs.write("WD_CTRL", WD_CTRL_ENABLE | WD_CTRL_DROP, WATCHED_CLASS)
+    await regs.commit()
+    edges = await edges_until_irq(env, entry_budget + sweep_cycles(env))
+    if edges is None:
+        env.scoreboard.error(f"no storm within {entry_budget + sweep_cycles(env)} cycles")
+
+    # the window opens with the storm
+    start = env.cycle + 1
+    stop = start + window
+    env.open_window(start, window)
+    progress = []
+    while env.cycle < stop:
+        progress.append((env.cycle - start, await regs.read("Q_CELLS", port=WATCHED_PORT,
+                                                            entry=WATCHED_CLASS)))
+        await ClockCycles(dut.clk, max(1, min(POLL_CYCLES, stop - env.cycle)))
+    delivered = list(env.tx_window_bytes)
+    left = await regs.read("Q_CELLS", port=WATCHED_PORT, entry=WATCHED_CLASS)
+    unfreed = env.num_cells - await regs.read("FREE_COUNT") - steady_cells
+    env.log.info(f"drain progress (cycles into the window, cells queued): {progress}")
+    if not left and unfreed < cells_of(BACKLOG_SIZE):
+        env.scoreboard.error(f"the drain was over before the end of the {window}-cycle window "
+                             f"({unfreed} backlog cells not yet free)")
+
+    # the rest of the backlog goes once the traffic has stopped
+    while env.feeding():
+        await ClockCycles(dut.clk, 16)
+    emptied = await wait_empty(env, DRAIN_BUDGET)
+    if emptied is None:
+        env.scoreboard.error(f"the stormed queue still holds packets {DRAIN_BUDGET} cycles "
+                             f"after the traffic ended")
+    await ClockCycles(dut.clk, 100)
+    counted = await regs.read("DROP_COUNT", WATCHDOG)
+    queue_drops = await regs.read("Q_DROP_COUNT", port=WATCHED_PORT, entry=WATCHED_CLASS)
+    sent_backlog = sum(1 for pkt in backlog if pkt.delivered)
+    expected = len(backlog) - sent_backlog
+    if sent_backlog:
+        env.scoreboard.error(f"{sent_backlog} packets of the stormed queue were sent")
+    if counted != expected or queue_drops != expected:
+        env.scoreboard.error(f"DROP_WATCHDOG is {counted} and Q_DROP_COUNT of the stormed "
+                             f"queue {queue_drops}, {expected} packets were drained")
+    storms = await regs.read("WD_STORM_COUNT")
+    if storms != 1:
+        env.scoreboard.error(f"WD_STORM_COUNT is {storms}, expected 1")
+
+    # restore and drain
+    await regs.write("IRQ_MASK", 0)
+    env.set_pause(WATCHED_PORT, WATCHED_CLASS, 0)
+    await ClockCycles(dut.clk, watchdog_window(0, RECOVERY, PRESCALE,
+                                               num_ports * env.num_classes)[1] + 16)
+    if await regs.read("WD_STATE", WATCHED_PORT) >> WATCHED_CLASS & 1:
+        env.scoreboard.error("the storm did not end after the recovery time with pause low")
+    await env.drain()
+    await env.check_drops()
+    await env.check_idle_counters()
+
+    # every measured class and port against the ideal switch
+    by_class = dict(counter.by_class)
+    ratios = class_ratios(env, steady, by_class, start, stop)
+    others = [port for port in range(num_ports) if port != WATCHED_PORT]
+    port_ratios = check_port_ratios(env, others, steady, delivered, start, stop, TARGET,
+                                    "during the watchdog drain")
+    watched = delivered[WATCHED_PORT] / ideal_bytes(steady, WATCHED_PORT, start, stop)
+    drained_in_window = (progress[0][1] - left) // cells_of(BACKLOG_SIZE) if progress else 0
+    env.log.info(
+        f"watchdog drain of {len(backlog)} packets in {backlog_cells} cells, storm o_irq after "
+        f"{edges} edges, {window}-cycle window, {left} cells left at its end and {unfreed} "
+        f"backlog cells not free, queue empty {emptied - start if emptied else None} cycles "
+        f"after the storm; class ratios {({c: round(r, 4) for c, r in ratios.items()})}, "
+        f"port {WATCHED_PORT} {watched:.4f}, other ports "
+        f"{({p: round(r, 4) for p, r in port_ratios.items()})}; DROP_WATCHDOG {counted}, "
+        f"Q_DROP_COUNT {queue_drops}")
+    record_result(f"watchdog_isolation_{num_ports}ports", {
+        "backlog_packets": len(backlog), "backlog_cells": backlog_cells,
+        "window_cycles": window, "storm_edges": edges, "cells_left_at_window_end": left,
+        "unfreed_at_window_end": unfreed, "packets_drained_in_window": drained_in_window,
+        "queue_empty_cycles": emptied - start if emptied else None,
+        "class_ratios": ratios, "watched_port_ratio": watched, "port_ratios": port_ratios,
+        "drop_watchdog": counted, "queue_drop_count": queue_drops, "progress": progress})
+    env.assert_clean()
+
+
+@pytest.mark.parametrize("build", ("small", "full"))
+def test_watchdog_isolation(monkeypatch, build):
+    run_top_module(monkeypatch, "test_watchdog_isolation", build, "watchdog_isolation")
