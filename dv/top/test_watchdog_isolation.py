@@ -120,7 +120,7 @@ def line_rate_traffic(env, begin, stop):
     return packets
 
 
-def class_ratios(env, packets, by_class, start, stop):
+def class_ratios(env, packets, by_class, start, stop, what):
     """Bytes of each measured class of the watched port against its first-come share of an
     ideal switch fed the same arrivals. The backlog is left out of packets, because an ideal
     switch drops the stormed queue without spending line time on it."""
@@ -134,8 +134,8 @@ def class_ratios(env, packets, by_class, start, stop):
         sent = by_class.get(cls, 0)
         ratios[cls] = sent / ideal if ideal else 1.0
         if sent < TARGET * ideal:
-            env.scoreboard.error(f"class {cls} of port {WATCHED_PORT} sent {sent} bytes during "
-                                 f"the drain, {ratios[cls]:.4f} of the ideal {ideal:.0f}")
+            env.scoreboard.error(f"class {cls} of port {WATCHED_PORT} sent {sent} bytes {what}, "
+                                 f"{ratios[cls]:.4f} of the ideal {ideal:.0f}")
     return ratios
 
 
@@ -173,13 +173,18 @@ async def watchdog_isolation(dut):
     if await regs.read("DROP_COUNT", WATCHDOG):
         env.scoreboard.error("DROP_WATCHDOG counted before the storm")
 
-    # line rate everywhere, then the storm
+    # line rate everywhere, a reference window of the same length without a storm, then the
+    # storm
     classes = measured_classes(env)
     window = round(TURNS[num_ports] * len(classes) * traffic.wire_cycles(SIZE))
     entry_budget = watchdog_window(0, TIME_LIMIT, PRESCALE, num_ports * env.num_classes)[1] + 16
     begin = env.cycle + 10
-    steady = line_rate_traffic(env, begin, begin + WARMUP + entry_budget + window + TAIL)
-    await ClockCycles(dut.clk, begin + WARMUP - env.cycle)
+    steady = line_rate_traffic(env, begin,
+                               begin + WARMUP + 2 * window + entry_budget + 100 + TAIL)
+    reference = (begin + WARMUP, begin + WARMUP + window)
+    env.open_window(reference[0], window)
+    await ClockCycles(dut.clk, reference[1] + 1 - env.cycle)
+    reference_delivered = list(env.tx_window_bytes)
     free = await regs.read("FREE_COUNT")
     steady_cells = env.num_cells - free - await regs.read("Q_CELLS", port=WATCHED_PORT,
                                                           entry=WATCHED_CLASS)
@@ -193,13 +198,15 @@ async def watchdog_isolation(dut):
     # the window opens with the storm
     start = env.cycle + 1
     stop = start + window
+    reference_by_class = dict(counter.by_class)
     env.open_window(start, window)
     progress = []
     while env.cycle < stop:
         progress.append((env.cycle - start, await regs.read("Q_CELLS", port=WATCHED_PORT,
                                                             entry=WATCHED_CLASS)))
         await ClockCycles(dut.clk, max(1, min(POLL_CYCLES, stop - env.cycle)))
-    delivered = list(env.tx_window_bytes)
+    delivered = [after - earlier
+                 for after, earlier in zip(env.tx_window_bytes, reference_delivered)]
     left = await regs.read("Q_CELLS", port=WATCHED_PORT, entry=WATCHED_CLASS)
     unfreed = env.num_cells - await regs.read("FREE_COUNT") - steady_cells
     env.log.info(f"drain progress (cycles into the window, cells queued): {progress}")
@@ -239,10 +246,14 @@ async def watchdog_isolation(dut):
     await env.check_drops()
     await env.check_idle_counters()
 
-    # every measured class and port against the ideal switch
-    by_class = dict(counter.by_class)
-    ratios = class_ratios(env, steady, by_class, start, stop)
+    # every measured class and port against the ideal switch, before and during the drain
     others = [port for port in range(num_ports) if port != WATCHED_PORT]
+    before = class_ratios(env, steady, reference_by_class, *reference, "before the storm")
+    before_ports = check_port_ratios(env, others, steady, reference_delivered, *reference,
+                                     TARGET, "before the storm")
+    by_class = {cls: counter.by_class.get(cls, 0) - reference_by_class.get(cls, 0)
+                for cls in classes}
+    ratios = class_ratios(env, steady, by_class, start, stop, "during the drain")
     port_ratios = check_port_ratios(env, others, steady, delivered, start, stop, TARGET,
                                     "during the watchdog drain")
     watched = delivered[WATCHED_PORT] / ideal_bytes(steady, WATCHED_PORT, start, stop)
@@ -254,14 +265,17 @@ async def watchdog_isolation(dut):
         f"after the storm; class ratios {({c: round(r, 4) for c, r in ratios.items()})}, "
         f"port {WATCHED_PORT} {watched:.4f}, other ports "
         f"{({p: round(r, 4) for p, r in port_ratios.items()})}; DROP_WATCHDOG {counted}, "
-        f"Q_DROP_COUNT {queue_drops}")
+        f"Q_DROP_COUNT {queue_drops}; before the storm class ratios "
+        f"{({c: round(r, 4) for c, r in before.items()})}, other ports "
+        f"{({p: round(r, 4) for p, r in before_ports.items()})}")
     record_result(f"watchdog_isolation_{num_ports}ports", {
         "backlog_packets": len(backlog), "backlog_cells": backlog_cells,
         "window_cycles": window, "storm_edges": edges, "cells_left_at_window_end": left,
         "unfreed_at_window_end": unfreed, "packets_drained_in_window": drained_in_window,
         "queue_empty_cycles": emptied - start if emptied else None,
         "class_ratios": ratios, "watched_port_ratio": watched, "port_ratios": port_ratios,
-        "drop_watchdog": counted, "queue_drop_count": queue_drops, "progress": progress})
+        "drop_watchdog": counted, "queue_drop_count": queue_drops, "progress": progress,
+        "class_ratios_before": before, "port_ratios_before": before_ports})
     env.assert_clean()
 
 
