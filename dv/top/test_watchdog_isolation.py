@@ -33,6 +33,11 @@ SIZE = 129
 # reads (2,160 cycles).
 TURNS = {4: 32, 16: 49}
 
+# a drained queue is emptied as a flushed port is, at no less than one packet in every 16 cycles
+# and one cell in every 4, whichever is slower (interface, Egress port flush); one packet is
+# allowed for the discards in progress at the two ends of the window
+DISCARD_CYCLES = max(16, 4 * cells_of(BACKLOG_SIZE))
+
 WARMUP = 1000
 TAIL = 300
 PRESCALE = 9
@@ -150,9 +155,10 @@ async def wait_empty(env, budget):
 
 @cocotb.test()
 async def watchdog_isolation(dut):
-    """A queue holding a backlog of 9,216-byte packets is drained by the watchdog while the
-    other classes of its port and every other port run at line rate; each of them keeps 99%
-    of the ideal switch, and every drained packet is counted once."""
+    """A queue holding a backlog of 9,216-byte packets is drained by the watchdog at the
+    discard rate of a flush while the other classes of its port and every other port run at
+    line rate; each of them keeps 99% of the ideal switch, and every drained packet is
+    counted once."""
     env, _, _ = make_env(dut, seed=151)
     env.watchdog(200000)
     await env.start()
@@ -215,6 +221,11 @@ async def watchdog_isolation(dut):
     unfreed = env.num_cells - await regs.read("FREE_COUNT") - steady_cells
     env.log.info(f"drain progress (cycles into the window, packets of the other classes "
                  f"waiting, cells of the stormed queue): {progress}")
+    drained = (progress[0][2] - left) // cells_of(BACKLOG_SIZE) if progress else 0
+    if drained < window // DISCARD_CYCLES - 1:
+        env.scoreboard.error(f"{drained} packets of the stormed queue discarded in the "
+                             f"{window}-cycle window, the discard rate of a flush gives at "
+                             f"least {window // DISCARD_CYCLES - 1}")
     if not left and unfreed < cells_of(BACKLOG_SIZE):
         env.scoreboard.error(f"the drain was over before the end of the {window}-cycle window "
                              f"({unfreed} backlog cells not yet free)")
@@ -262,10 +273,10 @@ async def watchdog_isolation(dut):
     port_ratios = check_port_ratios(env, others, steady, delivered, start, stop, TARGET,
                                     "during the watchdog drain")
     watched = delivered[WATCHED_PORT] / ideal_bytes(steady, WATCHED_PORT, start, stop)
-    drained_in_window = (progress[0][2] - left) // cells_of(BACKLOG_SIZE) if progress else 0
     env.log.info(
         f"watchdog drain of {len(backlog)} packets in {backlog_cells} cells, storm o_irq after "
-        f"{edges} edges, {window}-cycle window, {left} cells left at its end and {unfreed} "
+        f"{edges} edges, {window}-cycle window with {drained} packets discarded, {left} cells "
+        f"left at its end and {unfreed} "
         f"backlog cells not free, queue empty {emptied - start if emptied else None} cycles "
         f"after the storm; class ratios {({c: round(r, 4) for c, r in ratios.items()})}, "
         f"port {WATCHED_PORT} {watched:.4f}, other ports "
@@ -276,7 +287,7 @@ async def watchdog_isolation(dut):
     record_result(f"watchdog_isolation_{num_ports}ports", {
         "backlog_packets": len(backlog), "backlog_cells": backlog_cells,
         "window_cycles": window, "storm_edges": edges, "cells_left_at_window_end": left,
-        "unfreed_at_window_end": unfreed, "packets_drained_in_window": drained_in_window,
+        "unfreed_at_window_end": unfreed, "packets_drained_in_window": drained,
         "queue_empty_cycles": emptied - start if emptied else None,
         "class_ratios": ratios, "watched_port_ratio": watched, "port_ratios": port_ratios,
         "drop_watchdog": counted, "queue_drop_count": queue_drops, "progress": progress,
