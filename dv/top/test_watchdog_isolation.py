@@ -296,7 +296,8 @@ async def watchdog_isolation(dut):
 
 
 HELD_BACK = ("the other classes of a port lose 2% to 5% of the ideal switch while the watchdog "
-             "drains its queue of 9,216-byte packets")
+             "drains its queue of 9,216-byte packets, and at 16 ports the drain is slower than "
+             "the discard rate of a flush")
 
 
 @pytest.mark.xfail(reason=HELD_BACK, strict=False)
