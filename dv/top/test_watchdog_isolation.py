@@ -2,7 +2,7 @@ from types import SimpleNamespace
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
 from flush_backlog import check_port_ratios, ideal_bytes
@@ -28,10 +28,13 @@ SIZE = 129
 
 # The window is a whole number of class turns on the watched port. Each class then arrives
 # as a strictly periodic stream, and a constant latency through the block moves as many of
-# its bytes out of the window at the start as into it at the end. At 4 ports the window has
-# to end before the 3,456 backlog cells could all be freed at two frees per cycle less the
-# reads (2,160 cycles).
+# its bytes out of the window at the start as into it at the end. The classes are measured
+# over PHASES windows per packet slot, their ends spread over one turn, so that line time the
+# port loses is shared by the classes as it is over a long run, not charged to the packet
+# that happens to end the window. At 4 ports the windows have to end before the 3,456
+# backlog cells could all be freed at two frees per cycle less the reads (2,160 cycles).
 TURNS = {4: 32, 16: 49}
+PHASES = 4
 
 WARMUP = 1000
 TAIL = 300
@@ -42,25 +45,41 @@ POLL_CYCLES = 200
 DRAIN_BUDGET = 60000
 
 
-class ClassBytes(Observer):
-    """Window bytes of each class on one egress port, split at the frame ends."""
+class ClassBeats(Observer):
+    """Cycle and bytes of every beat of one egress port, with the class of its packet.
+
+    Beats are sampled at the falling edge, in the cycle before the edge that takes them, so
+    the frame is complete when the environment reports it at that edge.
+    """
 
     def __init__(self, env, port):
         self.env = env
+        self.bit = 1 << port
         self.port = port
-        self.counted = 0
-        self.by_class = {}
+        self.frame = []
+        self.beats = {}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        keep_mask = (1 << BUS_BYTES) - 1
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.tx_tvalid_all.value) & int(dut.tx_tready_all.value) & self.bit:
+                continue
+            size = BUS_BYTES
+            if int(dut.tx_tlast_all.value) & self.bit:
+                keep = int(dut.tx_tkeep_all.value) >> (BUS_BYTES * self.port) & keep_mask
+                size = bin(keep).count("1")
+            self.frame.append((self.env.cycle + 1, size))
 
     def on_egress(self, port, packet, mark, cycle):
-        if port != self.port:
-            return
-        env = self.env
-        total = env.tx_window_bytes[port]
-        # the environment adds the last beat to tx_window_bytes after this call
-        if env.window and env.window[0] <= cycle < env.window[1]:
-            total += packet.size - BUS_BYTES * ((packet.size - 1) // BUS_BYTES)
-        self.by_class[packet.tc] = self.by_class.get(packet.tc, 0) + total - self.counted
-        self.counted = total
+        if port == self.port:
+            self.beats.setdefault(packet.tc, []).extend(self.frame)
+            self.frame = []
+
+    def sent(self, cls, start, stop):
+        return sum(size for cycle, size in self.beats.get(cls, ()) if start <= cycle < stop)
 
 
 def measured_classes(env):
@@ -120,22 +139,30 @@ def line_rate_traffic(env, begin, stop):
     return packets
 
 
-def class_ratios(env, packets, by_class, start, stop, what):
+def class_ratios(env, packets, beats, start, window, what):
     """Bytes of each measured class of the watched port against its first-come share of an
-    ideal switch fed the same arrivals. The backlog is left out of packets, because an ideal
-    switch drops the stormed queue without spending line time on it."""
+    ideal switch fed the same arrivals, both averaged over windows whose ends are spread over
+    one class turn. The backlog is left out of packets, because an ideal switch drops the
+    stormed queue without spending line time on it."""
     arrivals = [SimpleNamespace(destinations=(WATCHED_PORT,), size=pkt.size, tc=pkt.tc,
                                 accept_cycle=pkt.start_cycle + traffic.wire_cycles(pkt.size))
                 for pkt in packets if pkt.dest == WATCHED_PORT]
+    classes = measured_classes(env)
+    turn = len(classes) * traffic.wire_cycles(SIZE)
+    shifts = [turn * step / (PHASES * len(classes)) for step in range(PHASES * len(classes))]
     ratios = {}
-    for cls in measured_classes(env):
-        ideal = traffic.ideal_output_queued(arrivals, start, stop,
-                                            counted=lambda pkt, cls=cls: pkt.tc == cls)
-        sent = by_class.get(cls, 0)
+    for cls in classes:
+        ideal = sent = 0.0
+        for shift in shifts:
+            ideal += traffic.ideal_output_queued(arrivals, start + shift, start + window + shift,
+                                                 counted=lambda pkt, cls=cls: pkt.tc == cls)
+            sent += beats.sent(cls, start + shift, start + window + shift)
+        ideal /= len(shifts)
+        sent /= len(shifts)
         ratios[cls] = sent / ideal if ideal else 1.0
         if sent < TARGET * ideal:
-            env.scoreboard.error(f"class {cls} of port {WATCHED_PORT} sent {sent} bytes {what}, "
-                                 f"{ratios[cls]:.4f} of the ideal {ideal:.0f}")
+            env.scoreboard.error(f"class {cls} of port {WATCHED_PORT} sent {sent:.0f} bytes "
+                                 f"{what}, {ratios[cls]:.4f} of the ideal {ideal:.0f}")
     return ratios
 
 
@@ -159,8 +186,8 @@ async def watchdog_isolation(dut):
     regs = env.regs
     num_ports = env.num_ports
     per_port = BACKLOG_PER_PORT[num_ports]
-    counter = ClassBytes(env, WATCHED_PORT)
-    env.observer = counter
+    beats = ClassBeats(env, WATCHED_PORT)
+    env.observer = beats
     await configure(env, per_port)
 
     # backlog in the paused queue
@@ -176,15 +203,17 @@ async def watchdog_isolation(dut):
     # line rate everywhere, a reference window of the same length without a storm, then the
     # storm
     classes = measured_classes(env)
-    window = round(TURNS[num_ports] * len(classes) * traffic.wire_cycles(SIZE))
+    turn = len(classes) * traffic.wire_cycles(SIZE)
+    window = round(TURNS[num_ports] * turn)
+    span = window + round(turn) + 1
     entry_budget = watchdog_window(0, TIME_LIMIT, PRESCALE, num_ports * env.num_classes)[1] + 16
     begin = env.cycle + 10
-    steady = line_rate_traffic(env, begin,
-                               begin + WARMUP + 2 * window + entry_budget + 100 + TAIL)
+    steady = line_rate_traffic(env, begin, begin + WARMUP + 2 * span + entry_budget + 100 + TAIL)
     reference = (begin + WARMUP, begin + WARMUP + window)
     env.open_window(reference[0], window)
     await ClockCycles(dut.clk, reference[1] + 1 - env.cycle)
     reference_delivered = list(env.tx_window_bytes)
+    await ClockCycles(dut.clk, reference[0] + span - env.cycle)
     free = await regs.read("FREE_COUNT")
     steady_cells = env.num_cells - free - await regs.read("Q_CELLS", port=WATCHED_PORT,
                                                           entry=WATCHED_CLASS)
@@ -198,17 +227,16 @@ async def watchdog_isolation(dut):
     # the window opens with the storm
     start = env.cycle + 1
     stop = start + window
-    reference_by_class = dict(counter.by_class)
     env.open_window(start, window)
     watched_steady = [pkt for pkt in steady if pkt.dest == WATCHED_PORT]
     progress = []
-    while env.cycle < stop:
+    while env.cycle < start + span:
         arrived = env.cycle - traffic.wire_cycles(SIZE)
         waiting = sum(1 for pkt in watched_steady
                       if pkt.start_cycle <= arrived and not pkt.delivered)
         progress.append((env.cycle - start, waiting,
                          await regs.read("Q_CELLS", port=WATCHED_PORT, entry=WATCHED_CLASS)))
-        await ClockCycles(dut.clk, max(1, min(POLL_CYCLES, stop - env.cycle)))
+        await ClockCycles(dut.clk, max(1, min(POLL_CYCLES, start + span - env.cycle)))
     delivered = [after - earlier
                  for after, earlier in zip(env.tx_window_bytes, reference_delivered)]
     left = await regs.read("Q_CELLS", port=WATCHED_PORT, entry=WATCHED_CLASS)
@@ -257,12 +285,10 @@ async def watchdog_isolation(dut):
 
     # every measured class and port against the ideal switch, before and during the drain
     others = [port for port in range(num_ports) if port != WATCHED_PORT]
-    before = class_ratios(env, steady, reference_by_class, *reference, "before the storm")
+    before = class_ratios(env, steady, beats, reference[0], window, "before the storm")
     before_ports = check_port_ratios(env, others, steady, reference_delivered, *reference,
                                      TARGET, "before the storm")
-    by_class = {cls: counter.by_class.get(cls, 0) - reference_by_class.get(cls, 0)
-                for cls in classes}
-    ratios = class_ratios(env, steady, by_class, start, stop, "during the drain")
+    ratios = class_ratios(env, steady, beats, start, window, "during the drain")
     port_ratios = check_port_ratios(env, others, steady, delivered, start, stop, TARGET,
                                     "during the watchdog drain")
     watched = delivered[WATCHED_PORT] / ideal_bytes(steady, WATCHED_PORT, start, stop)
