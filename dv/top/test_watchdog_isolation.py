@@ -314,8 +314,8 @@ async def watchdog_isolation(dut):
     env.assert_clean()
 
 
-HELD_BACK = ("the other classes of a port lose 2% to 5% of the ideal switch while the watchdog "
-             "drains its queue of 9,216-byte packets")
+HELD_BACK = ("the other classes of a port lose 1% to 3.5% of the ideal switch while the "
+             "watchdog drains its queue of 9,216-byte packets")
 
 
 @pytest.mark.xfail(reason=HELD_BACK, strict=False)

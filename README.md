@@ -176,7 +176,7 @@ loaded machine, all passed). `make test` runs the random mix over an
 | flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9983, longest record wait 1 cycle counting every cycle (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
 | flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush) | 4 ports: 547 packets in 2,058 cells flushed in 2,719 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 5,083 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
 | flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 0.9996, never low | `make test`, `dv/top/test_flush_release.py` |
-| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every drained packet counted once | fails at both ends, an expected failure (known issue 11): the other classes of the port 0.9513 to 0.9687 at 4 ports and 0.9695 to 0.9800 at 16, every other port 0.9992 or more, 18 and 15 packets discarded in the window, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`; run on its own with pytest on this build | `make test`, `dv/top/test_watchdog_isolation.py` |
+| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every drained packet counted once | fails at both ends, an expected failure (known issue 11): the other classes of the port 0.9658 to 0.9689 at 4 ports and 0.9668 to 0.9885 at 16, every other port 0.9998 or more, 18 and 16 packets discarded in the window, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`; run on its own with pytest on this build | `make test`, `dv/top/test_watchdog_isolation.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
 | pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
@@ -462,19 +462,21 @@ Missed targets and failing checks:
     same way at 16 ports (250 cycles), where it is also an expected failure.
 11. `dv/top/test_watchdog_isolation.py` fails at both ends and is marked as
     an expected failure. While the watchdog drains a queue of 9,216-byte
-    packets, the other classes of its port get 0.9513 to 0.9687 of the ideal
-    switch at 4 ports and 0.9695 to 0.9800 at 16, where 0.99 is required.
-    Every other port stays at 0.9992 or more, and every drained packet is
-    counted once. The window holds 18 discarded packets at 4 ports and 15 at
+    packets, the other classes of its port get 0.9658 to 0.9689 of the ideal
+    switch at 4 ports and 0.9668 to 0.9885 at 16, where 0.99 is required.
+    Every other port stays at 0.9998 or more, and every drained packet is
+    counted once. The window holds 18 discarded packets at 4 ports and 16 at
     16 ports. At 16 ports the port falls three 129-byte packets behind at
-    the start of the storm and five more over the rest of the 6,950-cycle
-    window. At 4 ports it falls about three behind in the first 600 cycles
-    and no further, so the shortfall there is a loss at the start of the
-    storm, which a window longer than 1,945 cycles would dilute. The window
-    cannot be longer at 4 ports, because a backlog that fills the buffer
-    could be freed in 2,160 cycles at the largest release rate. A reference
-    window of the same length before the storm measures 1.0000 to 1.0005 for
-    the same classes. The cause is the hold described in item 12.
+    the start of the storm and about five more over the rest of the
+    6,950-cycle window. At 4 ports it falls about three behind in the first
+    600 cycles and no further, so the shortfall there is a loss at the start
+    of the storm, which a window longer than 1,945 cycles would dilute. The
+    window cannot be longer at 4 ports, because a backlog that fills the
+    buffer could be freed in 2,160 cycles at the largest release rate. The
+    classes are measured over windows whose ends are spread over one turn of
+    the classes, and a reference window of the same length before the storm
+    measures 0.9997 to 1.0002 for them. The cause is the hold described in
+    item 12.
 
 Weaknesses:
 
