@@ -469,7 +469,7 @@ Missed targets and failing checks:
     16 ports. At 16 ports the port falls three 129-byte packets behind at
     the start of the storm and about five more over the rest of the
     6,950-cycle window. At 4 ports it falls about three behind in the first
-    600 cycles and no further, so the shortfall there is a loss at the start
+    800 cycles and no further, so the shortfall there is a loss at the start
     of the storm, which a window longer than 1,945 cycles would dilute. The
     window cannot be longer at 4 ports, because a backlog that fills the
     buffer could be freed in 2,160 cycles at the largest release rate. The
