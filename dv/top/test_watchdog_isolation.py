@@ -314,11 +314,6 @@ async def watchdog_isolation(dut):
     env.assert_clean()
 
 
-HELD_BACK = ("the other classes of a port lose 1% to 3.5% of the ideal switch while the "
-             "watchdog drains its queue of 9,216-byte packets")
-
-
-@pytest.mark.xfail(reason=HELD_BACK, strict=False)
 @pytest.mark.parametrize("build", ("small", "full"))
 def test_watchdog_isolation(monkeypatch, build):
     run_top_module(monkeypatch, "test_watchdog_isolation", build, "watchdog_isolation")
