@@ -168,6 +168,8 @@ module tn_qm_formal
   logic [NUM_CELLS-1:0][            1:0]                                      write_nxt;
   logic [NUM_CELLS-1:0][      SEQ_W-1:0]                                      seq_r;
   logic [NUM_CELLS-1:0][      SEQ_W-1:0]                                      seq_nxt;
+  logic [NUM_QUEUES-1:0][  NUM_CELLS-1:0][       SLOT_W-1:0]                  member_r;
+  logic [NUM_QUEUES-1:0][  NUM_CELLS-1:0][       SLOT_W-1:0]                  member_nxt;
 
   // views of the memories and queues inside the unit
   logic [  STRIPES-1:0][      LINES-1:0][       SLOT_W-1:0]                   stripe_mem;
@@ -236,15 +238,17 @@ module tn_qm_formal
     logic [SLOT_W-1:0] slot;
     logic [SLOT_W-1:0] prev;
     logic [LEN_W-1:0] rank;
+    logic [LEN_W-1:0] place;
     logic [BANK_W-1:0] bank;
     logic [SEQ_W-1:0] order;
 
-    owner_nxt = owner_r;
-    queue_nxt = queue_r;
-    place_nxt = place_r;
-    link_nxt  = link_r;
-    write_nxt = write_r;
-    seq_nxt   = seq_r;
+    owner_nxt  = owner_r;
+    queue_nxt  = queue_r;
+    place_nxt  = place_r;
+    link_nxt   = link_r;
+    write_nxt  = write_r;
+    seq_nxt    = seq_r;
+    member_nxt = member_r;
 
     deq_queue = '0;
     for (int k = 0; k < 2; k++) begin
@@ -256,6 +260,11 @@ module tn_qm_formal
       if (owner_r[s] == OWN_QUEUED && deq_queue[queue_r[s]]) begin
         if (place_r[s] == '0) owner_nxt[s] = OWN_FREE;
         else place_nxt[s] = place_r[s] - LEN_W'(1);
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (deq_queue[q]) begin
+        for (int p = 0; p < NUM_CELLS - 1; p++) member_nxt[q][p] = member_r[q][p+1];
       end
     end
 
@@ -297,7 +306,9 @@ module tn_qm_formal
         slot = u_qm.append_slot_r[k];
         owner_nxt[slot] = OWN_QUEUED;
         queue_nxt[slot] = q;
-        place_nxt[slot] = u_qm.len_r[q] + rank - LEN_W'(deq_queue[q]);
+        place = u_qm.len_r[q] + rank - LEN_W'(deq_queue[q]);
+        place_nxt[slot] = place;
+        member_nxt[q][place] = slot;
         write_nxt[slot] = WRITE_NONE;
         link_nxt[prev] = slot;
         write_nxt[prev] = WRITE_STAGED;
@@ -322,11 +333,13 @@ module tn_qm_formal
         place_r[s] <= '0;
         write_r[s] <= WRITE_NONE;
       end
+      for (int q = 0; q < NUM_QUEUES; q++) member_r[q] <= {NUM_CELLS{SLOT_W'(q)}};
     end else begin
-      owner_r <= owner_nxt;
-      queue_r <= queue_nxt;
-      place_r <= place_nxt;
-      write_r <= write_nxt;
+      owner_r  <= owner_nxt;
+      queue_r  <= queue_nxt;
+      place_r  <= place_nxt;
+      write_r  <= write_nxt;
+      member_r <= member_nxt;
     end
     link_r <= link_nxt;
     seq_r  <= seq_nxt;
@@ -364,7 +377,6 @@ module tn_qm_formal
   // every slot is in exactly the place its owner says
   always_comb begin
     logic [2:0] lanes;
-    logic [SLOT_W:0] members;
     logic [SLOT_W-1:0] next;
     logic [SLOT_W-1:0] held;
     logic [LINE_W-1:0] line;
@@ -434,12 +446,19 @@ module tn_qm_formal
               && queue_r[c] == queue_r[d] && place_r[c] == place_r[d]))
         end
       end
+
+      // The slot at every place from the head to the tail is named in member_r, and as no two
+      // members share a place, each queue holds its length plus one slots. The slots of a queue
+      // are not counted, because a count has to be added up again after every dequeue and
+      // append, and that step stayed undecided.
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        members = '0;
-        for (int c = 0; c < NUM_CELLS; c++) begin
-          members = members + (SLOT_W + 1)'(owner_r[c] == OWN_QUEUED && queue_r[c] == Q_W'(q));
+        for (int p = 0; p < NUM_CELLS; p++) begin
+          held = member_r[q][p];
+          if (LEN_W'(p) <= u_qm.len_r[q]) begin
+            `TN_QM_HOLDS(ok_shadow, 2, 4, owner_r[held] == OWN_QUEUED && queue_r[held] == Q_W'(q)
+                && place_r[held] == LEN_W'(p))
+          end
         end
-        `TN_QM_HOLDS(ok_shadow, 2, 4, members == (SLOT_W + 1)'(u_qm.len_r[q]) + (SLOT_W + 1)'(1))
       end
     end
   end

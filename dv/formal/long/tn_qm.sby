@@ -18,6 +18,7 @@ shadow_chain
 [options]
 mode prove
 depth 1
+assume_early off
 
 [engines]
 smtbmc bitwuzla
@@ -27,7 +28,7 @@ free: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G 
 banks: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=6 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 heads: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 design: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=7 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
-input: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=5 -G ASSUMED=32 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
+input: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=5 -G ASSUMED=36 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 writes_lanes: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=1 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 writes_queues: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=2 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 writes_pool: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=3 -G ASSUMED=76 -G PART=3 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
@@ -39,7 +40,8 @@ shadow_links: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELL
 shadow_members: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 -G PART=4 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 shadow_chain: read_slang -D FORMAL --top tn_qm_formal -G NUM_PORTS=1 -G NUM_CELLS=16 -G NUM_CLASSES=4 -G CHECK=2 -G ASSUMED=22 -G PART=5 tn_pkg.sv tn_ram_1r1w.sv tn_qm_fifo.sv tn_qm_bank.sv tn_qm_free.sv tn_qm.sv tn_qm_fifo_order.sv tn_qm_env.sv tn_qm_free_copies.sv tn_qm_formal.sv
 prep -top tn_qm_formal
-~design: chformal -assert2assume c:u_qm.* c:a_slots_conserved
+~design: chformal -assert2assume c:u_qm.*
+~design: chformal -remove c:a_slots_conserved
 
 [files]
 rtl/tn_pkg.sv
