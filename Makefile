@@ -89,7 +89,11 @@ formal:
 
 # the tn_qm conservation proof, left out of make formal for its run time
 formal-qm:
-	JOBS=$(JOBS) bash dv/formal/run.sh dv/formal/long/tn_qm.sby
+	JOBS=$(JOBS) bash dv/formal/run.sh dv/formal/long/tn_qm.sby; status=$$?; \
+	for log in $(BUILD)/formal/tn_qm_*.log; do \
+	  printf '%-24s %s CPU-s\n' "$$(basename $$log .log)" \
+	    "$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $$log)"; \
+	done; exit $$status
 
 mutants:
 	MUTANT_JOBS=$(JOBS) python3 dv/mutants/run_mutants.py

@@ -15,10 +15,16 @@ shadow_links
 shadow_members
 shadow_chain
 
+# Each task asserts one invariant group or part of one and assumes the groups of the cycle
+# before, each of which another task proves. design proves the unit's own assertions from the
+# groups of the same cycle, so the other tasks take those assertions one cycle back
+# (assume_early off), which keeps the argument from closing on itself.
+
 [options]
 mode prove
 depth 1
 assume_early off
+timeout 3600
 
 [engines]
 smtbmc bitwuzla
