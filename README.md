@@ -119,7 +119,7 @@ Outside `make check`, each with the reason it was left out:
 | `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 38 CPU-minutes |
 | `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
-| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 50 CPU-minutes for the 14 tasks that pass, and one does not finish (see the known issues) |
+| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 37 CPU-minutes (longest task 592 CPU-s, 41 minutes on three jobs of a shared build machine), too long to add to `make check` on two cores |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
 | `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` | flow run |
@@ -184,7 +184,7 @@ loaded machine, all passed). `make test` runs the random mix over an
 | interrupt status, mask and clear of `FLUSH_DONE`, `HEADROOM_DROP` and `INIT_DONE` | as the register description says | `o_irq` follows each status change after 2 edges, and a flush write after 7, at both ends | `make test`, `dv/top/test_irq.py` |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
 
-Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` does not finish and is listed below the table):
+Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` is described below the table):
 
 | proof | property | engine, depth | CPU s |
 |---|---|---|---|
@@ -194,15 +194,47 @@ Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm`
 | `tn_fl` | no cell allocated twice, free count plus cells handed out equals `NUM_CELLS`, a promised lane is offered in the next cycle (64 cells) | smtbmc bitwuzla, k-induction depth 2 | 303 |
 | `tn_mcr_ref` | reference counts never underflow, count plus finished copies equals admitted copies (64 cells) | smtbmc bitwuzla, k-induction depth 1 | 11 |
 
-`make formal-qm` checks descriptor conservation in `tn_qm` at 16 slots and 4
-queues (no slot lost or held twice, free list, append lanes and queue lengths
-adding up to the pool) by k-induction of depth 1 (smtbmc bitwuzla), in 15
-tasks that each prove one invariant group or one part of it. Fourteen tasks
-pass in 53 to 916 CPU-s each, and `shadow_members` was undecided when stopped
-after 23 CPU-minutes (bitwuzla) and 18 (yices), so the target fails. The
-tasks were run one at a time with `sby` rather than through the target.
-The harness's count assertion `a_slots_conserved` runs in every `tn_qm` unit
-test.
+`make formal-qm` proves descriptor conservation in `tn_qm` at 16 slots and 4
+queues by k-induction of depth 1 (smtbmc bitwuzla). A shadow model in the
+harness gives every slot an owner, which is the free list, an append lane or
+a queue, and for a queued slot its place from the head. The proof shows that
+every free slot is listed exactly once by the free list and every allocated
+slot is held by exactly one append lane, that the places of each queue from
+head to tail are held by distinct slots linked in order, and that the free
+list, the append lanes and the queue lengths add up to the pool
+(`a_slots_conserved`). The slot at each place is named by a map in the shadow
+model. The members of a queue are not counted over the slots, because that
+count stayed undecided after 23 CPU-minutes, and the map with distinct places
+states the same fact.
+
+The invariants are split into 15 tasks. Each task proves one invariant group
+or one part of it and assumes the groups of the cycle before, and every
+assumed group is proven by another task. `design` proves the unit's own
+assertions and `a_slots_conserved` from the groups of the same cycle, so the
+other tasks assume the unit's assertions one cycle back and do not assume the
+count. A task that fails, stays undecided or runs past its limit of one hour
+fails the target. Every task passed in one run of `make formal-qm JOBS=3`,
+which took 41 minutes on a build machine shared with other jobs:
+
+| task | invariants | CPU s |
+|---|---|---|
+| `free` | pointers, levels and cache counts of the free list stripes agree | 34 |
+| `banks` | bank write queues keep room for the rows past the take stage, their ring pointers agree with their counts, `o_error` stays low | 39 |
+| `heads` | a queue that is not empty has exactly one head state (cached, refetch, pick, read, RAM or return), which carries the link of the head slot | 253 |
+| `design` | the unit's own assertions and `a_slots_conserved` | 40 |
+| `input` | input queue entries per queue and lane, held, backlog and descriptor counts, the skid rule | 187 |
+| `writes_lanes` | write lanes carry the link of their slot, and only the tail of a queue has no pool write | 166 |
+| `writes_queues` | a pending pool write lies inside its bank write queue, whose sequence numbers agree with its count | 58 |
+| `writes_pool` | the pool entry of a written slot holds its link | 58 |
+| `writes_entries` | no later write of a slot waits behind its own, and the latest carries its link | 592 |
+| `writes_rows` | a pending write sits at the row of its slot | 62 |
+| `shadow_free` | free list entries are free slots, each free slot is listed once, each allocated slot is in one append lane, `a_slots_conserved` | 114 |
+| `shadow_ends` | head and tail are the slots at the first and last place of the queue | 87 |
+| `shadow_links` | every member lies within the length of its queue, and no two share a place | 168 |
+| `shadow_members` | the map names a member at every place from head to tail | 159 |
+| `shadow_chain` | the link of every member but the tail is the member at the next place | 219 |
+
+The count assertion `a_slots_conserved` also runs in every `tn_qm` unit test.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
 faults applied to a copy of the RTL): the table holds 107 rows. 15 are
@@ -402,17 +434,10 @@ Unbuilt or not run:
    their unit tests from X, though the run does not finish in one run of
    93 minutes on a loaded build machine (`minimum_guarantee` of `tn_sch` was
    stopped at the deadline and passed when run again alone).
-4. `tn_qm` descriptor conservation is not proven after three attempts (a
-   bounded check, then six and now fifteen k-induction tasks). Of the 15
-   tasks of `make formal-qm`, `shadow_members` was undecided when stopped
-   after 23 CPU-minutes, and every other task except `input` assumes its
-   count in the step before. The count follows from the other slot-owner
-   parts, so it can be removed once the other tasks are repeated without it.
-   `heads`, `writes_lanes` and `writes_pool` passed on an earlier form of the
-   harness and were not repeated on the final one, and no single run of the
-   whole target was made. Conservation rests on simulation, `ERR_QM` and the
-   harness's count assertion `a_slots_conserved`, which runs in every `tn_qm`
-   unit test.
+4. `tn_qm` descriptor conservation is proven at 16 slots and 4 queues only
+   (`make formal-qm`). At the full size it rests on that proof, simulation,
+   `ERR_QM` and the count assertion `a_slots_conserved`, which runs in every
+   `tn_qm` unit test. The proof is outside `make check` for its run time.
 5. `make coverage` gates lines and branches only. Toggle coverage is
    reported but not gated. Cover points credit a congestion drop to a class
    only when the drop counters cannot be explained by the lost packets of
