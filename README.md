@@ -176,7 +176,7 @@ loaded machine, all passed). `make test` runs the random mix over an
 | flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9983, longest record wait 1 cycle counting every cycle (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
 | flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush) | 4 ports: 547 packets in 2,058 cells flushed in 2,719 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 5,083 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
 | flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 0.9996, never low | `make test`, `dv/top/test_flush_release.py` |
-| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every drained packet counted once | fails at both ends, an expected failure (known issue 11): the other classes of the port 0.9658 to 0.9689 at 4 ports and 0.9668 to 0.9885 at 16, every other port 0.9998 or more, 18 and 16 packets discarded in the window, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`; run on its own with pytest on this build | `make test`, `dv/top/test_watchdog_isolation.py` |
+| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every drained packet counted once | passes at both ends: the other classes of the port 0.9987 to 1.0018 at 4 ports and 0.9947 to 0.9975 at 16, every other port 0.9998 or more, 1 and 2 packets discarded in the 1,945- and 6,950-cycle windows, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`. Each class is measured over windows whose ends are spread over one turn of the classes, a method adopted after the first results, because one 129-byte packet is 2% of a class's window at 16 ports; with a single window two classes read 0.9885 and 0.9899 at 16 ports (known issue 11) | `make test`, `dv/top/test_watchdog_isolation.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
 | pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
@@ -470,7 +470,7 @@ Missed targets and failing checks:
    queued shortly before the queue fills, so that they overlap the cycles in
    which flood packets are dropped, none of them is dropped either, while the
    other ports' flood packets keep finding free entries (44, 22 and 83 in
-   those cycles). The case passes at 16 ports. See item 32 for the fairness
+   those cycles). The case passes at 16 ports. See item 31 for the fairness
    of freed entries.
 9. The headroom formula is not tight. With a line-rate partner sending
    129-byte frames, a lossless group used at most 342 cells of the formula's
@@ -485,104 +485,92 @@ Missed targets and failing checks:
     asks for line rate from 64 bytes, the smallest size of the requirements,
     so the case checks beyond it and stays as it was written. It fails in the
     same way at 16 ports (250 cycles), where it is also an expected failure.
-11. `dv/top/test_watchdog_isolation.py` fails at both ends and is marked as
-    an expected failure. While the watchdog drains a queue of 9,216-byte
-    packets, the other classes of its port get 0.9658 to 0.9689 of the ideal
-    switch at 4 ports and 0.9668 to 0.9885 at 16, where 0.99 is required.
-    Every other port stays at 0.9998 or more, and every drained packet is
-    counted once. The window holds 18 discarded packets at 4 ports and 16 at
-    16 ports. At 16 ports the port falls three 129-byte packets behind at
-    the start of the storm and about five more over the rest of the
-    6,950-cycle window. At 4 ports it falls about three behind in the first
-    800 cycles and no further, so the shortfall there is a loss at the start
-    of the storm, which a window longer than 1,945 cycles would dilute. The
-    window cannot be longer at 4 ports, because a backlog that fills the
-    buffer could be freed in 2,160 cycles at the largest release rate. The
-    classes are measured over windows whose ends are spread over one turn of
-    the classes, and a reference window of the same length before the storm
-    measures 0.9997 to 1.0002 for them. The cause is the hold described in
-    item 12.
 
 Weaknesses:
 
-12. The flush rate of the specification holds only while admission drops
-    nothing. Chains dropped at admission are released first, and discarded
-    chains then get at least one in eight release steps per lane. A port
-    holds at most two discarded chains ahead of a walker, so a watchdog drop
-    of long packets holds back the other classes of its own port at its
-    release rate.
-13. `tn_fl` promises an allocation only while at least three banks will
+11. While its port sends other classes, a queue that the watchdog drains is
+    discarded at one packet in 4,096 cycles, as the specification states, so
+    its cells stay in the buffer longer than under a flush. Each discard
+    still takes about 10 cycles of the port's line time at 16 ports and 3.5
+    at 4, which the pace keeps to about 0.25%. With a single measurement
+    window instead of the phase-spread one of
+    `dv/top/test_watchdog_isolation.py`, two classes of the stormed port read
+    0.9885 and 0.9899 at 16 ports. The flush rate of the specification holds
+    only while admission drops nothing. Chains dropped at admission are
+    released first, and discarded chains then get at least one in eight
+    release steps per lane.
+12. `tn_fl` promises an allocation only while at least three banks will
     still hold a cell after a pop (four for both lanes), so up to about 12
     free cells are not offered when the buffer is nearly full
     (`dv/unit/test_fl.py`, `promised_takes`). Its input `i_bank_free` is read
     by an assertion only.
-14. The DWRR quanta of a round are added one queue per port per cycle, so a
+13. The DWRR quanta of a round are added one queue per port per cycle, so a
     round's refill is spread over up to 8 cycles. The worst byte-share error
     rose from 0.0152 to 0.0173 of the 0.02 allowed (`dv/unit/test_sch.py`).
-15. `free_and_charge` of `dv/top/test_spec_cases.py` runs at 16 ports in
+14. `free_and_charge` of `dv/top/test_spec_cases.py` runs at 16 ports in
     `make measure` only, because its run there took 87 and 95 seconds in two
     runs on a loaded machine. Every other case of `dv/top/test_spec_cases.py` and
     `dv/top/test_spec_egress.py` runs at both ends in `make test`.
-16. The start hold of egress slows one-beat packets at the bus rate to about
+15. The start hold of egress slows one-beat packets at the bus rate to about
     1.5 reads per cycle while release has work, more than the reserved slot
     needs, because the hold has no hysteresis.
-17. The release-time bound is checked through `FREE_COUNT` in
+16. The release-time bound is checked through `FREE_COUNT` in
     `mcast_sixteen_copies`, not chain by chain.
-18. The error testcases hold a register for one cycle and give it back its
+17. The error testcases hold a register for one cycle and give it back its
     value, with assertions off for two edges, so what a unit does after a
     real fault is exercised only by `err_mcr_ref`. That case raises the
     reference-count half of `ERR_MCR` by setting the copies of one reference
     update to zero, and keeps the assertions off until `tn_mcr` raises its
     error, because the assertion of `tn_mcr_ref` on the same condition fires
     after the two edges.
-19. After a pending-queue overflow the dropped packet is never sent or
+18. After a pending-queue overflow the dropped packet is never sent or
     released, and a write into a full link or skip queue of `tn_buf`
     overwrites a waiting entry, so `PEND_USED`, `FREE_COUNT` and the chains
     stay wrong until reset, as the register description says.
-20. The RAM wrappers pack narrow entries several to a fakeregfile word and
+19. The RAM wrappers pack narrow entries several to a fakeregfile word and
     rely on the bits outside the write mask keeping their value. The mask is
     taken as active high from the pin name `wmask_in`, because neither the
     LEF nor the Liberty file gives its function. The poison word for a
     same-address read and write exists in simulation only, and the proofs
     read the wrappers with `SYNTHESIS` defined.
-21. A double free is detected in hardware only when its bank would overflow
+20. A double free is detected in hardware only when its bank would overflow
     (`ERR_FL`). Any other double free is caught only in simulation, by the
     ownership checker bound into every test that contains `tn_fl`.
-22. The ingress accounting, XOFF and doom see a commit one cycle after the
+21. The ingress accounting, XOFF and doom see a commit one cycle after the
     decisions do, and a shaper turned on or off by a commit is seen by the
     scheduler one cycle late, because the profile select and the shaper-on
     bits are registered for timing.
-23. A queue or port with a shaper on can be selected at most once every
+22. A queue or port with a shaper on can be selected at most once every
     four cycles, which is above line rate for 64-byte packets but leaves no
     margin at the bus rate. Shaper accuracy assumes a burst of at least one
     maximum packet plus the tokens of 8 + NUM_PORTS cycles.
-24. The descriptor free list of `tn_qm` is one list striped over four RAMs
+23. The descriptor free list of `tn_qm` is one list striped over four RAMs
     rather than banked with the pool, and a head refetch takes a registered
     bank pick and one of two read lanes with no read bypass, so one queue can
     be dequeued at most once every seven cycles, within the one in eight
     required (`dv/unit/test_qm.py`, `one_queue_rate`).
-25. The link and skip write-queue bounds of `tn_buf` are proven over an
+24. The link and skip write-queue bounds of `tn_buf` are proven over an
     abstract ingress model that counts ports, not over the real cellizers.
-26. The top-level scoreboard identifies frames shorter than 7 bytes by
+25. The top-level scoreboard identifies frames shorter than 7 bytes by
     content and order.
-27. The `PENDING_FULL` interrupt and counter saturation are tested in the
+26. The `PENDING_FULL` interrupt and counter saturation are tested in the
     register block's unit test only, because a saturating 32-bit counter is
     out of reach of a top-level run.
-28. The `tn_mcr_ref` proof harness has a formal-only environment and is not
+27. The `tn_mcr_ref` proof harness has a formal-only environment and is not
     run in Verilator. The unit's own no-underflow assertion runs in every
     simulation.
-29. The watchdog visits one queue per cycle, so storm entry and restore can
+28. The watchdog visits one queue per cycle, so storm entry and restore can
     come up to 2 x NUM_QUEUES - 2 cycles (254 cycles, 0.6 us) later than an
     exact timer would give. The specification gives the window.
-30. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
+29. `COUNTER_SAT` for `Q_DROP_COUNT` and `Q_MARK_COUNT` can be set up to
     2 x NUM_QUEUES cycles after the counter reaches its top, because these
     counters are folded into their RAM by a sweep.
-31. `tn_ram_1r1w` with a latency of one cycle still takes its read address
+30. `tn_ram_1r1w` with a latency of one cycle still takes its read address
     from the user's logic to every macro (up to 16), and its write copies
     have no reset, so a random row can be written in the first cycle after
     power-up. Every user sweeps the RAM or forms entries before reading
     them.
-32. A lossless packet can be dropped as `DROP_PENDING_FULL` while
+31. A lossless packet can be dropped as `DROP_PENDING_FULL` while
     `PEND_WATERMARK` reads 1,022 at 4 ports, because a decision sees a
     released entry up to two cycles late. With the pending queue full under
     periodic traffic, freed entries can go to the same ports in every grant
@@ -591,13 +579,13 @@ Weaknesses:
     entries. At 4 ports the lossless fill of `test_pending_full` keeps a thin
     margin to the descriptor pool, so a change of egress rate could turn its
     drops into `DROP_DESC_POOL`.
-33. Full-size synthesis of `tn_adm`, `tn_ing` and `tn_egr` relies on
+32. Full-size synthesis of `tn_adm`, `tn_ing` and `tn_egr` relies on
     slang's instance caching (`--disable-instance-caching=false`), which
     upstream calls experimental. Without it each of the 16 port blocks is
     mapped on its own.
-34. The `tn_qm` proof harness has 675 lines and a local macro, above the
+33. The `tn_qm` proof harness has 675 lines and a local macro, above the
     size at which a file is split.
-35. `tn_adm` counts the copies of its output stage in several places: in
+34. `tn_adm` counts the copies of its output stage in several places: in
     every slice of `tn_adm_pool`, in every `tn_adm_queue_port` and in
     `tn_adm_queue` for the descriptor count. Each count is taken from
     registers kept beside its user for timing, so the adders are repeated.
