@@ -63,6 +63,7 @@ MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
     "65": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
+    "114": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
 }
 
 
