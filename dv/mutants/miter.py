@@ -2,6 +2,7 @@
 
 import json
 import re
+import shutil
 import subprocess
 from pathlib import Path
 
@@ -70,10 +71,33 @@ RELATIONS = {
     },
     # bank_room_r is read only together with init_done_r, which is low in the cycle after reset
     "20": {"bank_room_r": "gold_bank_room_r == gate_bank_room_r || !gold_u_free_init_done_r"},
-    # the class of a port's charge is read only while the port's charge bit is set
-    "107": {f"p_class_r[{3 * p + 2}:{3 * p}]":
-            f"!gold_p_charge_r[{p}] || gold_p_class_r_{3 * p + 2}_{3 * p}_"
-            f" == gate_p_class_r_{3 * p + 2}_{3 * p}_" for p in range(16)},
+    # the class of a port's charge is read only while the port's charge bit is set, here at 4
+    # ports and 4 classes
+    "107": {f"p_class_r[{2 * p + 1}:{2 * p}]":
+            f"!gold_p_charge_r[{p}] || gold_p_class_r_{2 * p + 1}_{2 * p}_"
+            f" == gate_p_class_r_{2 * p + 1}_{2 * p}_" for p in range(4)},
+    # an uncharged port has no class, minimum bit or bytes, so charging it changes no bucket,
+    # here at 4 ports and 4 classes; the sweep ring stays one-hot, so a swept port's bytes
+    # are never merged with another's
+    "118": {"p_charge_r": "(gold_u_bucket_sweep_r & (gold_u_bucket_sweep_r - 4'd1)) == 0"
+            " && gold_u_bucket_sweep_r != 0 && " + " && ".join(
+                f"(gold_p_charge_r[{p}] == gate_p_charge_r[{p}]"
+                f" || (gold_p_bytes_r_{15 * p + 14}_{15 * p}_ == 0 && !gold_p_min_r[{p}]"
+                f" && gold_p_class_r_{2 * p + 1}_{2 * p}_ == 0))" for p in range(4))},
+    # a timer written in a storm is read only after the leave has set broken_r, which restarts
+    # the count, so it may differ while its queue is in a storm or broken, here at 16 queues
+    # with the entry RAM read as flops; the read register holds the entry of visit_r
+    "120": {
+        **{f"u_entry.mem[{q}]":
+           f"gold_u_entry_mem_{q}_[36:16] == gate_u_entry_mem_{q}_[36:16]"
+           f" && (gold_u_entry_mem_{q}_[15:0] == gate_u_entry_mem_{q}_[15:0]"
+           f" || gold_broken_r[{q}] || gold_drop_r[{q}] || gold_fwd_r[{q}])" for q in range(16)},
+        "u_entry.g_flops.mem_rdata":
+            "gold_u_entry_g_flops_mem_rdata[36:16] == gate_u_entry_g_flops_mem_rdata[36:16]"
+            " && (gold_u_entry_g_flops_mem_rdata[15:0] == gate_u_entry_g_flops_mem_rdata[15:0]"
+            " || gold_broken_r[gold_visit_r] || gold_drop_r[gold_visit_r]"
+            " || gold_fwd_r[gold_visit_r])",
+    },
 }
 
 RAM_GUARDS = {"i_waddr": "i_we", "i_wmask": "i_we", "i_wdata": "i_we"}
@@ -198,21 +222,29 @@ def miter_text(gold, gate, relation, rams=()):
     return "\n".join(lines) + "\n"
 
 
-def prove(row, folders, files, params, boxes, box_defs, work):
-    """Prove the copy in folders['gate'] equal to the one in folders['gold']."""
-    top = row["test"]
-    for side, folder in folders.items():
-        script = work / f"{side}.ys"
-        script.write_text(MITER_READ.format(boxes=boxes, box_defs=box_defs, params=params,
-                                            top=top, files=" ".join(str(folder / n) for n in files),
-                                            side=side))
-        try:
-            result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", str(script)], cwd=work,
-                                    capture_output=True, text=True, timeout=TIME_LIMIT)
-        except subprocess.TimeoutExpired:
-            return "miter timed out"
-        if result.returncode != 0:
-            return "miter not built"
+def read_side(side, top, folder, files, params, boxes, box_defs, work):
+    """Write side.il, side.json and side_1r1w.txt of the copy in folder, or give the failure."""
+    script = work / f"{side}.ys"
+    script.write_text(MITER_READ.format(boxes=boxes, box_defs=box_defs, params=params, top=top,
+                                        files=" ".join(str(folder / n) for n in files),
+                                        side=side))
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", str(script)], cwd=work,
+                                capture_output=True, text=True, timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "miter timed out"
+    if result.returncode != 0:
+        return "miter not built"
+    return None
+
+
+def prove(row, gold, gate, files, params, boxes, box_defs, work):
+    """Prove the copy in the folder gate equal to rtl/, read once into the folder gold."""
+    for name in ("gold.il", "gold.json", "gold_1r1w.txt"):
+        shutil.copy(gold / name, work / name)
+    failure = read_side("gate", row["test"], gate, files, params, boxes, box_defs, work)
+    if failure:
+        return failure
     relation = RELATIONS.get(row["id"], {})
     rams = {line.split("/", 1)[1] for line in (work / "gold_1r1w.txt").read_text().split()}
     try:

@@ -4,9 +4,12 @@
 import csv
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -59,10 +62,17 @@ BOUND = {}
 MERGED = set()
 MERGE_BITS = r"merge /(.*)\[0\]/ /\1\[\d+\]/"
 
+# ram wrappers read as their flop model instead of boxed, for a row whose proof follows the
+# contents
+MODELED = {"120": ("tn_ram_1r1w",)}
+
 # smallest specified size for a top whose default size makes the proof too slow
 PARAMS = {
     "20": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
     "65": {"NUM_PORTS": 4, "NUM_CELLS": 4096, "NUM_CLASSES": 4},
+    "107": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
+    "118": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
+    "120": {"NUM_PORTS": 4, "NUM_CLASSES": 4},
     "114": {"NUM_PORTS": 4, "NUM_CELLS": 4096},
 }
 
@@ -108,7 +118,35 @@ def eqy_script(row, rtl):
                              strategies=(STRATEGY_PDR + "\n" if merged else "") + STRATEGY_SAT)
 
 
+# the gold side of a miter is read once per top and size and shared by its rows
+GOLD = WORK / "gold"
+gold_locks = {}
+gold_locks_guard = threading.Lock()
+
+
+def miter_gold(row, names, params, boxes, box_defs):
+    key = re.sub(r"\W+", "_", f"{row['test']} {params} {box_defs}").strip("_")
+    with gold_locks_guard:
+        lock = gold_locks.setdefault(key, threading.Lock())
+    with lock:
+        folder = GOLD / key
+        if not (folder / "done").exists():
+            shutil.rmtree(folder, ignore_errors=True)
+            folder.mkdir(parents=True)
+            if miter.read_side("gold", row["test"], ROOT / "rtl", names, params, boxes, box_defs,
+                               folder) is not None:
+                return None
+            (folder / "done").touch()
+        return folder
+
+
 def run_one(row):
+    began = time.monotonic()
+    row, outcome = run_row(row)
+    return row, outcome, time.monotonic() - began
+
+
+def run_row(row):
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     rtl = work / "rtl"
@@ -126,9 +164,13 @@ def run_one(row):
         names = [Path(line).name for line in (ROOT / "rtl" / "tn_top.f").read_text().split()
                  if not line.startswith("//") and Path(line).name != "tn_top.sv"]
         params = " ".join(f"-G {k}={v}" for k, v in PARAMS.get(row["id"], {}).items())
-        outcome = miter.prove(row, {"gold": ROOT / "rtl", "gate": rtl}, names, params,
-                              " ".join(f"--blackboxed-module {m}" for m in RAMS),
-                              " ".join(f"={m}" for m in RAMS), work)
+        rams = [m for m in RAMS if m not in MODELED.get(row["id"], ())]
+        boxes = " ".join(f"--blackboxed-module {m}" for m in rams)
+        box_defs = " ".join(f"={m}" for m in rams)
+        gold = miter_gold(row, names, params, boxes, box_defs)
+        if gold is None:
+            return row, "miter not built" + moved
+        outcome = miter.prove(row, gold, rtl, names, params, boxes, box_defs, work)
         return row, outcome + moved
     if row["ci"] == "eqy":
         # the mutant is claimed equivalent, so eqy must prove the faulted unit equal to rtl/
@@ -166,41 +208,72 @@ def run_one(row):
     return row, f"test error {test.returncode}" + moved
 
 
+# ci column: yes runs the named test, eqy and miter prove the row, waived and open rows are
+# listed without a run, retired rows keep their ids
+RUN = ("yes", "eqy", "miter")
+LISTED = ("waived", "open", "retired")
+PROVED = {"eqy": "eqy", "miter": "miter"}
+
+
 def main():
+    began = time.monotonic()
     with TABLE.open() as fh:
         rows = list(csv.DictReader((line for line in fh if not line.startswith("#")),
                                    delimiter="\t"))
+    problems = []
+    unknown = [r for r in rows if r["ci"] not in RUN + LISTED]
+    for row in unknown:
+        problems.append(f"{row['id']:>3} {row['unit']:<8} unknown ci value '{row['ci']}'")
     waived = [r for r in rows if r["ci"] == "waived"]
     if len(waived) > 2:
-        print(f"{len(waived)} mutants waived, at most two may be")
-        return 1
+        problems.append(f"{len(waived)} mutants waived, at most two may be")
     for row in waived:
+        if not row["note"].strip():
+            problems.append(f"{row['id']:>3} {row['unit']:<8} waived without a reason")
         print(f"{row['id']:>3} {row['unit']:<8} waived: {row['note']}")
     # a survivor still without its killing test or proof is a known issue, listed on every run
     still_open = [r for r in rows if r["ci"] == "open"]
     for row in still_open:
         print(f"{row['id']:>3} {row['unit']:<8} open: {row['note']}")
-    # rows whose line the design no longer has keep their ids, so an id is never reused
     retired = [r for r in rows if r["ci"] == "retired"]
-    rows = [r for r in rows if r["ci"] in ("yes", "eqy", "miter")]
+    live = [r for r in rows if r["ci"] in RUN]
     # ids on the command line run only those rows
     if len(sys.argv) > 1:
-        rows = [r for r in rows if r["id"] in sys.argv[1:]]
-    if not rows:
-        print("no mutants enabled")
-        return 1
+        named = set(sys.argv[1:])
+        for name in sorted(named - {r["id"] for r in live}, key=lambda n: (len(n), n)):
+            problems.append(f"row {name} is not a row that runs")
+        live = [r for r in live if r["id"] in named]
+    if not live:
+        problems.append("no mutants enabled")
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
     # the proofs are the longest jobs, so they start first
-    order = sorted(rows, key=lambda r: r["ci"] == "yes")
+    order = sorted(live, key=lambda r: r["ci"] == "yes")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = sorted(pool.map(run_one, order), key=lambda result: int(result[0]["id"]))
-    bad = 0
-    for row, outcome in results:
-        print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {outcome}")
-        if outcome.split(" (")[0] not in ("killed", "equivalent"):
-            bad += 1
-    print(f"{len(results) - bad} of {len(results)} mutants killed or proved equivalent, "
-          f"{len(waived)} waived, {len(still_open)} open, {len(retired)} retired")
+
+    counts = {"killed": 0, "eqy": 0, "miter": 0, "survived": 0, "error": 0}
+    for row, outcome, seconds in results:
+        print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']:<5} {seconds:6.0f} s  "
+              f"{outcome}")
+        result = outcome.split(" (")[0]
+        if result == "killed" and row["ci"] == "yes":
+            counts["killed"] += 1
+        elif result == "equivalent" and row["ci"] in PROVED:
+            counts[PROVED[row["ci"]]] += 1
+        elif result in ("survived", "not proved equivalent"):
+            counts["survived"] += 1
+        else:
+            counts["error"] += 1
+    for line in problems:
+        print(line)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(rows)} rows: {len(results)} run, {counts['killed']} killed, "
+          f"{counts['eqy']} proved by eqy, {counts['miter']} proved by the miter, "
+          f"{len(waived)} waived, {len(retired)} retired, {len(still_open)} open, "
+          f"{counts['survived']} survived, {counts['error']} error")
+    print(f"{time.monotonic() - began:.0f} s wall, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s CPU, {jobs} jobs")
+    bad = counts["survived"] + counts["error"] + len(still_open) + len(problems)
     return 1 if bad else 0
 
 
