@@ -768,3 +768,26 @@ last changes. Figures name the make target that measured them.
      - The error testcases keep the assertions off until the unit raises
        its error.
      - ``dv/top/test_errors.py`` (``err_mcr_ref``, both sizes)
+   * - 53
+     - Mutant rows left the table or changed their fault although the
+       logic of their line was still in the design. Eleven retired rows
+       (7, 15, 16, 19, 22, 55, 60, 66, 78, 86 and 91) had their line
+       reworded or moved into another module, not removed. Row 44 was
+       deleted while it was still open, and its fault went to row 91.
+       Rows 27, 34, 40 and 41 were redrawn in place with a new fault under
+       the same id, row 41 with ``minus_to_plus``, which is not an
+       operator of ``dv/mutants/draw_mutants.py``.
+     - medium
+     - The eleven faults and the first faults of rows 34 and 41 came back
+       as rows 108 to 120, each on the line that now does its job. The
+       retired and redrawn rows keep their ids, and their notes say where
+       each fault went or why its operator has nothing left to change.
+     - ``make mutants`` (rows 108 to 120)
+   * - 54
+     - ``make mutants`` passed with rows marked open, which were neither
+       killed nor proved, and its summary did not tell kills from proofs.
+     - medium
+     - Open rows, unknown values of the ci column, waivers without a
+       reason and more than two waivers fail the run, and the last lines
+       give the count of every outcome with the wall and CPU time.
+     - ``make mutants``

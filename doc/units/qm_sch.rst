@@ -493,7 +493,11 @@ by 53,228 cells.
 
 Rows 22, 90 and 91 of the mutant table are retired, because the second-stage
 offer now reads ``repeated`` instead of ``repeat_r`` and the charge decode
-per bucket no longer exists. Rows 21 and 23 follow their lines to where they
+per bucket no longer exists. Their logic is still in the design, so row 112
+puts the fault of row 22 on the new offer line and row 118 puts that of row 91
+on the default of the per-port charge decode. The fault of row 90 is that of
+row 105. Row 118 is proved equivalent, because a port charged without a
+packet has no bytes to take. Rows 21 and 23 follow their lines to where they
 moved.
 
 Conservation proof of tn_qm

@@ -116,7 +116,13 @@ test                      check
                           settings for about 25,000 cycles
 ========================= ===================================================
 
-Both parameter sets passed. The five faults of the unit in the mutant table
-(rows 34, 35 and 39 to 41, on the sweep's tick count, prescaler, storm state,
-recovery compare and elapsed ticks) are each killed by their named testcase.
-No formal proof of ``tn_wd`` has been run.
+Both parameter sets passed. The unit has seven rows in the mutant table.
+Rows 34, 35 and 39 to 41 (the sweep's tick count, prescaler, storm state,
+recovery compare and elapsed ticks) and row 119 (the prescaler reset) are
+each killed by their named testcase. Row 120 stores an all-ones timer
+during a storm and is proved equivalent by the miter of the mutant runner,
+because the leave from a storm sets ``broken_r`` and the next visit restarts
+the count without reading the stored timer. Rows 34, 40 and 41 were redrawn
+in place when the timers moved into a RAM, and rows 119 and 120 hold the
+first faults of rows 34 and 41. No formal proof of ``tn_wd`` has been run
+beyond that of row 120.

@@ -3,6 +3,7 @@
 
 import csv
 import os
+import queue
 import re
 import resource
 import shutil
@@ -140,16 +141,28 @@ def miter_gold(row, names, params, boxes, box_defs):
         return folder
 
 
+# Each worker copies the RTL into a slot folder of its own and builds its models there. The
+# models of one slot differ only in the faulted module, and since the generated C++ names its
+# sources by path, ccache then compiles only that module's files again.
+slots = None
+
+
 def run_one(row):
     began = time.monotonic()
-    row, outcome = run_row(row)
+    slot = slots.get()
+    try:
+        row, outcome = run_row(row, WORK / f"slot{slot}")
+    finally:
+        slots.put(slot)
     return row, outcome, time.monotonic() - began
 
 
-def run_row(row):
+def run_row(row, slot):
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
-    rtl = work / "rtl"
+    work.mkdir(parents=True)
+    rtl = slot / "rtl"
+    shutil.rmtree(rtl, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", rtl)
     line = apply(row, rtl)
     if line is None:
@@ -157,7 +170,7 @@ def run_row(row):
     moved = "" if line == int(row["line"]) else f" (now line {line})"
     # slang reads the faulted copy in half a second, against 20 s for a Verilator lint
     lint = subprocess.run(["slang", "-q", "-f", str(ROOT / "rtl" / "tn_top.f"), "--top", "tn_top"],
-                          cwd=work, capture_output=True, text=True)
+                          cwd=slot, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build" + moved
     if row["ci"] == "miter":
@@ -189,7 +202,7 @@ def run_row(row):
         return row, "not proved equivalent" + moved
     # a test written node@testcase runs only the named cocotb testcases of the node
     node, _, cases = row["test"].partition("@")
-    env = dict(os.environ, TN_RTL_DIR=str(rtl), TN_BUILD_DIR=str(work / "build"),
+    env = dict(os.environ, TN_RTL_DIR=str(rtl), TN_BUILD_DIR=str(slot / "build"),
                TN_TESTCASE=cases)
     try:
         test = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:xdist",
@@ -248,6 +261,10 @@ def main():
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
     # the proofs are the longest jobs, so they start first
     order = sorted(live, key=lambda r: r["ci"] == "yes")
+    global slots
+    slots = queue.Queue()
+    for slot in range(jobs):
+        slots.put(slot)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = sorted(pool.map(run_one, order), key=lambda result: int(result[0]["id"]))
 

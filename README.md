@@ -117,7 +117,7 @@ Outside `make check`, each with the reason it was left out:
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
 | `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
-| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 38 CPU-minutes |
+| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 20 CPU-minutes |
 | `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
 | `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 50 CPU-minutes for the 14 tasks that pass, and one does not finish (see the known issues) |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
@@ -205,30 +205,51 @@ The harness's count assertion `a_slots_conserved` runs in every `tn_qm` unit
 test.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
-faults applied to a copy of the RTL): the table holds 107 rows. 15 are
-retired because a redesign removed or rewrote their lines, and the other 92
-were all killed or proved equivalent on this build, with none waived. 81
-were killed by the named testcases of their unit tests (row 103 by the
-testbench's cycle watchdog), 3 were proved equivalent with eqy (rows 1, 26
-and 36), and 8 by a miter of both copies in SymbiYosys (rows 65 and 74
-combinationally, rows 5, 11, 20, 59, 73 and 107 by k-induction from reset
-with a relation between the copies' registers). The run took 35 minutes on
-six cores with two rows at a time, on a loaded machine, and used 38
-CPU-minutes.
+faults applied to a copy of the RTL): the table holds 120 rows. 15 are
+retired because a redesign removed or rewrote their lines, and the other 105
+(53 in control logic, 52 in data) were all killed or proved equivalent on
+this build, with none waived. 91 were killed by the named testcases of their
+unit tests (row 103 by the testbench's cycle watchdog), 2 were proved
+equivalent with eqy (rows 1 and 36), and 12 by a miter of both copies in
+SymbiYosys (rows 26, 65, 74 and 114 combinationally, rows 5, 11, 20, 59, 73,
+107, 118 and 120 by k-induction from reset with a relation between the
+copies' registers). The target ends with these counts and fails on any row
+that is open, survives, does not build or is not decided.
 
-| unit | live rows | killed | eqy | miter | retired |
-|---|---|---|---|---|---|
-| `tn_adm` | 13 | 13 | 0 | 0 | 3 |
-| `tn_arb` | 5 | 3 | 2 | 0 | 0 |
-| `tn_buf` | 10 | 9 | 0 | 1 | 3 |
-| `tn_csr` | 12 | 12 | 0 | 0 | 0 |
-| `tn_egr` | 12 | 11 | 1 | 0 | 1 |
-| `tn_fl` | 5 | 4 | 0 | 1 | 0 |
-| `tn_ing` | 5 | 4 | 0 | 1 | 1 |
-| `tn_mcr` | 10 | 8 | 0 | 2 | 0 |
-| `tn_qm` | 10 | 8 | 0 | 2 | 2 |
-| `tn_sch` | 5 | 4 | 0 | 1 | 5 |
-| `tn_wd` | 5 | 5 | 0 | 0 | 0 |
+Rows 108 to 120 came back to the table on this build. Rows 108 to 118 put
+the faults of the retired rows 7, 15, 16, 19, 22, 55, 60, 66, 78, 86 and 91
+on the lines that now do their jobs, because those rows had lost their line
+to a rewrite while their logic stayed in the design (row 108 sits in
+`tn_ram_sp`, where the bank enable of row 7 moved). Earlier, rows 27, 34, 40
+and 41 had been redrawn in place with a new fault under the same id, row 41
+with `minus_to_plus`, which is not an operator of `draw_mutants.py`, and row
+44 had been deleted while still open, its fault moving to row 91. Rows 119
+and 120 hold the first faults of rows 34 and 41 again. Rows 12, 43
+and 90 stay retired, because row 12's allocation take has no zero default
+left and the faults of rows 43 and 90 are now that of row 105. Each
+retired or redrawn row says in its note where its fault went. Rows 118 and
+120 survive their testcases and are proved equivalent instead.
+
+The whole table took 20 minutes and 20 CPU-minutes with `taskset -c 4,5
+make mutants` (two rows at a time), from an empty compiler cache, on a
+machine shared with other jobs. It was not timed on eight cores. Each worker
+copies the RTL into a slot folder of its own, so the models built in one
+slot differ only in the faulted module and ccache compiles little else
+again.
+
+| unit | live rows | killed | eqy | miter | waived | retired |
+|---|---|---|---|---|---|---|
+| `tn_adm` | 16 | 16 | 0 | 0 | 0 | 3 |
+| `tn_arb` | 5 | 3 | 2 | 0 | 0 | 0 |
+| `tn_buf` | 13 | 11 | 0 | 2 | 0 | 3 |
+| `tn_csr` | 12 | 12 | 0 | 0 | 0 | 0 |
+| `tn_egr` | 13 | 12 | 0 | 1 | 0 | 1 |
+| `tn_fl` | 5 | 4 | 0 | 1 | 0 | 0 |
+| `tn_ing` | 5 | 4 | 0 | 1 | 0 | 1 |
+| `tn_mcr` | 10 | 8 | 0 | 2 | 0 | 0 |
+| `tn_qm` | 12 | 10 | 0 | 2 | 0 | 2 |
+| `tn_sch` | 7 | 5 | 0 | 2 | 0 | 5 |
+| `tn_wd` | 7 | 6 | 0 | 1 | 0 | 0 |
 
 Coverage (`make coverage`, Verilator 5.052 line and branch coverage over the
 tests of `make test` at both parameter ends, toggles of signals up to 8
@@ -418,10 +439,12 @@ Unbuilt or not run:
    only when the drop counters cannot be explained by the lost packets of
    other classes, and scheduler outcomes are inferred from the waiting
    classes and the active settings, not read from the scheduler.
-6. `make mutants` runs outside `make check`, so a change that lets a
-   mutant survive is found only when the target is run. The miter proofs of
-   rows 20 and 65 ran at 4 ports, 4,096 cells and 4 classes, that of row 59
-   covers the 16-entry link queue only, and the miter leaves out assertions.
+6. `make mutants` runs outside `make check` on this build, so a change that
+   lets a mutant survive is found only when the target is run. Six miter
+   proofs hold at a reduced size only: rows 20 and 65 at 4 ports, 4,096
+   cells and 4 classes, row 114 at 4 ports and 4,096 cells, and rows 107,
+   118 and 120 at 4 ports and 4 classes. That of row 59 covers the 16-entry
+   link queue only, and the miter leaves out assertions.
 
 Missed targets and failing checks:
 
