@@ -769,6 +769,29 @@ last changes. Figures name the make target that measured them.
        its error.
      - ``dv/top/test_errors.py`` (``err_mcr_ref``, both sizes)
    * - 53
+     - Mutant rows left the table or changed their fault although the
+       logic of their line was still in the design. Eleven retired rows
+       (7, 15, 16, 19, 22, 55, 60, 66, 78, 86 and 91) had their line
+       reworded or moved into another module, not removed. Row 44 was
+       deleted while it was still open, and its fault went to row 91.
+       Rows 27, 34, 40 and 41 were redrawn in place with a new fault under
+       the same id, row 41 with ``minus_to_plus``, which is not an
+       operator of ``dv/mutants/draw_mutants.py``.
+     - medium
+     - The eleven faults and the first faults of rows 34 and 41 came back
+       as rows 108 to 120, each on the line that now does its job. The
+       retired and redrawn rows keep their ids, and their notes say where
+       each fault went or why its operator has nothing left to change.
+     - ``make mutants`` (rows 108 to 120)
+   * - 54
+     - ``make mutants`` passed with rows marked open, which were neither
+       killed nor proved, and its summary did not tell kills from proofs.
+     - medium
+     - Open rows, unknown values of the ci column, waivers without a
+       reason and more than two waivers fail the run, and the last lines
+       give the count of every outcome with the wall and CPU time.
+     - ``make mutants``
+   * - 55
      - A watchdog drain of 9,216-byte packets on one class cost the other
        classes of its port 2 to 4% of the ideal switch while every port ran
        129-byte packets at line rate (0.9675 of the ideal at 4 ports,
@@ -782,11 +805,8 @@ last changes. Figures name the make target that measured them.
        a packet of another class, only once in 4,096 cycles. The rule and
        the drain rate with the other classes idle are in the specification
        under "Egress port flush".
-     - ``dv/top/test_watchdog_isolation.py`` passes at 4 ports (every class
-       of port 0 at 0.998 or more) and still fails at 16 ports. Port 0 is
-       at 0.9948 there, with two drained packets in the window, but classes
-       5 and 6 reach 0.9834 and 0.9796, because each discard still stops
-       the front of the port for about 10 cycles and the class of the packet
-       at the end of the window loses it. ``dv/unit/test_sch.py``
-       (``drain_isolation``, both sizes); ``dv/unit/test_egr.py``
-       (``flush_long_chains``, release credits)
+     - ``dv/top/test_watchdog_isolation.py`` passes at both ends, every
+       other class of the port at 0.9947 or more of the ideal switch over
+       windows whose ends are spread over one turn of the classes;
+       ``dv/unit/test_sch.py`` (``drain_isolation``, both sizes);
+       ``dv/unit/test_egr.py`` (``flush_long_chains``, release credits)
