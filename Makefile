@@ -133,16 +133,23 @@ pnr:
 	python3 syn/pnr_table.py $(BUILD)/units $(PARTITIONS)
 
 # unit tests on the small netlists of tn_sch and tn_egr_port in Icarus Verilog,
-# tn_egr_port inside a generic netlist of the rest of tn_egr, then reset from X and one
-# top-level test on a generic gate netlist of tn_top
+# tn_egr_port inside a generic netlist of the rest of tn_egr, then tn_top assembled from
+# its units mapped with their hierarchy, reset from X on it in Icarus Verilog and one
+# top-level test on it in Verilator
 GATE_UNITS := tn_sch tn_egr_port
 GATE_TOP   := $(BUILD)/gate/top
+TOP_UNITS  := tn_arb tn_wd tn_fl tn_sch tn_csr tn_mcr tn_ing tn_adm tn_egr tn_buf tn_qm
+HIER_FLOW   = $(UNIT_FLOW) FLOW_VARIANT=gate SYNTH_HIERARCHICAL=1 \
+              SYNTH_SLANG_ARGS=--disable-instance-caching=false
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
 	$(foreach unit,$(GATE_UNITS),$(UNIT_FLOW) synth &&) true
+	$(foreach unit,$(TOP_UNITS),$(HIER_FLOW) synth &&) true
 	mkdir -p $(GATE_TOP)
-	TN_GATE_NETLIST=$(GATE_TOP)/tn_top.v yosys -q -l $(GATE_TOP)/yosys.log -c syn/gate_top.tcl
+	TN_GATE_NETLIST=$(GATE_TOP)/tn_top.v \
+	  TN_GATE_UNIT_NETLISTS="$(foreach unit,$(TOP_UNITS),$(BUILD)/units/results/asap7/$(unit)/gate/1_2_yosys.v)" \
+	  yosys -q -l $(GATE_TOP)/yosys.log -c syn/gate_top.tcl
 	python3 -m pytest -q -n 2 dv/gate/run_gate.py
 
 clean:

@@ -17,6 +17,7 @@ BUILD = Path(os.environ.get("TN_BUILD_DIR", ROOT / "build"))
 NETLISTS = BUILD / "units" / "results" / "asap7"
 GATE = BUILD / "gate"
 TOP_NETLIST = GATE / "top" / "tn_top.v"
+TOP_LOCK = GATE / "top" / "compile.lock"
 # the simulator takes its python path from this process
 for folder in ("dv", "dv/unit", "dv/top", "dv/gate"):
     if str(ROOT / folder) not in sys.path:
@@ -28,8 +29,11 @@ TOP_SMALL = {**SMALL, "NUM_GROUPS": 256}
 PERIOD = {"gate_reset": 2, "test_sch": 10, "test_egr": 2, "test_mcast_smoke": 2.352}
 # idle cycles checked after reset, past the end of the initialization sweep
 TOP_IDLE_CYCLES = 1000
-# wall-clock limit of each compile and each run on the tn_top netlist (s)
+# wall-clock limits of the Icarus compile and of each run on the tn_top netlist (s)
+TOP_COMPILE_SECONDS = 1800
 TOP_SECONDS = 7200
+MACRO_MODELS = [ROOT / "syn" / "macros" / name
+                for name in ("fakeram7_256x256.v", "fakeregfile_128x64.v")]
 
 
 class TimedIcarus(Icarus):
@@ -116,7 +120,7 @@ def egr_with_gate_ports():
 def top_with_parameters():
     """The tn_top netlist with its parameters put back as constants.
 
-    The testbench overrides them, which Icarus refuses for a module that has none.
+    The testbench overrides them, which a simulator refuses for a module that has none.
     """
     if not TOP_NETLIST.is_file():
         raise RuntimeError(f"no netlist {TOP_NETLIST}, run make gate")
@@ -132,9 +136,47 @@ def top_with_parameters():
     return copy
 
 
+MODULE = re.compile(r"^module (\\\S+|[^\s(]+)\s*\(")
+INSTANCE = re.compile(r"^  (\\\S+|\S+)\s+(\\\S+|\S+)\s+\($")
+
+
+def macro_list(netlist, top):
+    """Write the path of every macro below top, one a line, for gate_reset.py.
+
+    A line holds the macro type and then the instance names from top down, tab-separated,
+    because the escaped names of a netlist contain dots.
+    """
+    children = {}
+    module = None
+    with open(netlist) as text:
+        for line in text:
+            found = MODULE.match(line)
+            if found:
+                module = children.setdefault(found.group(1).lstrip("\\"), [])
+                continue
+            found = INSTANCE.match(line)
+            if found and module is not None:
+                module.append((found.group(1).lstrip("\\"), found.group(2).lstrip("\\")))
+    if top not in children:
+        raise RuntimeError(f"no module {top} in {netlist}")
+
+    lines = []
+
+    def walk(name, path):
+        for kind, instance in children[name]:
+            if kind in ("fakeram7_256x256", "fakeregfile_128x64"):
+                lines.append("\t".join([kind, *path, instance]))
+            elif kind in children:
+                walk(kind, [*path, instance])
+
+    walk(top, [])
+    listing = GATE / f"{top}_macros.txt"
+    listing.write_text("".join(line + "\n" for line in lines))
+    return listing
+
+
 def top_sources():
-    rtl = [ROOT / "rtl" / name for name in ("tn_pkg.sv", "tn_ram_sp.sv", "tn_ram_1r1w.sv")]
-    return rtl + [top_with_parameters()]
+    return cell_models() + MACRO_MODELS + [top_with_parameters()]
 
 
 def record(toplevel, test_module, results):
@@ -154,14 +196,14 @@ def record(toplevel, test_module, results):
 
 
 def run(toplevel, sources, test_module, testcase, parameters=None, extra_env=None,
-        budget=None):
+        budget=None, compile_budget=None):
     """Build once per netlist under a lock, then run one testcase in its own folder."""
     build_dir = GATE / toplevel
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = TimedIcarus()
-    runner.seconds = budget
-    # the two tn_top compiles take one lock, because each holds gigabytes while it runs
-    lock_path = TOP_NETLIST.with_name("compile.lock") if budget else build_dir / "build.lock"
+    runner.seconds = compile_budget or budget
+    # the two builds on the tn_top netlist take turns, because each holds gigabytes
+    lock_path = TOP_LOCK if compile_budget else build_dir / "build.lock"
     # every path delay in the cell models is zero, and Icarus skips their timing checks, so
     # the specify blocks are left out, which runs about three times faster
     with open(lock_path, "w") as lock:
@@ -169,6 +211,7 @@ def run(toplevel, sources, test_module, testcase, parameters=None, extra_env=Non
         runner.build(sources=[str(s) for s in sources()], hdl_toplevel=toplevel,
                      build_dir=build_dir, timescale=("1ns", "1ps"), always=False,
                      parameters=parameters or {})
+    runner.seconds = budget
     deadline = {key: os.environ[key] for key in ("TN_GATE_DEADLINE",) if key in os.environ}
     if deadline and time.time() > float(deadline["TN_GATE_DEADLINE"]):
         pytest.fail("not started, the deadline has passed")
@@ -205,13 +248,16 @@ def test_unit_gate(unit, testcase):
 
 
 def test_reset_top_gate():
+    macros = macro_list(top_with_parameters(), "tn_top")
     run("tn_top", top_sources, "gate_reset", "outputs_known_after_reset",
-        extra_env={"TN_GATE_IDLE_CYCLES": str(TOP_IDLE_CYCLES)}, budget=TOP_SECONDS)
+        extra_env={"TN_GATE_IDLE_CYCLES": str(TOP_IDLE_CYCLES), "TN_GATE_MACROS": str(macros)},
+        budget=TOP_SECONDS, compile_budget=TOP_COMPILE_SECONDS)
 
 
 # tn_tb drives and reads only the ports of tn_top, the smoke test needs no internal signal
 def test_top_gate():
     params = {f"TN_{key}": str(value) for key, value in TOP_SMALL.items()}
-    run("tn_tb", lambda: top_sources() + [ROOT / "dv" / "top" / "tn_tb.sv"],
-        "test_mcast_smoke", "broadcast", parameters=TOP_SMALL,
-        extra_env={**params, "TN_GATE_TOP": "1"}, budget=TOP_SECONDS)
+    testbench = [ROOT / "rtl" / "tn_pkg.sv", ROOT / "dv" / "top" / "tn_tb.sv"]
+    run("tn_tb", lambda: top_sources() + testbench, "test_mcast_smoke", "broadcast",
+        parameters=TOP_SMALL, extra_env={**params, "TN_GATE_TOP": "1"}, budget=TOP_SECONDS,
+        compile_budget=TOP_COMPILE_SECONDS)
