@@ -134,8 +134,8 @@ pnr:
 
 # unit tests on the small netlists of tn_sch and tn_egr_port in Icarus Verilog,
 # tn_egr_port inside a generic netlist of the rest of tn_egr, then tn_top assembled from
-# its units mapped with their hierarchy, reset from X on it in Icarus Verilog and one
-# top-level test on it in Verilator
+# its units mapped with their hierarchy, and reset from X and one top-level test on it,
+# both in Icarus Verilog
 GATE_UNITS := tn_sch tn_egr_port
 GATE_TOP   := $(BUILD)/gate/top
 TOP_UNITS  := tn_arb tn_wd tn_fl tn_sch tn_csr tn_mcr tn_ing tn_adm tn_egr tn_buf tn_qm

@@ -20,7 +20,9 @@ yosys opt -fast -purge
 # have, so the glue is written, stripped of the overrides and read back.
 set glue [file rootname $out]_glue.v
 yosys write_verilog -noattr $glue
-set text [read [open $glue]]
+set file [open $glue]
+set text [read $file]
+close $file
 regsub -all {(tn_[a-z]+) #\(\n[^;]*?\n  \)\s+(u_[a-z]+) \(} $text {\1 \2 (} text
 set file [open $glue w]
 puts -nonewline $file $text

@@ -123,7 +123,7 @@ Outside `make check`, each with the reason it was left out:
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
 | `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` | flow run |
-| `make gate` | unit tests of the `tn_sch` and `tn_egr_port` netlists in Icarus Verilog, started from X, and reset from X and the `broadcast` smoke test on a generic gate netlist of `tn_top` | flow run |
+| `make gate` | unit tests of the `tn_sch` and `tn_egr_port` netlists in Icarus Verilog, started from X, then a netlist of `tn_top` assembled from its units mapped with their hierarchy, with reset from X (outputs and macro enables) and the `broadcast` smoke test on it in Icarus Verilog | flow run |
 
 The flow targets need `FLOW_HOME` to name the flow folder of
 OpenROAD-flow-scripts.
@@ -342,7 +342,10 @@ passed the reset check and all 13 of its testcases, and `tn_egr_port` passed
 the reset check and all 17 of its testcases. `minimum_guarantee` of `tn_sch`
 was stopped at the run's deadline after 136,447 of its 160,004 cycles and
 passed when run again alone (`syn/README`). No control state was found that
-reset leaves unknown.
+reset leaves unknown. The netlist of `tn_top` assembled from its units
+(948,148 cells, 134,746 flops, 64 RAM and 120 regfile macros) left reset
+from X with every control output and every macro enable known through 1,000
+idle cycles, and passed the `broadcast` smoke test, both in Icarus Verilog.
 
 `make check` on two cores (`taskset -c 0,1 make check JOBS=2` on a clean
 clone, with the other six cores busy with other jobs) took 39 minutes 35
@@ -391,17 +394,20 @@ Unbuilt or not run:
    were sized below the limit of about 50,000 cells and not laid out, so
    `make pnr` over the whole `PARTITIONS` list fails on their missing
    reports.
-3. No top-level test has passed on a netlist, and the requirement that the
-   synthesized netlist pass one top-level test and leave reset from X with
-   every control output known is not met for the whole block. `make gate`
-   now writes a generic gate netlist of `tn_top` at the small size (618,246
-   Yosys cells, 104,082 flops, RAMs as behavioral models) and runs reset
-   from X and the `broadcast` smoke test on it, but the Icarus compile of
-   that netlist did not finish in 32 minutes, and a Verilator build ran out
-   of memory at 2.8 GB. The unit netlists of `tn_sch` and `tn_egr_port` pass
-   their unit tests from X, though the run does not finish in one run of
-   93 minutes on a loaded build machine (`minimum_guarantee` of `tn_sch` was
-   stopped at the deadline and passed when run again alone).
+3. The gate-level requirement is shown at the small size only, on a
+   netlist of `tn_top` assembled from its units mapped with their
+   hierarchy (`make gate`, `syn/README`). That netlist is not the flat
+   mapping of `make synth-units` and `make pnr` (948,148 cells against
+   604,349), and `make gate` was not run from start to end in this build.
+   Its top-level steps were run one at a time, and each Icarus compile of
+   the netlist holds about 8.3 GB. The `broadcast` test runs the netlist
+   inside a wrapper that reads the payload of an idle port as zero, because
+   the environment reads the stream buses of all ports at once, and the
+   environment reads the outputs in reset from the third clock edge. The
+   unit netlists of `tn_sch` and `tn_egr_port` pass their unit tests from X,
+   though the run does not finish in one run of 93 minutes on a loaded
+   build machine (`minimum_guarantee` of `tn_sch` was stopped at the
+   deadline and passed when run again alone).
 4. `tn_qm` descriptor conservation is not proven after three attempts (a
    bounded check, then six and now fifteen k-induction tasks). Of the 15
    tasks of `make formal-qm`, `shadow_members` was undecided when stopped
