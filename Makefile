@@ -10,16 +10,22 @@ BUILD     := build
 JOBS      ?= $(shell nproc)
 ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check lint test measure coverage elab formal formal-qm mutants synth synth-units pnr gate clean
+.PHONY: all check check-side lint test measure coverage elab formal formal-qm mutants synth synth-units pnr gate clean
 
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the plain tests run beside the elaboration and the proofs; the coverage run and the mutants
-# are their own targets, because with them make check does not fit in an hour on two cores
+# the tests run once, instrumented, in make coverage; the mutants and then the proofs run
+# beside them on half of the jobs, which keeps the mutants' time limits on two cores
+SIDE_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 check:
 	$(MAKE) -j$(JOBS) --output-sync=target lint
-	$(MAKE) -j3 --output-sync=target elab test formal
+	$(MAKE) -j3 --output-sync=target elab coverage check-side COVERAGE_TOGGLE=0
+
+check-side:
+	$(MAKE) mutants JOBS=$(SIDE_JOBS)
+	$(MAKE) formal JOBS=$(SIDE_JOBS)
 
 # the macro build is the one that synthesis reads, with the macro models in place of the macros
 ASAP7     := -DTN_ASAP7 syn/macros/fakeram7_256x256.v syn/macros/fakeregfile_128x64.v
@@ -73,8 +79,10 @@ measure:
 
 COVERAGE_TOGGLE ?= 1
 
+# hit files of earlier runs would count towards the cover points
 coverage:
 	rm -rf $(BUILD)/coverage/data
+	find $(BUILD)/coverage -name cover_points.json -delete 2>/dev/null || true
 	TN_COVERAGE=1 TN_COVERAGE_TOGGLE=$(COVERAGE_TOGGLE) $(PYTEST) -m "not measure" dv
 	python3 dv/coverage/report.py
 	python3 dv/top/cover_points.py $(BUILD)/coverage

@@ -63,7 +63,7 @@ def main():
           f"from {len(files)} hit files")
     for line in bad:
         print(f"unreadable hit file {line}", file=sys.stderr)
-    return 1 if bad else 0
+    return 1 if bad or unhit else 0
 
 
 if __name__ == "__main__":
