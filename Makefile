@@ -15,15 +15,17 @@ ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the tests run once, instrumented, in make coverage; the mutants and then the proofs run
-# beside them on half of the jobs, which keeps the mutants' time limits on two cores
+# the tests run once, instrumented, in make coverage; lint, elaboration, the mutants and the
+# proofs run one after another beside them on half of the jobs, which keeps the mutants'
+# time limits on two cores
 SIDE_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 check:
-	$(MAKE) -j$(JOBS) --output-sync=target lint
-	$(MAKE) -j3 --output-sync=target elab coverage check-side COVERAGE_TOGGLE=0
+	$(MAKE) -j2 --output-sync=target coverage check-side COVERAGE_TOGGLE=0
 
 check-side:
+	$(MAKE) -j$(SIDE_JOBS) --output-sync=target lint
+	$(MAKE) elab
 	$(MAKE) mutants JOBS=$(SIDE_JOBS)
 	$(MAKE) formal JOBS=$(SIDE_JOBS)
 

@@ -106,20 +106,33 @@ It runs `lint` (Verilator `-Wall` and slang at both parameter ends, once
 as simulated and once with `TN_ASAP7` and the macro models of `syn/macros`
 as synthesized, and a compile check of the C header), then `elab` (Yosys
 reads the whole design at both ends and fails on latches, loops, undriven or
-multiply driven nets),
-`test` and `formal` side by side. `test` runs the cocotb unit and top-level
-tests on Verilator through pytest, longest first, and `formal` runs the
-SymbiYosys proofs. Python packages are listed in `dv/requirements.txt`, and
-`.ci/run` installs them and ccache.
+multiply driven nets) and then the tests, the mutants and the proofs side by
+side. `.ci/run` installs the Python packages of `dv/requirements.txt` and
+ccache, and fails when one of the simulation or proof tools is missing.
+
+| check | what it runs | fails when |
+|---|---|---|
+| `make lint` | Verilator and slang lint of both parameter ends, with and without the macro models, and the C header | a Verilator warning, a slang error or a compiler warning on the header |
+| `make elab` | Yosys elaboration of both ends | a latch, loop, undriven or multiply driven net |
+| `make coverage` | the cocotb unit and top-level tests of `make test` on Verilator through pytest, longest first, once and with line and branch coverage, then the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | a test fails (other than the expected failures of the known issues), a unit is below 90% of its lines or branches and not listed in `dv/coverage/known_misses`, a counted cover point is not hit, an exclusion has no reason or matches no point, or a run left no data |
+| `make formal` | the SymbiYosys proofs of `dv/formal` | a proof fails or is undecided |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against the testcases that kill it, and the equivalence proofs of the rows proved equivalent, with the counts | a mutant survives |
+
+The coverage run takes the whole job count (`JOBS`, by default the number of
+cores the run may use). The mutants and then the proofs share half of it
+beside the tests, so that the time limits of the mutant runs hold on two
+cores. `make check` leaves toggle coverage out (`COVERAGE_TOGGLE=0`),
+because it is reported but not gated and makes the instrumented models
+slower to build and run. `make coverage` on its own collects toggles of
+signals up to 8 bits unless `COVERAGE_TOGGLE=0` is given. `make test` runs
+the same tests without instrumentation and is not part of `make check`.
 
 Outside `make check`, each with the reason it was left out:
 
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
-| `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
-| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 38 CPU-minutes |
-| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
-| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 50 CPU-minutes for the 14 tasks that pass, and one does not finish (see the known issues) |
+| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 75 minutes on two cores |
+| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 50 CPU-minutes for the 14 tasks that pass, more than the two-core limit of `make check` allows beside the other checks, and one task does not finish (see the known issues) |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
 | `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` | flow run |
@@ -414,14 +427,13 @@ Unbuilt or not run:
    harness's count assertion `a_slots_conserved`, which runs in every `tn_qm`
    unit test.
 5. `make coverage` gates lines and branches only. Toggle coverage is
-   reported but not gated. Cover points credit a congestion drop to a class
+   reported but not gated, and `make check` does not collect it. Cover points credit a congestion drop to a class
    only when the drop counters cannot be explained by the lost packets of
    other classes, and scheduler outcomes are inferred from the waiting
    classes and the active settings, not read from the scheduler.
-6. `make mutants` runs outside `make check`, so a change that lets a
-   mutant survive is found only when the target is run. The miter proofs of
-   rows 20 and 65 ran at 4 ports, 4,096 cells and 4 classes, that of row 59
-   covers the 16-entry link queue only, and the miter leaves out assertions.
+6. The miter proofs of rows 20 and 65 ran at 4 ports, 4,096 cells and 4
+   classes, that of row 59 covers the 16-entry link queue only, and the
+   miter leaves out assertions.
 
 Missed targets and failing checks:
 
