@@ -16,9 +16,11 @@ all: lint test elab
 
 # the README's test command, run by continuous integration
 # the tests run once, instrumented, in make coverage; lint, elaboration, the mutants and the
-# proofs run one after another beside them on half of the jobs, which keeps the mutants'
-# time limits on two cores
-SIDE_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+# proofs run one after another beside them
+# the side runs take one job on two cores, so that the mutants' time limits hold, and two
+# above that, because each equivalence check of the mutants starts as many Yosys processes
+# of about 1.6 GB as it has jobs
+SIDE_JOBS := $(if $(filter 1 2,$(JOBS)),1,2)
 
 check:
 	$(MAKE) -j2 --output-sync=target coverage check-side COVERAGE_TOGGLE=0
