@@ -1,5 +1,6 @@
 import inspect
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -26,14 +27,19 @@ LONGEST = ("test_admission.py::test_admission_full[test_hot_spot_incast]",
            "test_corners.py::test_corner_cases[full]")
 
 
+# 16-port runs (test_full, test_x[full], test_x[case-full]) and the largest unit builds, but
+# not test_pending_full.py or test_x[mcast_pending_full], which run at 4 ports
+FULL_SIZE = re.compile(r"_full(\[|$)|[\[-]full[\]-]|\[large|[\[-]32768")
+
+
 def pytest_collection_modifyitems(config, items):
-    """Start the runs at 16 ports first, the longest of them at the head, so that the short
-    unit tests fill the cores at the end."""
+    """Start the 16-port runs and the largest unit builds first, the longest of them at the
+    head, so that the short unit tests fill the cores at the end."""
     def rank(item):
         for index, name in enumerate(LONGEST):
             if item.nodeid.endswith(name):
                 return index
-        if "full" in item.nodeid or item.get_closest_marker("slow"):
+        if FULL_SIZE.search(item.nodeid) or item.get_closest_marker("slow"):
             return len(LONGEST)
         return len(LONGEST) + 1
 
