@@ -10,26 +10,29 @@ BUILD     := build
 JOBS      ?= $(shell nproc)
 ORFS      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: all check check-side lint test measure coverage elab formal formal-qm mutants synth synth-units pnr gate clean
+.PHONY: all check check-static check-mutants lint test measure coverage elab formal formal-qm mutants synth synth-units pnr gate clean
 
 all: lint test elab
 
 # the README's test command, run by continuous integration
-# the tests run once, instrumented, in make coverage; lint, elaboration, the mutants and the
-# proofs run one after another beside them
-# the side runs take one job on two cores, so that the mutants' time limits hold, and two
-# above that, because each equivalence check of the mutants starts as many Yosys processes
-# of about 1.6 GB as it has jobs
-SIDE_JOBS := $(if $(filter 1 2,$(JOBS)),1,2)
+# The tests run once, instrumented, in make coverage. Beside them the static checks and the
+# proofs run in one chain and the mutants in another, one after the other on two cores and
+# side by side above that. Each side run takes one job on two cores, so that the mutants'
+# time limits hold, and at most two elsewhere, because each equivalence check of the mutants
+# starts as many Yosys processes of about 1.6 GB as it has jobs.
+SIDE_JOBS  := $(if $(filter 1 2,$(JOBS)),1,2)
+CHECK_JOBS := $(if $(filter 1 2,$(JOBS)),2,3)
 
 check:
-	$(MAKE) -j2 --output-sync=target coverage check-side COVERAGE_TOGGLE=0
+	$(MAKE) -j$(CHECK_JOBS) --output-sync=target coverage check-static check-mutants COVERAGE_TOGGLE=0
 
-check-side:
+check-static:
 	$(MAKE) -j$(SIDE_JOBS) --output-sync=target lint
 	$(MAKE) elab
-	$(MAKE) mutants JOBS=$(SIDE_JOBS)
 	$(MAKE) formal JOBS=$(SIDE_JOBS)
+
+check-mutants:
+	$(MAKE) mutants JOBS=$(SIDE_JOBS)
 
 # the macro build is the one that synthesis reads, with the macro models in place of the macros
 ASAP7     := -DTN_ASAP7 syn/macros/fakeram7_256x256.v syn/macros/fakeregfile_128x64.v

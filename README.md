@@ -102,30 +102,30 @@ The test command, which continuous integration runs through `.ci/run`, is:
 make check
 ```
 
-It runs `lint` (Verilator `-Wall` and slang at both parameter ends, once
-as simulated and once with `TN_ASAP7` and the macro models of `syn/macros`
-as synthesized, and a compile check of the C header), then `elab` (Yosys
-reads the whole design at both ends and fails on latches, loops, undriven or
-multiply driven nets) and then the tests, the mutants and the proofs side by
-side. `.ci/run` installs the Python packages of `dv/requirements.txt` and
-ccache, and fails when one of the simulation or proof tools is missing.
+It runs the tests once with coverage, and beside them lint, elaboration and
+the proofs in one chain and the mutants in another. `.ci/run` installs the
+Python packages of `dv/requirements.txt` and ccache, and fails when one of
+the simulation or proof tools is missing.
 
 | check | what it runs | fails when |
 |---|---|---|
 | `make lint` | Verilator and slang lint of both parameter ends, with and without the macro models, and the C header | a Verilator warning, a slang error or a compiler warning on the header |
 | `make elab` | Yosys elaboration of both ends | a latch, loop, undriven or multiply driven net |
-| `make coverage` | the cocotb unit and top-level tests of `make test` on Verilator through pytest, longest first, once and with line and branch coverage, then the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | a test fails (other than the expected failures of the known issues), a unit is below 90% of its lines or branches and not listed in `dv/coverage/known_misses`, a counted cover point is not hit, an exclusion has no reason or matches no point, or a run left no data |
+| `make coverage` | the cocotb unit and top-level tests of `make test` on Verilator through pytest, longest first, once, with line and branch coverage, then the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | a test fails (other than the expected failures of the known issues), a unit is below 90% of its lines or branches and not listed in `dv/coverage/known_misses`, a counted cover point is not hit, an exclusion has no reason or matches no point, or a run left no data |
 | `make formal` | the SymbiYosys proofs of `dv/formal` | a proof fails or is undecided |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` against the testcases that kill it, and the equivalence proofs of the rows proved equivalent, with the counts | a mutant survives |
 
 The coverage run takes the whole job count (`JOBS`, by default the number of
-cores the run may use). The mutants and then the proofs share half of it
-beside the tests, so that the time limits of the mutant runs hold on two
-cores. `make check` leaves toggle coverage out (`COVERAGE_TOGGLE=0`),
-because it is reported but not gated and makes the instrumented models
-slower to build and run. `make coverage` on its own collects toggles of
-signals up to 8 bits unless `COVERAGE_TOGGLE=0` is given. `make test` runs
-the same tests without instrumentation and is not part of `make check`.
+cores the run may use). On two cores the two side chains run one after the
+other with one job each, so that the time limits of the mutant runs hold,
+and on more cores they run side by side with two jobs each. Two is the
+limit because every equivalence check of the mutants starts one Yosys
+process of about 1.6 GB per job. `make check` leaves toggle coverage out
+(`COVERAGE_TOGGLE=0`), because it is reported but not gated and makes the
+instrumented models slower to build and run. `make coverage` on its own
+collects toggles of signals up to 8 bits unless `COVERAGE_TOGGLE=0` is
+given. `make test` runs the same tests without instrumentation and is not
+part of `make check`.
 
 Outside `make check`, each with the reason it was left out:
 
