@@ -16,15 +16,20 @@ def pytest_pycollect_makeitem(collector, name, obj):
     return None
 
 
-# the longest single runs of make test, which start first so that none of them is left
-# running alone at the end
-LONGEST = ("test_admission.py::test_admission_full[test_hot_spot_incast]",
-           "test_flush.py::test_flush_isolation[full]",
-           "test_flush_release.py::test_flush_release[full]",
-           "test_overload.py::test_lossy_overload[full]",
+# the longest single runs of make check's coverage run, longest first, which start first so
+# that none of them is left running alone at the end
+LONGEST = ("test_flush.py::test_flush_isolation[full]",
+           "test_admission.py::test_admission_full[test_hot_spot_incast]",
+           "test_corners.py::test_corner_cases[full]",
+           "test_shaping.py::test_shaping[port_shaper_dwrr]",
            "test_egress_gap.py::test_egress_gap[synchronized_release-full]",
+           "test_overload.py::test_lossy_overload[full]",
+           "test_flush_release.py::test_flush_release[full]",
            "test_profiles.py::test_default_alpha_incast[full]",
-           "test_corners.py::test_corner_cases[full]")
+           "test_shaping.py::test_shaping[shapers_together]",
+           "test_admission.py::test_admission_small[test_exact_admission]",
+           "test_contention.py::test_xoff_contention[full]",
+           "test_shaping.py::test_dwrr_line_rate")
 
 
 # 16-port runs (test_full, test_x[full], test_x[case-full]) and the largest unit builds, but
