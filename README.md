@@ -127,6 +127,11 @@ collects toggles of signals up to 8 bits unless `COVERAGE_TOGGLE=0` is
 given. `make test` runs the same tests without instrumentation and is not
 part of `make check`.
 
+The requirements allow `make check` 30 minutes on eight cores and 75
+minutes on two (`taskset -c 0,1 make check JOBS=2`), each through `.ci/run`
+on a clean clone with an empty HOME, and continuous integration stops a run
+at 120 minutes. The measured times are given at the end of Measured results.
+
 Outside `make check`, each with the reason it was left out:
 
 | target | what it runs | why it is outside `make check` |
@@ -357,21 +362,29 @@ was stopped at the run's deadline after 136,447 of its 160,004 cycles and
 passed when run again alone (`syn/README`). No control state was found that
 reset leaves unknown.
 
-`make check` on two cores (`taskset -c 0,1 make check JOBS=2` on a clean
-clone, with the other six cores busy with other jobs) took 39 minutes 35
-seconds on an earlier build, against the target of 60 minutes. Lint,
-elaboration and the 8 proofs passed, and 224 tests passed with the two
-expected failures of the known issues (items 8 and 10). Since then the
-lint steps of the macro build, `err_mcr_ref` and five 16-port runs of the
-specification cases were added, about one CPU-minute of lint and 140
-seconds of test run time, and the two-core run was not repeated.
-`make check` through `.ci/run` on a clean clone with an empty HOME, on the
-eight cores of the build machine shared with two layout runs, passed in 18
-minutes on the RTL and tests of this build: lint (Verilator and slang at
-both ends, with and without the macros, and the C header), elaboration, the
-8 proofs, and 229 tests passed with three expected failures
+`make check` through `.ci/run` on a clean clone with an empty HOME passed
+on this build on two cores (`taskset -c 0,1 bash .ci/run`, so `JOBS=2`) in
+82 minutes 39 seconds, against the requirements' 75 minutes (known issue
+35). It used 91 CPU-minutes, so it received 1.1 of its two cores on
+average. The build machine was shared with two layout runs, a gate-level
+simulation and the test runs of about seven others, at a load average of 17
+to 55 on eight cores. In that run lint ran alone ahead of the rest, and the
+proofs followed the mutants on one side chain. Lint, elaboration and the 8
+proofs passed, 229 tests passed with the three expected failures
 (`pending_full_lossless` at 4 ports and `egress_short_packets` at both
-ends, known issues 8 and 10).
+ends, known issues 8 and 10), every unit met 90% of its lines and branches,
+all 76 counted cover points were hit, and the 92 live mutants were killed or
+proved equivalent.
+
+| part of the two-core run | CPU-minutes |
+|---|---|
+| model builds of the coverage run (50 models) | 26.1 |
+| simulations of the coverage run (171 runs) | 28.1 |
+| model builds and test runs of the mutants (162 builds) | 24.2 |
+| lint, elaboration, proofs, equivalence checks, pytest and the reports | 12.4 |
+| total | 90.8 |
+
+EIGHT_CORE_PARAGRAPH
 
 ## Known issues
 
@@ -570,3 +583,9 @@ Weaknesses:
     every slice of `tn_adm_pool`, in every `tn_adm_queue_port` and in
     `tn_adm_queue` for the descriptor count. Each count is taken from
     registers kept beside its user for timing, so the adders are repeated.
+35. The two-core time limit of `make check` (75 minutes) is not shown. The
+    one two-core run of this build took 82 minutes 39 seconds on a shared
+    machine that gave it 1.1 of its two cores (91 CPU-minutes), and it was
+    not repeated on an idle machine. Its largest costs are the simulations
+    and model builds of the coverage run and the 162 model builds of the
+    mutants (Measured results).
