@@ -384,7 +384,13 @@ proved equivalent.
 | lint, elaboration, proofs, equivalence checks, pytest and the reports | 12.4 |
 | total | 90.8 |
 
-EIGHT_CORE_PARAGRAPH
+For the eight-core limit `make check` was run through `.ci/run` on six of
+the eight cores (`taskset -c 2-7 bash .ci/run`, so `JOBS=6`), with cores 0
+and 1 left to the end of the two-core run and the other jobs as above at a
+load average of 12 to 27. It passed with the same results in 28 minutes 4
+seconds and 85 CPU-minutes (3.0 cores on average), within the requirements'
+30 minutes on eight cores. The coverage run took 26 minutes 40 seconds of
+it, and the mutants, at two jobs beside it, finished last.
 
 ## Known issues
 
