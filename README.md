@@ -102,24 +102,42 @@ The test command, which continuous integration runs through `.ci/run`, is:
 make check
 ```
 
-It runs `lint` (Verilator `-Wall` and slang at both parameter ends, once
-as simulated and once with `TN_ASAP7` and the macro models of `syn/macros`
-as synthesized, and a compile check of the C header), then `elab` (Yosys
-reads the whole design at both ends and fails on latches, loops, undriven or
-multiply driven nets),
-`test` and `formal` side by side. `test` runs the cocotb unit and top-level
-tests on Verilator through pytest, longest first, and `formal` runs the
-SymbiYosys proofs. Python packages are listed in `dv/requirements.txt`, and
-`.ci/run` installs them and ccache.
+It runs the tests once with coverage, and beside them lint, elaboration and
+the proofs in one chain and the mutants in another. `.ci/run` installs the
+Python packages of `dv/requirements.txt` and ccache, and fails when one of
+the simulation or proof tools is missing.
+
+| check | what it runs | fails when |
+|---|---|---|
+| `make lint` | Verilator and slang lint of both parameter ends, with and without the macro models, and the C header | a Verilator warning, a slang error or a compiler warning on the header |
+| `make elab` | Yosys elaboration of both ends | a latch, loop, undriven or multiply driven net |
+| `make coverage` | the cocotb unit and top-level tests of `make test` on Verilator through pytest, longest first, once, with line and branch coverage, then the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | a test fails (other than the expected failures of the known issues), a unit is below 90% of its lines or branches and not listed in `dv/coverage/known_misses`, a counted cover point is not hit, an exclusion has no reason or matches no point, or a run left no data |
+| `make formal` | the SymbiYosys proofs of `dv/formal` | a proof fails or is undecided |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against the testcases that kill it, and the equivalence proofs of the rows proved equivalent, with the counts | a mutant survives |
+
+The coverage run takes the whole job count (`JOBS`, by default the number of
+cores the run may use). On two cores the two side chains run one after the
+other with one job each, so that the time limits of the mutant runs hold,
+and on more cores they run side by side with two jobs each. Two is the
+limit because every equivalence check of the mutants starts one Yosys
+process of about 1.6 GB per job. `make check` leaves toggle coverage out
+(`COVERAGE_TOGGLE=0`), because it is reported but not gated and makes the
+instrumented models slower to build and run. `make coverage` on its own
+collects toggles of signals up to 8 bits unless `COVERAGE_TOGGLE=0` is
+given. `make test` runs the same tests without instrumentation and is not
+part of `make check`.
+
+The requirements allow `make check` 30 minutes on eight cores and 75
+minutes on two (`taskset -c 0,1 make check JOBS=2`), each through `.ci/run`
+on a clean clone with an empty HOME, and continuous integration stops a run
+at 120 minutes. The measured times are given at the end of Measured results.
 
 Outside `make check`, each with the reason it was left out:
 
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
-| `make coverage` | the tests of `make test` with line and branch coverage (and toggle coverage with `COVERAGE_TOGGLE=1`), the per-unit report of `dv/coverage/report.py` and the top-level cover points of `dv/top/cover_points.py` | about 5 CPU-minutes of model builds beyond `make test`, taken out with the mutants so that `make check` fits in 60 minutes on two cores |
-| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` against the testcase that kills it, and the equivalence proofs of the rows proved equivalent | about 20 CPU-minutes |
-| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 60 minutes on two cores |
-| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 37 CPU-minutes (longest task 592 CPU-s, 41 minutes on three jobs of a shared build machine), too long to add to `make check` on two cores |
+| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends); `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`) and five `tn_sch` shaper measurements at 16 ports | measurement-length runs and 16-port repeats, so that `make check` fits in 75 minutes on two cores |
+| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 37 CPU-minutes (longest task 592 CPU-s, 41 minutes on three jobs of a shared build machine), more than the two-core limit of `make check` allows beside the other checks |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
 | `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` | flow run |
@@ -401,21 +419,35 @@ reset leaves unknown. The netlist of `tn_top` assembled from its units
 from X with every control output and every macro enable known through 1,000
 idle cycles, and passed the `broadcast` smoke test, both in Icarus Verilog.
 
-`make check` on two cores (`taskset -c 0,1 make check JOBS=2` on a clean
-clone, with the other six cores busy with other jobs) took 39 minutes 35
-seconds on an earlier build, against the target of 60 minutes. Lint,
-elaboration and the 8 proofs passed, and 224 tests passed with the two
-expected failures of the known issues (items 8 and 10). Since then the
-lint steps of the macro build, `err_mcr_ref` and five 16-port runs of the
-specification cases were added, about one CPU-minute of lint and 140
-seconds of test run time, and the two-core run was not repeated.
-`make check` through `.ci/run` on a clean clone with an empty HOME, on the
-eight cores of the build machine shared with two layout runs, passed in 18
-minutes on the RTL and tests of this build: lint (Verilator and slang at
-both ends, with and without the macros, and the C header), elaboration, the
-8 proofs, and 229 tests passed with three expected failures
+`make check` through `.ci/run` on a clean clone with an empty HOME passed
+on this build on two cores (`taskset -c 0,1 bash .ci/run`, so `JOBS=2`) in
+82 minutes 39 seconds, against the requirements' 75 minutes (known issue
+35). It used 91 CPU-minutes, so it received 1.1 of its two cores on
+average. The build machine was shared with two layout runs, a gate-level
+simulation and the test runs of about seven others, at a load average of 17
+to 55 on eight cores. In that run lint ran alone ahead of the rest, and the
+proofs followed the mutants on one side chain. Lint, elaboration and the 8
+proofs passed, 229 tests passed with the three expected failures
 (`pending_full_lossless` at 4 ports and `egress_short_packets` at both
-ends, known issues 8 and 10).
+ends, known issues 8 and 10), every unit met 90% of its lines and branches,
+all 76 counted cover points were hit, and the 92 live mutants were killed or
+proved equivalent.
+
+| part of the two-core run | CPU-minutes |
+|---|---|
+| model builds of the coverage run (50 models) | 26.1 |
+| simulations of the coverage run (171 runs) | 28.1 |
+| model builds and test runs of the mutants (162 builds) | 24.2 |
+| lint, elaboration, proofs, equivalence checks, pytest and the reports | 12.4 |
+| total | 90.8 |
+
+For the eight-core limit `make check` was run through `.ci/run` on six of
+the eight cores (`taskset -c 2-7 bash .ci/run`, so `JOBS=6`), with cores 0
+and 1 left to the end of the two-core run and the other jobs as above at a
+load average of 12 to 27. It passed with the same results in 28 minutes 4
+seconds and 85 CPU-minutes (3.0 cores on average), within the requirements'
+30 minutes on eight cores. The coverage run took 26 minutes 40 seconds of
+it, and the mutants, at two jobs beside it, finished last.
 
 ## Known issues
 
@@ -467,16 +499,15 @@ Unbuilt or not run:
    `ERR_QM` and the count assertion `a_slots_conserved`, which runs in every
    `tn_qm` unit test. The proof is outside `make check` for its run time.
 5. `make coverage` gates lines and branches only. Toggle coverage is
-   reported but not gated. Cover points credit a congestion drop to a class
-   only when the drop counters cannot be explained by the lost packets of
+   reported but not gated, and `make check` does not collect it. Cover
+   points credit a congestion drop to a class only when the drop counters cannot be explained by the lost packets of
    other classes, and scheduler outcomes are inferred from the waiting
    classes and the active settings, not read from the scheduler.
-6. `make mutants` runs outside `make check` on this build, so a change that
-   lets a mutant survive is found only when the target is run. Six miter
-   proofs hold at a reduced size only: rows 20 and 65 at 4 ports, 4,096
-   cells and 4 classes, row 114 at 4 ports and 4,096 cells, and rows 107,
-   118 and 120 at 4 ports and 4 classes. That of row 59 covers the 16-entry
-   link queue only, and the miter leaves out assertions.
+6. Six miter proofs of `make mutants` hold at a reduced size only: rows 20
+   and 65 at 4 ports, 4,096 cells and 4 classes, row 114 at 4 ports and
+   4,096 cells, and rows 107, 118 and 120 at 4 ports and 4 classes. That of
+   row 59 covers the 16-entry link queue only, and the miter leaves out
+   assertions.
 
 Missed targets and failing checks:
 
@@ -618,3 +649,9 @@ Weaknesses:
     every slice of `tn_adm_pool`, in every `tn_adm_queue_port` and in
     `tn_adm_queue` for the descriptor count. Each count is taken from
     registers kept beside its user for timing, so the adders are repeated.
+35. The two-core time limit of `make check` (75 minutes) is not shown. The
+    one two-core run of this build took 82 minutes 39 seconds on a shared
+    machine that gave it 1.1 of its two cores (91 CPU-minutes), and it was
+    not repeated on an idle machine. Its largest costs are the simulations
+    and model builds of the coverage run and the 162 model builds of the
+    mutants (Measured results).
