@@ -33,14 +33,19 @@ read back and sent on 64-bit AXI4-Stream egress ports with an ECN mark bit.
  APB4 --> tn_csr (profiles, shadow and commit, counters, interrupts) --> o_irq
 ```
 
-## Release 1.0
+## Release status
 
-This build is release 1.0. Every feature of the requirements is built and
-tested, and the measured results below name the make target of each
-figure. It does not meet every target: the layout of some partitions, the
-assembly of the top level and a top-level test on a netlist are missing
-(known issues 1 to 3), and the other misses and weaknesses are listed with
-them.
+This build is not a release. A release needs every feature, no known data
+corruption or hang, `make pnr` passing and the synthesized netlist passing a
+top-level test and leaving reset from X with every control output known.
+
+| condition | state |
+|---|---|
+| every feature of the requirements built and tested | met |
+| no known data corruption or hang | met, none is listed in the known issues |
+| `make synth` at full size | met, with the two later unit changes noted under Measured results |
+| `make pnr`, every partition and split unit routed clean at both corners | not met (known issues 1 and 2) |
+| netlist passes a top-level test and leaves reset from X with every control output known | met at the small size on the netlist assembled from the units, with its steps run one at a time rather than by one run of `make gate` (known issue 3) |
 
 ## Features
 
