@@ -618,9 +618,9 @@ target that measured them.
 Release review
 --------------
 
-These faults were found while the build was closed for release, by new top-level
-tests of the specification's cases, by the mutants and by a reading of the
-last changes. Figures name the make target that measured them.
+These faults were found while the build was closed for release, by new
+top-level tests of the specification's cases, by the mutants and by a
+reading of the last changes. Figures name the make target that measured them.
 
 .. list-table::
    :header-rows: 1
