@@ -768,3 +768,37 @@ last changes. Figures name the make target that measured them.
      - The error testcases keep the assertions off until the unit raises
        its error.
      - ``dv/top/test_errors.py`` (``err_mcr_ref``, both sizes)
+
+Layout review
+-------------
+
+These faults were found while the partitions were laid out with
+``make pnr``. Figures name the make target that measured them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 53
+     - The first pass of detailed route on ``tn_egr_rel`` had 4,228
+       violations at 30% after 50 minutes and was stopped. Its admission
+       queue was one array of 64 chains written at four positions that
+       depend on the arrivals and read at two, so every entry had a
+       four-way write multiplexer and fed two 64-way read multiplexers. In
+       the global placement, 4,425 of the 4,832 cells in the tenth of the
+       block with the highest estimated wire density were the queue's
+       flops, write decode and multiplexers.
+     - medium
+     - The queue is stored as four banks of 16, one per arrival, with entry
+       *i* in bank *i* mod 4. Only the four arrivals are steered to the
+       banks, each bank has one write and one read per cycle, and the order
+       and limits are those of the single FIFO. Synthesis in
+       ``make pnr PARTITIONS=tn_egr_rel`` gives 26,995 cells in place of
+       39,097.
+     - ``dv/unit/test_egr.py`` (``admission_order``, both sizes);
+       ``make pnr PARTITIONS=tn_egr_rel``

@@ -47,12 +47,29 @@ module tn_egr_rel
   localparam int unsigned EGR_IDX_W = $clog2(EGR_DEPTH);
   localparam int unsigned EGR_COUNT_W = $clog2(EGR_DEPTH + 1);
 
-  tn_rel_t [QUEUE_DEPTH-1:0] queue_r;
-  tn_rel_t [QUEUE_DEPTH-1:0] queue_nxt;
-  logic [QUEUE_IDX_W-1:0] queue_wr_r;
-  logic [QUEUE_IDX_W-1:0] queue_wr_nxt;
-  logic [QUEUE_IDX_W-1:0] queue_rd_r;
-  logic [QUEUE_IDX_W-1:0] queue_rd_nxt;
+  // entry i of the admission queue is kept in row i / ADM_BANKS of bank i % ADM_BANKS, one
+  // bank per arrival, so a row has one write source and a bank one read port
+  localparam int unsigned ARRIVALS = 4;
+  localparam int unsigned ADM_BANKS = ARRIVALS;
+  localparam int unsigned ADM_BANK_W = $clog2(ADM_BANKS);
+  localparam int unsigned ADM_ROWS = QUEUE_DEPTH / ADM_BANKS;
+  localparam int unsigned ADM_ROW_W = $clog2(ADM_ROWS);
+
+  if ((1 << QUEUE_IDX_W) != QUEUE_DEPTH || ADM_ROWS < 2) begin : g_bad_depth
+    $error("QUEUE_DEPTH must be a power of two of at least two entries per bank");
+  end
+
+  tn_rel_t [ADM_BANKS-1:0][ADM_ROWS-1:0] bank_r;
+  logic [ADM_BANKS-1:0][ADM_ROW_W-1:0] bank_wr_r;
+  logic [ADM_BANKS-1:0][ADM_ROW_W-1:0] bank_rd_r;
+  logic [ADM_BANKS-1:0] bank_push;
+  tn_rel_t [ADM_BANKS-1:0] bank_data;
+  logic [ADM_BANKS-1:0] bank_pop;
+  tn_rel_t [ADM_BANKS-1:0] bank_head;
+  logic [ADM_BANK_W-1:0] wr_bank_r;
+  logic [ADM_BANK_W-1:0] wr_bank_nxt;
+  logic [ADM_BANK_W-1:0] rd_bank_r;
+  logic [ADM_BANK_W-1:0] rd_bank_nxt;
   logic [QUEUE_COUNT_W-1:0] queue_count_r;
   logic [QUEUE_COUNT_W-1:0] queue_count_nxt;
   logic [QUEUE_COUNT_W-1:0] owed_r;
@@ -62,7 +79,7 @@ module tn_egr_rel
   logic ready_nxt;
   logic room_r;
   logic room_nxt;
-  tn_rel_t [3:0] arrival;
+  tn_rel_t [ARRIVALS-1:0] arrival;
   logic [1:0] answer_ok;
   logic [1:0] lane_orphan;
 
@@ -84,10 +101,16 @@ module tn_egr_rel
   tn_rel_t [1:0] egr_rel;
   logic [1:0] egr_ready;
 
+  // oldest entry of each bank
   always_comb begin
-    queue_nxt       = queue_r;
-    queue_wr_nxt    = queue_wr_r;
-    queue_rd_nxt    = queue_rd_r;
+    for (int b = 0; b < ADM_BANKS; b++) begin
+      bank_head[b] = bank_r[b][bank_rd_r[b]];
+    end
+  end
+
+  always_comb begin
+    wr_bank_nxt     = wr_bank_r;
+    rd_bank_nxt     = rd_bank_r;
     queue_count_nxt = queue_count_r;
     owed_nxt        = owed_r;
 
@@ -99,9 +122,9 @@ module tn_egr_rel
 
     // dispatch up to two chains of each queue to lanes with a free walker of its kind
     adm_load[0]     = queue_count_r != '0 && adm_ready[0];
-    adm_rel[0]      = queue_r[queue_rd_r];
+    adm_rel[0]      = bank_head[rd_bank_r];
     adm_load[1]     = adm_ready[1] && queue_count_r > QUEUE_COUNT_W'(adm_load[0]);
-    adm_rel[1]      = queue_r[queue_rd_r+QUEUE_IDX_W'(adm_load[0])];
+    adm_rel[1]      = bank_head[rd_bank_r+ADM_BANK_W'(adm_load[0])];
     egr_load[0]     = egr_count_r != '0 && egr_ready[0];
     egr_rel[0]      = egr_queue_r[egr_rd_r];
     o_egr_port[0]   = egr_owner_r[egr_rd_r];
@@ -109,10 +132,13 @@ module tn_egr_rel
     egr_rel[1]      = egr_queue_r[egr_rd_r+EGR_IDX_W'(egr_load[0])];
     o_egr_port[1]   = egr_owner_r[egr_rd_r+EGR_IDX_W'(egr_load[0])];
     o_egr_taken     = egr_load;
+
+    bank_pop        = '0;
     for (int l = 0; l < 2; l++) begin
       if (adm_load[l]) begin
-        queue_rd_nxt    = queue_rd_nxt + 1'b1;
-        queue_count_nxt = queue_count_nxt - 1'b1;
+        bank_pop[rd_bank_nxt] = 1'b1;
+        rd_bank_nxt           = rd_bank_nxt + 1'b1;
+        queue_count_nxt       = queue_count_nxt - 1'b1;
       end
       if (egr_load[l]) begin
         egr_rd_nxt    = egr_rd_nxt + 1'b1;
@@ -131,11 +157,16 @@ module tn_egr_rel
       arrival[2+l]       = i_ref_ret[l].rel;
       arrival[2+l].valid = answer_ok[l] && i_ref_ret[l].last;
     end
-    for (int k = 0; k < 4; k++) begin
+
+    // arrivals go in order to the banks from the write bank on, one each at most
+    bank_push = '0;
+    bank_data = '0;
+    for (int k = 0; k < ARRIVALS; k++) begin
       if (arrival[k].valid) begin
-        queue_nxt[queue_wr_nxt] = arrival[k];
-        queue_wr_nxt            = queue_wr_nxt + 1'b1;
-        queue_count_nxt         = queue_count_nxt + 1'b1;
+        bank_push[wr_bank_nxt] = 1'b1;
+        bank_data[wr_bank_nxt] = arrival[k];
+        wr_bank_nxt            = wr_bank_nxt + 1'b1;
+        queue_count_nxt        = queue_count_nxt + 1'b1;
       end
     end
 
@@ -162,8 +193,10 @@ module tn_egr_rel
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_wr_r    <= '0;
-      queue_rd_r    <= '0;
+      bank_wr_r     <= '0;
+      bank_rd_r     <= '0;
+      wr_bank_r     <= '0;
+      rd_bank_r     <= '0;
       queue_count_r <= '0;
       owed_r        <= '0;
       ready_r       <= 1'b0;
@@ -172,8 +205,12 @@ module tn_egr_rel
       egr_rd_r      <= '0;
       egr_count_r   <= '0;
     end else begin
-      queue_wr_r    <= queue_wr_nxt;
-      queue_rd_r    <= queue_rd_nxt;
+      for (int b = 0; b < ADM_BANKS; b++) begin
+        bank_wr_r[b] <= bank_wr_r[b] + ADM_ROW_W'(bank_push[b]);
+        bank_rd_r[b] <= bank_rd_r[b] + ADM_ROW_W'(bank_pop[b]);
+      end
+      wr_bank_r     <= wr_bank_nxt;
+      rd_bank_r     <= rd_bank_nxt;
       queue_count_r <= queue_count_nxt;
       owed_r        <= owed_nxt;
       ready_r       <= ready_nxt;
@@ -185,7 +222,9 @@ module tn_egr_rel
   end
 
   always_ff @(posedge i_clk) begin
-    queue_r     <= queue_nxt;
+    for (int b = 0; b < ADM_BANKS; b++) begin
+      if (bank_push[b]) bank_r[b][bank_wr_r[b]] <= bank_data[b];
+    end
     egr_queue_r <= egr_queue_nxt;
     egr_owner_r <= egr_owner_nxt;
   end
@@ -227,6 +266,18 @@ module tn_egr_rel
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH);
+
+  // bank b holds every ADM_BANKS-th entry from offset b - rd_bank_r of the head on
+  for (genvar b = 0; b < ADM_BANKS; b++) begin : g_bank_check
+    a_bank_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ADM_ROW_W'(bank_wr_r[b] - bank_rd_r[b]) == ADM_ROW_W'((32'(queue_count_r) + ADM_BANKS - 1
+      - 32'(ADM_BANK_W'(ADM_BANK_W'(b) - rd_bank_r))) >> ADM_BANK_W));
+  end
+
+  a_queue_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ADM_BANK_W'(wr_bank_r - rd_bank_r) == ADM_BANK_W'(queue_count_r));
 
   a_owed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(owed_r) <= OWED_LIMIT);

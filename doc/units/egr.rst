@@ -220,11 +220,22 @@ Release engine
 --------------
 
 The engine has two queues in flops. The admission queue takes up to four
-chains per cycle: two from ``i_rel`` and two answers with ``last`` set. The
-discard queue takes the two discarded chains of the record service, each
+chains per cycle: two from ``i_rel`` and two answers with ``last`` set, in
+the order ``i_rel`` lane 0, ``i_rel`` lane 1, answer lane 0, answer lane 1.
+The discard queue takes the two discarded chains of the record service, each
 with the egress port whose credit it holds. It has 2 x ``NUM_PORTS``
 entries, rounded up to a power of two, which is the most that the credits
 allow. The engine also counts the updates whose answer has not come.
+
+The admission queue is one FIFO of 64 entries stored as four banks of 16,
+one bank per arrival. Entry *i* of the FIFO is kept in bank *i* mod 4, so
+the chains of one cycle go to consecutive banks from the write bank on, and
+the two chains loaded in a cycle are the heads of consecutive banks from the
+read bank. Each bank has its own write and read row pointers and takes at
+most one write and one read per cycle. Only the four arrival lanes are
+steered to the banks, and no entry has a multiplexer over the arrivals or
+is read by more than one 16-way multiplexer. The order, the count and the
+limits below are those of a single 64-entry FIFO.
 
 ================ ========== ====================================================
 limit            value      effect
@@ -264,7 +275,7 @@ admission leaves.
 =========================== ============================================
 sizing                      value
 =========================== ============================================
-admission queue             64 chains
+admission queue             64 chains in four banks of 16
 discard queue               2 x ``NUM_PORTS`` chains, power of two
 walkers                     8 admission and 4 discard per lane
 free FIFO                   16 cells per lane
@@ -340,6 +351,9 @@ Assertions
 * The admission queue never overflows counting the answers owed, the
   answers owed stay within their limit, and the discard queue never
   overflows.
+* Each bank of the admission queue holds exactly the entries of the FIFO
+  that fall to it, and the write bank is ahead of the read bank by the count
+  modulo 4.
 * Read and link requests are held until granted.
 * Every descriptor finds a free context that owes no record.
 * The slots in use equal the cells held plus the reads in flight.
@@ -431,9 +445,29 @@ classes.
        no walker holds, an answer with none owed, among normal traffic
      - pass, ``o_error`` in the cycle after each of the three, the stray cell
        never freed, the traffic unharmed
+   * - ``admission_order``
+     - 400 dropped chains of one to three cells and two-copy shared packets
+       on every port, every port flushed
+     - pass, 1,360 chains loaded into walkers in arrival order, up to 39 in
+       the queue, four arrivals in 7 cycles
+
+``dv/unit/test_egr_flood.py`` runs ``answer_flood`` at both sizes. Every
+port is flushed with two-copy shared packets while 400 dropped chains of up
+to 12 cells hold the walkers and link reads are granted half the time. It
+fails at both sizes, because the admission queue overflows
+(``a_queue_room``, see the known limitations).
 
 Known limitations
 -----------------
+
+* The admission queue can overflow. ``o_rel_ready`` holds back ``i_rel``,
+  but an update is gated only by the answers owed, and its answer turns an
+  owed entry into a queued chain. While the walkers are busy with long
+  chains, answers with ``last`` set keep filling the queue, and
+  ``answer_flood`` trips ``a_queue_room`` after 180 cycles at 4 ports and
+  54 cycles at 16 ports. Gating the updates by the queue's fill would hold
+  back the records, which the specification bounds at ``NUM_PORTS`` - 1
+  cycles whatever the load.
 
 * The first packets after a port has been idle wait for their reads together,
   so a two-cell packet right behind a short first packet can start a few

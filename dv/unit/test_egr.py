@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import tn_runner
 import watchdog
-from structs import pack_lanes, unpack, width
+from structs import pack_lanes, unpack, unpack_lanes, width
 
 CELL_W = 15
 PORT_W = 4
@@ -999,3 +999,55 @@ async def lone_chain_steps(dut):
     steps = [env.mem.freed[b] - env.mem.freed[a] for a, b in zip(addrs, addrs[1:])]
     dut._log.info("cycles between the frees of the chain: %s", steps)
     assert max(steps) <= LNK_LATENCY + 2, f"a step of the chain took {max(steps)} cycles"
+
+
+@cocotb.test()
+async def admission_order(dut):
+    """Admission's chains are loaded into walkers in the order they arrived, up to four in a
+    cycle: i_rel lane 0, i_rel lane 1, then the answers with last set on lanes 0 and 1."""
+    env = await start(dut, 29, 31000)
+    n = env.num_ports
+    # short chains keep walkers free, because long ones let the answers fill the queue
+    for _ in range(400):
+        env.add_chain(env.rng.choice([1, 1, 2, 3]))
+    # discarded copies finish fast, so answers with last set often come on both lanes
+    for _ in range(60 * n):
+        env.add_shared(env.rng.sample(range(n), 2), 64)
+    env.flush = (1 << n) - 1
+    expected = deque()
+    loaded = 0
+    arrivals_peak = 0
+    four_arrivals = 0
+    fill_peak = 0
+    for _ in range(30000):
+        await FallingEdge(dut.i_clk)
+
+        # chains taken at the edge before, in queue order
+        arrived = [r for r in unpack_lanes(REL_FIELDS, int(dut.i_rel.value), 2) if r["valid"]]
+        arrived += [r for r in unpack_lanes(REF_RET_FIELDS, int(dut.i_ref_ret.value), 2)
+                    if r["valid"] and r["last"]]
+        expected.extend((r["head"], r["cells"], r["port"], r["pg"]) for r in arrived)
+        arrivals_peak = max(arrivals_peak, len(arrived))
+        four_arrivals += len(arrived) == 4
+        fill_peak = max(fill_peak, len(expected))
+
+        # chains loaded at the coming edge, lane 0 the older
+        loads = int(dut.u_rel.adm_load.value)
+        chains = unpack_lanes(REL_FIELDS, int(dut.u_rel.adm_rel.value), 2)
+        for lane in range(2):
+            if loads >> lane & 1:
+                got = tuple(chains[lane][k] for k in ("head", "cells", "port", "pg"))
+                assert expected, f"cycle {env.cycle}: lane {lane} loaded {got} from an empty queue"
+                want = expected.popleft()
+                assert got == want, f"cycle {env.cycle}: lane {lane} loaded {got}, expected {want}"
+                loaded += 1
+        env.step()
+        if not env.outstanding_work():
+            break
+    await env.run(100)
+    env.check()
+    dut._log.info("%d chains loaded, %d in the queue at most, %d cycles with four arrivals",
+                  loaded, fill_peak, four_arrivals)
+    assert not expected, f"{len(expected)} chains never loaded"
+    assert four_arrivals > 0, f"at most {arrivals_peak} chains arrived in a cycle"
+    assert fill_peak > 28, f"the queue never passed the ready limit, {fill_peak} chains at most"
