@@ -801,4 +801,5 @@ These faults were found while the partitions were laid out with
        ``make pnr PARTITIONS=tn_egr_rel`` gives 26,995 cells in place of
        39,097.
      - ``dv/unit/test_egr.py`` (``admission_order``, both sizes);
-       ``make pnr PARTITIONS=tn_egr_rel``
+       ``make pnr PARTITIONS=tn_egr_rel`` (routed, no violation, +864 ps
+       setup slack at WC and +50 ps hold slack at BC)

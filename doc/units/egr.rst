@@ -457,6 +457,34 @@ to 12 cells hold the walkers and link reads are granted half the time. It
 fails at both sizes, because the admission queue overflows
 (``a_queue_room``, see the known limitations).
 
+Layout
+------
+
+``make pnr PARTITIONS=tn_egr_rel`` lays out the release engine on its own at
+4 ports, 4,096 cells, 4 classes and 256 groups, with the common settings of
+``syn/config.mk`` (40% utilization, placement density 0.55). Every net was
+routed with no violation left and no antenna violation. The figures below
+are those of that run.
+
+================================= ==========
+result                            value
+================================= ==========
+cells                             25,975
+area                              3,533 um2
+utilization                       41%
+setup slack at WC                 +864 ps
+hold slack at BC                  +50 ps
+DRC violations                    0
+wire                              117,010 um
+================================= ==========
+
+Global route had no overflow, 157,105 um of wire and +558 ps of setup
+slack at WC. Detailed route took 49 minutes on two threads with a peak of
+8.5 GB. Its first pass left 6,929 violations, and the next four iterations
+brought them to 800, 526, 7 and none. The earlier layout, with the
+admission queue as one array, was stopped at 30% of its first pass with
+4,228 violations.
+
 Known limitations
 -----------------
 
