@@ -789,10 +789,10 @@ These faults were found while the partitions were laid out with
        violations at 30% after 50 minutes and was stopped. Its admission
        queue was one array of 64 chains written at four positions that
        depend on the arrivals and read at two, so every entry had a
-       four-way write multiplexer and fed two 64-way read multiplexers. In
-       the global placement, 4,425 of the 4,832 cells in the tenth of the
-       block with the highest estimated wire density were the queue's
-       flops, write decode and multiplexers.
+       four-way write multiplexer and fed two 64-way read multiplexers. A
+       global route of its placement found the most used tenth of the block
+       almost wholly over the queue's flops, write decode and
+       multiplexers.
      - medium
      - The queue is stored as four banks of 16, one per arrival, with entry
        *i* in bank *i* mod 4. Only the four arrivals are steered to the
