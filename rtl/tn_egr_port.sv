@@ -97,7 +97,7 @@ module tn_egr_port
   // cell storage shared by the contexts
   logic [NUM_SLOTS-1:0] slot_busy_r;
   logic [NUM_SLOTS-1:0] slot_busy_nxt;
-  logic [NUM_SLOTS-1:0][CELL_DATA_W-1:0] cell_r;
+  logic [NUM_SLOTS-1:0][BEATS_PER_CELL-1:0][DATA_W-1:0] cell_r;
 
   logic [CTX_W-1:0] alloc_ptr_r;
   logic [CTX_W-1:0] alloc_ptr_nxt;
@@ -150,7 +150,7 @@ module tn_egr_port
   logic [SLOT_W-1:0] ret_slot;
   logic [CTX_W-1:0] send_ctx;
   logic [SLOT_W-1:0] send_slot;
-  logic [CELL_DATA_W-1:0] send_cell;
+  logic [DATA_W-1:0] send_beat;
   logic [$clog2(KEEP_W)-1:0] send_tail;
   logic [NUM_CTX-1:0] shared;
   logic other_owe;
@@ -183,7 +183,7 @@ module tn_egr_port
   assign ret_slot  = tag_r[0].slot;
   assign send_ctx  = send_ptr_r;
   assign send_slot = ctx_slot_r[send_ctx][0];
-  assign send_cell = cell_r[send_slot];
+  assign send_beat = cell_r[send_slot][0];
   assign send_tail = ctx_enq_r[send_ctx].desc.bytes[$clog2(KEEP_W)-1:0];
   assign fin_valid = disc_r.valid || rel_r.valid || upd_r.valid;
 
@@ -242,7 +242,7 @@ module tn_egr_port
       tx_valid_nxt = beat_out;
     end
     if (beat_out) begin
-      tx_data_nxt = send_cell[DATA_W*beat_r[BEAT_IDX_W-1:0]+:DATA_W];
+      tx_data_nxt = send_beat;
       tx_last_nxt = beat_last;
       tx_user_nxt = ctx_enq_r[send_ctx].desc.mark;
       tx_keep_nxt = '1;
@@ -495,9 +495,17 @@ module tn_egr_port
     tx_user_r       <= tx_user_nxt;
   end
 
+  // A slot moves down one beat each time its beat is loaded, so the send mux reads beat 0 of
+  // the five slots only. Selecting from the whole cell had every cell flop wired to the mux.
   always_ff @(posedge i_clk) begin
-    if (ret_ok) begin
-      cell_r[ret_slot] <= i_ret_data;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (ret_ok && ret_slot == SLOT_W'(s)) begin
+        cell_r[s] <= i_ret_data;
+      end else if (beat_out && send_slot == SLOT_W'(s)) begin
+        for (int k = 0; k < BEATS_PER_CELL - 1; k++) begin
+          cell_r[s][k] <= cell_r[s][k+1];
+        end
+      end
     end
   end
 
