@@ -200,7 +200,10 @@ def main():
     (args.out / "report.md").write_text(text)
     print(text, end="")
     hit = sum(count > 0 for count in covers.values())
-    print(f"cover points: {hit} of {len(covers)} hit")
+    if covers:
+        print(f"cover statements of the RTL: {hit} of {len(covers)} hit")
+    else:
+        print("cover statements of the RTL: none")
     for key in sorted(key for key, count in covers.items() if not count):
         print(f"  never hit: {key[0]}:{key[2]} {key[4]}")
     print(f"{len(data_files)} runs, {len(points)} points, {len(entries)} exclusions")
