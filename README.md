@@ -466,25 +466,29 @@ Unbuilt or not run:
    rests on the connection check of `make synth`, which passes. The
    flow's `BLOCKS` files and the abstracts of the partitions are not
    written (`syn/README`, Partitions).
-2. Layout is not complete (`make pnr`, small size). Routed with no router
-   violation and no negative slack at either corner: `tn_wd`, `tn_arb`,
+2. Layout is not complete (`make pnr`, small size), and the split units
+   were not laid out with their partitions as blocks (the flow's `BLOCKS`),
+   so some of their own logic is in no layout. Routed with no router
+   violation and no negative slack at either corner: `tn_egr_rel` on this
+   build (25,975 cells, 41%, +864 ps setup at WC, +50 ps hold at BC, after
+   its admission queue was banked), and on earlier RTL `tn_wd`, `tn_arb`,
    `tn_fl`, `tn_ing_port`, `tn_sch`, `tn_adm_pool`, `tn_adm_pend` and
-   `tn_qm_free`. `tn_wd` and `tn_arb` were laid out before the port
-   delays were referred to the clock tree, and `tn_fl` on its RTL before
-   the write grant was registered. Two partitions missed after two
-   attempts each. `tn_egr_port` reached global route with no overflow and
-   +696 ps, but its first pass of detailed route left 8,542 and 8,287
-   violations (mostly M2 end-of-line rules). `tn_egr_rel` reached global
-   route with no overflow and +506 ps, and its second run was stopped at
-   30% of the first pass of detailed route with 4,228 violations. The
-   bank of `tn_buf` ended global route with no overflow and +973 ps, and
-   its first run had 2,280 violations at 30% of the first pass of detailed
-   route when work stopped, as `tn_mcr_grp` had 1,459 at 80%. The other
-   partitions of the split units (those of `tn_mcr` and `tn_csr`, the banks
-   and input queue of `tn_qm` and the larger ones of `tn_adm`, `syn/README`)
-   were sized below the limit of about 50,000 cells and not laid out, so
-   `make pnr` over the whole `PARTITIONS` list fails on their missing
-   reports.
+   `tn_qm_free`. Those earlier runs predate the reset of the RAM wrappers'
+   enable copies, `tn_wd` and `tn_arb` were laid out before the port delays
+   were referred to the clock tree, and `tn_fl` before the write grant was
+   registered. `tn_egr_port` missed after two attempts with a change of the
+   RTL between them: EGR_PORT_FIGURE. On this build `tn_qm_fifo`,
+   `tn_csr_cfg` and `tn_adm_ing` were run for the first time. Each ended
+   global route with no overflow (+887, +458 and +665 ps at WC), and the
+   detailed route of each was stopped when the build machine ran out of
+   memory beside other jobs (`tn_qm_fifo` at 30% of its second pass with
+   2,477 violations, `tn_csr_cfg` at 70% of its first pass with 2,173 and
+   `tn_adm_ing` at 10% of its first pass). The bank of `tn_buf` and
+   `tn_mcr_grp` were not run again on this build (earlier, 2,280
+   violations at 30% and 1,459 at 80% of the first pass when stopped), and
+   `tn_ram_1r1w`, `tn_mcr_pend`, `tn_qm_bank`, `tn_adm_queue_port`,
+   `tn_adm_queue`, `tn_csr_sch` and `tn_csr_cnt` were never laid out. `make
+   pnr` over the whole `PARTITIONS` list fails on their missing reports.
 3. The gate-level requirement is shown at the small size only, on a
    netlist of `tn_top` assembled from its units mapped with their
    hierarchy (`make gate`, `syn/README`). That netlist is not the flat
