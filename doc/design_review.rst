@@ -810,6 +810,57 @@ reading of the last changes. Figures name the make target that measured them.
        windows whose ends are spread over one turn of the classes;
        ``dv/unit/test_sch.py`` (``drain_isolation``, both sizes);
        ``dv/unit/test_egr.py`` (``flush_long_chains``, release credits)
+   * - 57
+     - The enable and chip-select copies of ``tn_ram_1r1w`` and
+       ``tn_ram_sp`` had no reset, so a random row of a macro could be
+       written or selected in the first cycle after power-up, against the
+       rule that control state is reset.
+     - medium
+     - Both wrappers take ``i_rst_n`` and reset their write enable, read
+       enable and chip-select copies and the forwarding valid bit. The
+       address and data copies stay without reset. The one-row assertions
+       of ``tn_ram_1r1w`` now start at reset.
+     - ``make elab``; ``dv/unit/test_ram.py``; reset from X on the
+       ``tn_top`` netlist (``make gate``), where all 368 enable pins of
+       the 184 macros are known in every checked cycle
+   * - 58
+     - The ``tn_qm`` conservation proof was circular. sby turns an
+       assertion of another task into an assumption of the same cycle, so
+       every task but ``design`` assumed the count ``a_slots_conserved`` in
+       the cycle it proved, and ``design`` proved the count from the groups
+       of that cycle. ``shadow_members`` also stayed undecided.
+     - medium
+     - The tasks take the unit's assertions one cycle back
+       (``assume_early off``), only ``design`` keeps the count, and
+       ``shadow_free`` proves it. ``shadow_members`` names the slot at
+       every place of each queue in a map of the shadow model instead of
+       counting members over the slots.
+     - ``make formal-qm`` (15 tasks pass, 2,236 CPU-s); a copy of the free
+       list that loses a take fails ``shadow_free``, and a map without its
+       append update fails ``shadow_members``
+   * - 59
+     - Continuous integration ran lint, elaboration, the tests and the
+       proofs, but neither the coverage gate nor the mutants, so a change
+       that lost coverage or let a mutant survive passed.
+     - medium
+     - ``make check`` runs the tests once with line and branch coverage,
+       and lint, elaboration and the proofs in one chain and the whole
+       mutant table in another beside them. An unhit counted cover point
+       now fails the run.
+     - ``.ci/run`` (times in the README)
+   * - 60
+     - Every port flushes two-copy shared packets while long dropped chains
+       keep the release walkers busy. The answers with ``last`` set keep
+       turning owed entries into queued chains, and the admission queue of
+       ``tn_egr_rel`` overflows (``a_queue_room``) after 180 cycles at 4
+       ports and 54 at 16, which would lose a chain of cells.
+     - high
+     - None yet. Gating the updates by the queue's fill would hold back the
+       records beyond the ``NUM_PORTS`` - 1 cycles that the specification
+       allows, so the rule or the queue depth must change first. Listed in
+       the known issues of the README.
+     - ``dv/unit/test_egr_flood.py`` (``answer_flood``, both sizes, an
+       expected failure)
 
 Layout review
 -------------
