@@ -768,3 +768,19 @@ last changes. Figures name the make target that measured them.
      - The error testcases keep the assertions off until the unit raises
        its error.
      - ``dv/top/test_errors.py`` (``err_mcr_ref``, both sizes)
+   * - 53
+     - Detailed route of ``tn_egr_port`` left 8,542 and 8,287 violations
+       after its first pass, mostly M2 end-of-line keep-out. The send path
+       chose one beat from the whole of the five 1,024-bit cell slots, so
+       7,044 of the partition's 22,220 gates were its multiplexer, placed
+       among the 5,120 cell flops across the whole core, and its nets took
+       42% of the global-route wiring on M2 and M3.
+     - high
+     - Each slot moves down one beat when its beat is loaded into the
+       output register, and the send multiplexer reads beat 0 of the five
+       slots (512 gates). Throughput and every latency are unchanged.
+     - ``dv/unit/test_egr.py`` (both sizes); ``dv/top/test_egress_gap.py``,
+       ``dv/top/test_spec_egress.py``, ``dv/top/test_flush.py`` and
+       ``dv/top/test_top.py`` (both sizes); ``make pnr
+       PARTITIONS=tn_egr_port`` (6,031 violations after the first pass,
+       tn_egr document, Layout)

@@ -49,6 +49,15 @@ has issued its last read, the packet being sent never waits for a slot or a
 tag taken by a later one, and its three cells and the first two of the next
 packet fit in the five slots.
 
+A slot holds its cell as 16 beats of 64 bits. Each time a beat is loaded into
+the output register, the slot it came from moves down by one beat, so the beat
+to send is always beat 0 of the first slot of the sending context. The send
+multiplexer therefore chooses among the five beat-0 registers (320 flop
+outputs) and not among the 5,120 bits of the five cells. A cell flop takes its
+next value from itself, from the flop one beat above it in the same slot or
+from its bit of ``i_ret_data``. A read return never writes the slot being sent
+from, because a context sends only from cells it already holds.
+
 Gap bound
 ~~~~~~~~~
 
@@ -431,6 +440,36 @@ classes.
        no walker holds, an answer with none owed, among normal traffic
      - pass, ``o_error`` in the cycle after each of the three, the stray cell
        never freed, the traffic unharmed
+
+Layout
+------
+
+``tn_egr_port`` is laid out on its own at the small size with ``make pnr
+PARTITIONS=tn_egr_port``, at the 30% utilization and 0.45 placement density
+that ``syn/config.mk`` gives it. The figures below are from that run on the
+shifting slots. Global route ended with no overflow, and the flow's report
+of the global route gives the slack at the WC corner.
+
+========================================== ==========================================
+figure                                     value
+========================================== ==========================================
+cell area after global route               4,542 um^2 (32%)
+gates of the send multiplexer              512
+global-route wire                          215,372 um
+M2, M3 and M4 usage after global route     31.0%, 21.6%, 6.3%
+setup slack, WC, after global route        +709 ps
+hold slack, WC, after global route         +48 ps
+violations after the first detailed pass   6,031 (3,126 M2 end-of-line keep-out)
+first detailed pass                        15 minutes on two threads, 11.0 GB
+========================================== ==========================================
+
+The same steps on the earlier send path, which chose a beat from the whole
+cell, gave 4,457 um^2, 7,044 multiplexer gates, 228,624 um of wire, 29.1%,
+25.0% and 10.3% usage and +854 ps of setup slack. Its first detailed pass
+was stopped by the machine's memory limit at 20% of the pass, and two
+earlier runs had left 8,542 (40% utilization) and 8,287 (30%) violations
+after it. The worst setup path now runs from ``i_flush`` through the start
+decision to the shift enables of the slots.
 
 Known limitations
 -----------------
