@@ -496,7 +496,7 @@ module tn_egr_port
   end
 
   // A slot moves down one beat each time its beat is loaded, so the send mux reads beat 0 of
-  // the five slots only. Selecting from the whole cell had every cell flop wired to the mux.
+  // the five slots and every other cell flop is wired only within its own slot.
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (ret_ok && ret_slot == SLOT_W'(s)) begin
@@ -597,6 +597,10 @@ module tn_egr_port
 
   a_discard_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel.valid |-> o_rel.cells != '0);
+
+  a_ret_not_sending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ret_ok && beat_out |-> ret_slot != send_slot);
 
   a_tkeep_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
