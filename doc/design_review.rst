@@ -782,5 +782,5 @@ last changes. Figures name the make target that measured them.
      - ``dv/unit/test_egr.py`` (both sizes); ``dv/top/test_egress_gap.py``,
        ``dv/top/test_spec_egress.py``, ``dv/top/test_flush.py`` and
        ``dv/top/test_top.py`` (both sizes); ``make pnr
-       PARTITIONS=tn_egr_port`` (6,031 violations after the first pass,
-       tn_egr document, Layout)
+       PARTITIONS=tn_egr_port`` (routed with no violation, +1,092 ps
+       setup at WC, +47 ps hold at BC)

@@ -446,30 +446,34 @@ Layout
 
 ``tn_egr_port`` is laid out on its own at the small size with ``make pnr
 PARTITIONS=tn_egr_port``, at the 30% utilization and 0.45 placement density
-that ``syn/config.mk`` gives it. The figures below are from that run on the
-shifting slots. Global route ended with no overflow, and the flow's report
-of the global route gives the slack at the WC corner.
+that ``syn/config.mk`` gives it. On the shifting slots it was routed with no
+router violation and no negative slack. The routed figures are from
+``syn/pnr_table.py``, and the global-route figures from the flow's report of
+that step.
 
 ========================================== ==========================================
 figure                                     value
 ========================================== ==========================================
-cell area after global route               4,542 um^2 (32%)
+cells                                      31,116
+cell area                                  4,542 um^2 (32%)
 gates of the send multiplexer              512
-global-route wire                          215,372 um
+setup slack, WC, routed                    +1,092 ps
+hold slack, BC, routed                     +47 ps
+routed wire                                166,007 um
+global-route wire                          215,372 um, no overflow
 M2, M3 and M4 usage after global route     31.0%, 21.6%, 6.3%
-setup slack, WC, after global route        +709 ps
-hold slack, WC, after global route         +48 ps
 violations after the first detailed pass   6,031 (3,126 M2 end-of-line keep-out)
-first detailed pass                        15 minutes on two threads, 11.0 GB
+later passes                               472, 161, 1, 0
+detailed route                             44 minutes on two threads, 11.8 GB
 ========================================== ==========================================
 
 The same steps on the earlier send path, which chose a beat from the whole
-cell, gave 4,457 um^2, 7,044 multiplexer gates, 228,624 um of wire, 29.1%,
-25.0% and 10.3% usage and +854 ps of setup slack. Its first detailed pass
-was stopped by the machine's memory limit at 20% of the pass, and two
-earlier runs had left 8,542 (40% utilization) and 8,287 (30%) violations
-after it. The worst setup path now runs from ``i_flush`` through the start
-decision to the shift enables of the slots.
+cell, gave 4,457 um^2, 7,044 multiplexer gates, 228,624 um of global-route
+wire and 29.1%, 25.0% and 10.3% usage. Its first detailed pass was stopped
+by the machine's memory limit at 20% of the pass, and two earlier runs had
+left 8,542 (40% utilization) and 8,287 (30%) violations after it. The worst
+setup path now runs from ``i_flush`` through the start decision to the shift
+enables of the slots.
 
 Known limitations
 -----------------
