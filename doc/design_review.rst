@@ -896,3 +896,19 @@ These faults were found while the partitions were laid out with
      - ``dv/unit/test_egr.py`` (``admission_order``, both sizes);
        ``make pnr PARTITIONS=tn_egr_rel`` (routed, no violation, +864 ps
        setup slack at WC and +50 ps hold slack at BC)
+   * - 61
+     - Detailed route of ``tn_egr_port`` left 8,542 and 8,287 violations
+       after its first pass, mostly M2 end-of-line keep-out. The send path
+       chose one beat from the whole of the five 1,024-bit cell slots, so
+       7,044 of the partition's 22,220 gates were its multiplexer, placed
+       among the 5,120 cell flops across the whole core, and its nets took
+       42% of the global-route wiring on M2 and M3.
+     - high
+     - Each slot moves down one beat when its beat is loaded into the
+       output register, and the send multiplexer reads beat 0 of the five
+       slots (512 gates). Throughput and every latency are unchanged.
+     - ``dv/unit/test_egr.py`` (both sizes); ``dv/top/test_egress_gap.py``,
+       ``dv/top/test_spec_egress.py``, ``dv/top/test_flush.py`` and
+       ``dv/top/test_top.py`` (both sizes); ``make pnr
+       PARTITIONS=tn_egr_port`` (routed with no violation, +1,092 ps
+       setup at WC, +47 ps hold at BC)

@@ -49,6 +49,15 @@ has issued its last read, the packet being sent never waits for a slot or a
 tag taken by a later one, and its three cells and the first two of the next
 packet fit in the five slots.
 
+A slot holds its cell as 16 beats of 64 bits. Each time a beat is loaded into
+the output register, the slot it came from moves down by one beat, so the beat
+to send is always beat 0 of the first slot of the sending context. The send
+multiplexer therefore chooses among the five beat-0 registers (320 flop
+outputs) and not among the 5,120 bits of the five cells. A cell flop takes its
+next value from itself, from the flop one beat above it in the same slot or
+from its bit of ``i_ret_data``. A read return never writes the slot being sent
+from, because a context sends only from cells it already holds.
+
 Gap bound
 ~~~~~~~~~
 
@@ -495,6 +504,40 @@ slack at WC. Detailed route took 49 minutes on two threads with a peak of
 brought them to 800, 526, 7 and none. The earlier layout, with the
 admission queue as one array, was stopped at 30% of its first pass with
 4,228 violations.
+
+Layout
+------
+
+``tn_egr_port`` is laid out on its own at the small size with ``make pnr
+PARTITIONS=tn_egr_port``, at the 30% utilization and 0.45 placement density
+that ``syn/config.mk`` gives it. On the shifting slots it was routed with no
+router violation and no negative slack. The routed figures are from
+``syn/pnr_table.py``, and the global-route figures from the flow's report of
+that step.
+
+========================================== ==========================================
+figure                                     value
+========================================== ==========================================
+cells                                      31,116
+cell area                                  4,542 um^2 (32%)
+gates of the send multiplexer              512
+setup slack, WC, routed                    +1,092 ps
+hold slack, BC, routed                     +47 ps
+routed wire                                166,007 um
+global-route wire                          215,372 um, no overflow
+M2, M3 and M4 usage after global route     31.0%, 21.6%, 6.3%
+violations after the first detailed pass   6,031 (3,126 M2 end-of-line keep-out)
+later passes                               472, 161, 1, 0
+detailed route                             44 minutes on two threads, 11.8 GB
+========================================== ==========================================
+
+The same steps on the earlier send path, which chose a beat from the whole
+cell, gave 4,457 um^2, 7,044 multiplexer gates, 228,624 um of global-route
+wire and 29.1%, 25.0% and 10.3% usage. Its first detailed pass was stopped
+by the machine's memory limit at 20% of the pass, and two earlier runs had
+left 8,542 (40% utilization) and 8,287 (30%) violations after it. The worst
+setup path now runs from ``i_flush`` through the start decision to the shift
+enables of the slots.
 
 Known limitations
 -----------------

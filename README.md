@@ -307,34 +307,35 @@ again.
 | `tn_sch` | 7 | 5 | 0 | 2 | 0 | 5 |
 | `tn_wd` | 7 | 6 | 0 | 1 | 0 | 0 |
 
-Coverage (`make coverage`, Verilator 5.052 line and branch coverage over the
-tests of `make test` at both parameter ends, toggles of signals up to 8
-bits) was run on this build with `taskset -c 2-7 make coverage JOBS=2`. It
-took 79 minutes and 94 CPU-minutes on a machine shared with other jobs.
-Every test passed apart from the two marked as expected failures
-(`pending_full_lossless` and `egress_short_packets` at 4 ports, known issues
-8 and 10). Every unit is above the 90% target for lines and branches, and
-all 76 counted top-level cover points were hit. The 4 points excluded in
-`dv/top/cover.py` cannot be raised by the design, and the two entries of
-`dv/coverage/exclusions` give their reasons in the file.
+Coverage (line and branch coverage of Verilator 5.052 over the tests of
+`make test` at both parameter ends) was taken by the run of `make check`
+through `.ci/run` on six cores described at the end of this section. Every
+test passed apart from the five marked as expected failures
+(`pending_full_lossless` and `egress_short_packets` at 4 ports,
+`egress_short_packets` at 16 ports and `answer_flood` at both sizes, known
+issues 8, 10 and 36). Every unit is above the 90% target for lines and
+branches, and all 76 counted top-level cover points were hit. The 4 points
+excluded in `dv/top/cover.py` cannot be raised by the design, and the two
+entries of `dv/coverage/exclusions` give their reasons in the file. The RTL
+has no cover statements of its own. Toggles were not collected in that run.
 
-| unit | lines | branches | toggles |
-|---|---|---|---|
-| tn_adm | 146/146 (100.0%) | 144/146 (98.6%) | 95.3% |
-| tn_arb | 28/28 (100.0%) | 24/24 (100.0%) | 96.6% |
-| tn_buf | 54/54 (100.0%) | 69/70 (98.6%) | 93.8% |
-| tn_csr | 186/198 (93.9%) | 150/150 (100.0%) | 100.0% |
-| tn_egr | 61/61 (100.0%) | 131/132 (99.2%) | 97.7% |
-| tn_fl | 48/48 (100.0%) | 48/48 (100.0%) | 100.0% |
-| tn_ing | 25/25 (100.0%) | 72/72 (100.0%) | 98.0% |
-| tn_init | 2/2 (100.0%) | 6/6 (100.0%) | 100.0% |
-| tn_mcr | 55/55 (100.0%) | 58/58 (100.0%) | 97.3% |
-| tn_pkg | 2/2 (100.0%) | none | none |
-| tn_qm | 88/91 (96.7%) | 80/82 (97.6%) | 98.1% |
-| tn_ram | 34/34 (100.0%) | 43/44 (97.7%) | 100.0% |
-| tn_sch | 69/69 (100.0%) | 50/50 (100.0%) | 99.5% |
-| tn_top | 3/3 (100.0%) | none | 98.2% |
-| tn_wd | 9/9 (100.0%) | 24/24 (100.0%) | 100.0% |
+| unit | lines | branches |
+|---|---|---|
+| tn_adm | 145/145 (100.0%) | 140/142 (98.6%) |
+| tn_arb | 28/28 (100.0%) | 24/24 (100.0%) |
+| tn_buf | 54/54 (100.0%) | 69/70 (98.6%) |
+| tn_csr | 186/198 (93.9%) | 150/150 (100.0%) |
+| tn_egr | 68/68 (100.0%) | 133/134 (99.3%) |
+| tn_fl | 48/48 (100.0%) | 48/48 (100.0%) |
+| tn_ing | 25/25 (100.0%) | 72/72 (100.0%) |
+| tn_init | 2/2 (100.0%) | 6/6 (100.0%) |
+| tn_mcr | 55/55 (100.0%) | 58/58 (100.0%) |
+| tn_pkg | 2/2 (100.0%) | none |
+| tn_qm | 88/91 (96.7%) | 80/82 (97.6%) |
+| tn_ram | 35/35 (100.0%) | 57/58 (98.3%) |
+| tn_sch | 80/80 (100.0%) | 58/58 (100.0%) |
+| tn_top | 3/3 (100.0%) | none |
+| tn_wd | 9/9 (100.0%) | 24/24 (100.0%) |
 
 Of the 22 line and branch points left unhit, 8 are in the constant
 functions that give the reset value of the `tn_csr` shadow configuration
@@ -469,15 +470,16 @@ Unbuilt or not run:
 2. Layout is not complete (`make pnr`, small size), and the split units
    were not laid out with their partitions as blocks (the flow's `BLOCKS`),
    so some of their own logic is in no layout. Routed with no router
-   violation and no negative slack at either corner: `tn_egr_rel` on this
-   build (25,975 cells, 41%, +864 ps setup at WC, +50 ps hold at BC, after
-   its admission queue was banked), and on earlier RTL `tn_wd`, `tn_arb`,
+   violation and no negative slack at either corner: on this build
+   `tn_egr_port` (31,116 cells, 32%, +1,092 ps setup at WC, +47 ps hold at
+   BC, after its cell slots were made to shift out one beat at a time) and
+   `tn_egr_rel` (25,975 cells, 41%, +864 ps and +50 ps, after its admission
+   queue was banked), and on earlier RTL `tn_wd`, `tn_arb`,
    `tn_fl`, `tn_ing_port`, `tn_sch`, `tn_adm_pool`, `tn_adm_pend` and
    `tn_qm_free`. Those earlier runs predate the reset of the RAM wrappers'
    enable copies, `tn_wd` and `tn_arb` were laid out before the port delays
    were referred to the clock tree, and `tn_fl` before the write grant was
-   registered. `tn_egr_port` missed after two attempts with a change of the
-   RTL between them: EGR_PORT_FIGURE. On this build `tn_qm_fifo`,
+   registered. On this build `tn_qm_fifo`,
    `tn_csr_cfg` and `tn_adm_ing` were run for the first time. Each ended
    global route with no overflow (+887, +458 and +665 ps at WC), and the
    detailed route of each was stopped when the build machine ran out of
