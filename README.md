@@ -385,13 +385,14 @@ earlier methods had not finished in 35 and 25 minutes, because its inputs
 are now timed in groups of 2,000 ports (`syn/README`).
 
 Layout (`make pnr`, small size, through detailed route, one partition per
-run with `make pnr PARTITIONS=<partition>`): eight partitions are routed
-with no router violation and no negative slack at either corner. `tn_sch`,
-`tn_ing_port`, `tn_adm_pool`, `tn_adm_pend` and `tn_qm_free` were laid out
-on this build,
-`tn_fl` on its RTL before the write grant was registered, and `tn_wd` and
-`tn_arb` on unchanged RTL before the port delays were referred to the clock
-tree.
+run with `make pnr PARTITIONS=<partition>`): ten partitions are routed with
+no router violation and no negative slack at either corner. `tn_egr_port`
+and `tn_egr_rel` were laid out on this build. `tn_sch`, `tn_ing_port`,
+`tn_adm_pool`, `tn_adm_pend` and `tn_qm_free` were laid out on the build
+before it, whose RTL differs from this one in the reset of the RAM
+wrappers' enable copies and in the drain rule of `tn_sch`. `tn_fl` was laid
+out on its RTL before the write grant was registered, and `tn_wd` and
+`tn_arb` before the port delays were referred to the clock tree.
 
 | partition | cells | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | wire (um) |
 |---|---|---|---|---|---|---|---|
@@ -403,16 +404,16 @@ tree.
 | tn_adm_pool | 1,749 | 214 | 42% | +1,176 | +96 | 0 | 4,627 |
 | tn_adm_pend | 3,863 | 500 | 44% | +649 | +50 | 0 | 13,137 |
 | tn_qm_free | 5,624 | 3,075 | 41% | +1,035 | +8 | 0 | 38,557 |
+| tn_egr_port | 31,116 | 4,542 | 32% | +1,092 | +47 | 0 | 166,007 |
+| tn_egr_rel | 25,975 | 3,533 | 41% | +864 | +50 | 0 | 117,010 |
 
-`tn_sch` routed on its third run, after two runs stopped in the first pass
-of detailed route. `tn_egr_port` and `tn_egr_rel` reached global route with
-no overflow and +696 ps and +506 ps of setup slack, but neither finished
-detailed route in two attempts (known issue 2). The units above about
-50,000 cells at the small size are split along their module boundaries
-into partitions that were each synthesized below that limit, listed with
-their figures in `syn/README`. One bank of `tn_buf` (`tn_buf_bank`, 24,817
-cells with 11 macros) ended global route with no overflow and +973 ps of
-setup slack and was in the first pass of detailed route when work stopped.
+`tn_egr_port` routed after its cell slots were made to shift out one beat
+at a time, so that its send multiplexer reads beat 0 of each slot rather
+than the whole cell, and `tn_egr_rel` after its admission queue was stored
+as four banks of 16 (`syn/README`). The units above about 50,000 cells at
+the small size are split along their module boundaries into partitions
+that were each synthesized below that limit, listed with their figures in
+`syn/README`. The other partitions are not routed (known issue 2).
 
 Gate level (`make gate`, Icarus Verilog with the ASAP7 cell models, every
 flop starting at X with reset the only initialization): the `tn_sch` netlist
