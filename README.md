@@ -42,7 +42,7 @@ top-level test and leaving reset from X with every control output known.
 | condition | state |
 |---|---|
 | every feature of the requirements built and tested | met |
-| no known data corruption or hang | not met: the admission queue of the release engine can overflow and lose a chain of cells (known issue 36) |
+| no known data corruption or hang | not met: the admission queue of the release engine can overflow and lose a chain of cells (known issue 35) |
 | `make synth` at full size | met, with the two later unit changes noted under Measured results |
 | `make pnr`, every partition and split unit routed clean at both corners | not met (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size on the netlist assembled from the units, with its steps run one at a time rather than by one run of `make gate` (known issue 3) |
@@ -313,7 +313,7 @@ through `.ci/run` on six cores described at the end of this section. Every
 test passed apart from the five marked as expected failures
 (`pending_full_lossless` and `egress_short_packets` at 4 ports,
 `egress_short_packets` at 16 ports and `answer_flood` at both sizes, known
-issues 8, 10 and 36). Every unit is above the 90% target for lines and
+issues 8, 10 and 35). Every unit is above the 90% target for lines and
 branches, and all 76 counted top-level cover points were hit. The 4 points
 excluded in `dv/top/cover.py` cannot be raised by the design, and the two
 entries of `dv/coverage/exclusions` give their reasons in the file. The RTL
@@ -426,35 +426,22 @@ reset leaves unknown. The netlist of `tn_top` assembled from its units
 from X with every control output and every macro enable known through 1,000
 idle cycles, and passed the `broadcast` smoke test, both in Icarus Verilog.
 
-`make check` through `.ci/run` on a clean clone with an empty HOME passed
-on this build on two cores (`taskset -c 0,1 bash .ci/run`, so `JOBS=2`) in
-82 minutes 39 seconds, against the requirements' 75 minutes (known issue
-35). It used 91 CPU-minutes, so it received 1.1 of its two cores on
-average. The build machine was shared with two layout runs, a gate-level
-simulation and the test runs of about seven others, at a load average of 17
-to 55 on eight cores. In that run lint ran alone ahead of the rest, and the
-proofs followed the mutants on one side chain. Lint, elaboration and the 8
-proofs passed, 229 tests passed with the three expected failures
-(`pending_full_lossless` at 4 ports and `egress_short_packets` at both
-ends, known issues 8 and 10), every unit met 90% of its lines and branches,
-all 76 counted cover points were hit, and the 92 live mutants were killed or
-proved equivalent.
-
-| part of the two-core run | CPU-minutes |
-|---|---|
-| model builds of the coverage run (50 models) | 26.1 |
-| simulations of the coverage run (171 runs) | 28.1 |
-| model builds and test runs of the mutants (162 builds) | 24.2 |
-| lint, elaboration, proofs, equivalence checks, pytest and the reports | 12.4 |
-| total | 90.8 |
-
-For the eight-core limit `make check` was run through `.ci/run` on six of
-the eight cores (`taskset -c 2-7 bash .ci/run`, so `JOBS=6`), with cores 0
-and 1 left to the end of the two-core run and the other jobs as above at a
-load average of 12 to 27. It passed with the same results in 28 minutes 4
-seconds and 85 CPU-minutes (3.0 cores on average), within the requirements'
-30 minutes on eight cores. The coverage run took 26 minutes 40 seconds of
-it, and the mutants, at two jobs beside it, finished last.
+`make check` through `.ci/run` on a clean clone with an empty HOME passed on
+two cores (`taskset -c 0,1 bash .ci/run`, so `JOBS=2`) in 34 minutes 31
+seconds, against the requirements' 75 minutes. The coverage run took 32
+minutes of it, and the mutants, on one job beside it, 19 minutes 34
+seconds and 866 CPU-seconds. At the same time the same commit passed on
+the other six cores (`taskset -c 2-7 bash .ci/run`, so `JOBS=6`) in 19
+minutes 24 seconds, within the requirements' 30 minutes on eight cores. The
+coverage run took 19 minutes 17 seconds of it and the mutants, on two jobs,
+18 minutes 40 seconds. Beside both runs the machine ran a layout of
+`tn_egr_port`, and until the first 11 minutes a layout of `tn_qm_fifo`.
+Both runs passed lint, elaboration and the 8 proofs, 233 tests with the
+five expected failures of known issues 8, 10 and 35, the coverage gate of
+every unit and all 76 counted cover points, and killed or proved all 105
+live mutants. They ran on the commit before the assertion
+`a_ret_not_sending` of `tn_egr_port` and the last document changes, and
+the last commit passed `.ci/run` again on six cores (see below).
 
 ## Known issues
 
@@ -661,13 +648,7 @@ Weaknesses:
     every slice of `tn_adm_pool`, in every `tn_adm_queue_port` and in
     `tn_adm_queue` for the descriptor count. Each count is taken from
     registers kept beside its user for timing, so the adders are repeated.
-35. The two-core time limit of `make check` (75 minutes) is not shown. The
-    one two-core run of this build took 82 minutes 39 seconds on a shared
-    machine that gave it 1.1 of its two cores (91 CPU-minutes), and it was
-    not repeated on an idle machine. Its largest costs are the simulations
-    and model builds of the coverage run and the 162 model builds of the
-    mutants (Measured results).
-36. The admission queue of the release engine in `tn_egr_rel` can overflow,
+35. The admission queue of the release engine in `tn_egr_rel` can overflow,
     which loses the chain of cells of a finished multicast packet.
     `o_rel_ready` holds back new chains from the ports, but an update of a
     shared copy is gated only by the answers owed, and an answer with
