@@ -625,10 +625,10 @@ Weaknesses:
     2 x NUM_QUEUES cycles after the counter reaches its top, because these
     counters are folded into their RAM by a sweep.
 30. `tn_ram_1r1w` with a latency of one cycle still takes its read address
-    from the user's logic to every macro (up to 16), and its write copies
-    have no reset, so a random row can be written in the first cycle after
-    power-up. Every user sweeps the RAM or forms entries before reading
-    them.
+    from the user's logic to every macro (up to 16). Its enable copies are
+    reset, but its address and data copies are not, so the contents of a
+    macro are unknown until written, and every user sweeps the RAM or forms
+    entries before reading them.
 31. A lossless packet can be dropped as `DROP_PENDING_FULL` while
     `PEND_WATERMARK` reads 1,022 at 4 ports, because a decision sees a
     released entry up to two cycles late. With the pending queue full under
