@@ -169,6 +169,14 @@ and stops new selections of its class from the next cycle. ``i_flush``
 makes the port's queues eligible regardless of pause. DWRR deficits are
 charged from ``i_deq_desc`` (``desc.bytes``).
 
+tn_egr also gives the scheduler the release credits of each port
+(``o_rel_credit[p]``, the credit register of its port block) and whether
+the port holds no context (``o_port_idle[p]``). Both are registered in
+tn_egr and again in tn_sch. A queue that the watchdog drains is selected
+only while the credits exceed the drained selections still waiting in
+egress, so a discard never waits for a credit at the front of the port,
+and, while the port is busy with other classes, only once in 4,096 cycles.
+
 Cell read path
 --------------
 
