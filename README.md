@@ -440,8 +440,10 @@ Both runs passed lint, elaboration and the 8 proofs, 233 tests with the
 five expected failures of known issues 8, 10 and 35, the coverage gate of
 every unit and all 76 counted cover points, and killed or proved all 105
 live mutants. They ran on the commit before the assertion
-`a_ret_not_sending` of `tn_egr_port` and the last document changes, and
-the last commit passed `.ci/run` again on six cores (see below).
+`a_ret_not_sending` of `tn_egr_port` was added. With it, `.ci/run` passed
+again on cores 2 to 7 in 11 minutes 49 seconds with the same results,
+beside only the last minutes of the two-core run, so the layout runs had
+made the first six-core figure about 60% longer.
 
 ## Known issues
 
