@@ -442,8 +442,7 @@ every unit and all 76 counted cover points, and killed or proved all 105
 live mutants. They ran on the commit before the assertion
 `a_ret_not_sending` of `tn_egr_port` was added. With it, `.ci/run` passed
 again on cores 2 to 7 in 11 minutes 49 seconds with the same results,
-beside only the last minutes of the two-core run, so the layout runs had
-made the first six-core figure about 60% longer.
+beside only the last minutes of the two-core run and no layout.
 
 ## Known issues
 
