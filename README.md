@@ -288,7 +288,8 @@ retired or redrawn row says in its note where its fault went. Rows 118 and
 
 The whole table took 20 minutes and 20 CPU-minutes with `taskset -c 4,5
 make mutants` (two rows at a time), from an empty compiler cache, on a
-machine shared with other jobs. It was not timed on eight cores. Each worker
+machine shared with other jobs. Inside `make check` it runs beside the
+coverage run (times at the end of this section). Each worker
 copies the RTL into a slot folder of its own, so the models built in one
 slot differ only in the faulted module and ccache compiles little else
 again.
