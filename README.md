@@ -443,7 +443,9 @@ every unit and all 76 counted cover points, and killed or proved all 105
 live mutants. They ran on the commit before the assertion
 `a_ret_not_sending` of `tn_egr_port` was added. With it, `.ci/run` passed
 again on cores 2 to 7 in 11 minutes 49 seconds with the same results,
-beside only the last minutes of the two-core run and no layout.
+beside only the last minutes of the two-core run and no layout. On all
+eight cores of the otherwise idle machine (`bash .ci/run`, so `JOBS=8`),
+the last build passed in 9 minutes 29 seconds with the same results.
 
 ## Known issues
 
