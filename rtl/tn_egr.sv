@@ -5,36 +5,36 @@ module tn_egr
     parameter int unsigned NUM_CELLS   = 32768,
     parameter int unsigned NUM_CLASSES = 8
 ) (
-    input  logic                                                      i_clk,
-    input  logic                                                      i_rst_n,
-    input  tn_enq_t      [                      1:0]                  i_deq_desc,
-    output logic         [            NUM_PORTS-1:0]                  o_desc_taken,
-    output logic         [            NUM_PORTS-1:0][            1:0] o_rel_credit,
-    input  logic         [            NUM_PORTS-1:0]                  i_flush,
-    input  logic         [NUM_PORTS*NUM_CLASSES-1:0]                  i_wd_drop,
-    output logic         [            NUM_PORTS-1:0]                  o_port_idle,
-    output logic         [            NUM_PORTS-1:0]                  o_rd_req,
-    output logic         [            NUM_PORTS-1:0][     CELL_W-1:0] o_rd_cell,
-    input  logic         [            NUM_PORTS-1:0]                  i_rd_gnt,
-    input  tn_rd_ret_t   [                      1:0]                  i_rd_ret,
-    input  logic         [                      1:0][     CELL_W-1:0] i_rd_skip,
-    input  logic         [                      1:0][CELL_DATA_W-1:0] i_rd_data,
-    input  tn_rel_t      [                      1:0]                  i_rel,
-    output logic                                                      o_rel_ready,
-    output tn_lnk_req_t  [                      1:0]                  o_lnk_req,
-    input  logic         [                      1:0]                  i_lnk_gnt,
-    input  tn_lnk_ret_t  [                      1:0]                  i_lnk_ret,
-    output tn_free_t     [                      1:0]                  o_free,
-    output tn_drop_evt_t [                      1:0]                  o_disc_evt,
-    output tn_ref_upd_t  [                      1:0]                  o_ref_upd,
-    input  tn_ref_ret_t  [                      1:0]                  i_ref_ret,
-    output logic         [            NUM_PORTS-1:0]                  o_tx_tvalid,
-    input  logic         [            NUM_PORTS-1:0]                  i_tx_tready,
-    output logic         [            NUM_PORTS-1:0][     DATA_W-1:0] o_tx_tdata,
-    output logic         [            NUM_PORTS-1:0][     KEEP_W-1:0] o_tx_tkeep,
-    output logic         [            NUM_PORTS-1:0]                  o_tx_tlast,
-    output logic         [            NUM_PORTS-1:0]                  o_tx_tuser,
-    output logic                                                      o_error
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  tn_enq_t      [                      1:0]                   i_deq_desc,
+    output logic         [            NUM_PORTS-1:0]                   o_desc_taken,
+    output logic         [            NUM_PORTS-1:0][EGR_CREDIT_W-1:0] o_rel_credit,
+    input  logic         [            NUM_PORTS-1:0]                   i_flush,
+    input  logic         [NUM_PORTS*NUM_CLASSES-1:0]                   i_wd_drop,
+    output logic         [            NUM_PORTS-1:0]                   o_port_idle,
+    output logic         [            NUM_PORTS-1:0]                   o_rd_req,
+    output logic         [            NUM_PORTS-1:0][      CELL_W-1:0] o_rd_cell,
+    input  logic         [            NUM_PORTS-1:0]                   i_rd_gnt,
+    input  tn_rd_ret_t   [                      1:0]                   i_rd_ret,
+    input  logic         [                      1:0][      CELL_W-1:0] i_rd_skip,
+    input  logic         [                      1:0][ CELL_DATA_W-1:0] i_rd_data,
+    input  tn_rel_t      [                      1:0]                   i_rel,
+    output logic                                                       o_rel_ready,
+    output tn_lnk_req_t  [                      1:0]                   o_lnk_req,
+    input  logic         [                      1:0]                   i_lnk_gnt,
+    input  tn_lnk_ret_t  [                      1:0]                   i_lnk_ret,
+    output tn_free_t     [                      1:0]                   o_free,
+    output tn_drop_evt_t [                      1:0]                   o_disc_evt,
+    output tn_ref_upd_t  [                      1:0]                   o_ref_upd,
+    input  tn_ref_ret_t  [                      1:0]                   i_ref_ret,
+    output logic         [            NUM_PORTS-1:0]                   o_tx_tvalid,
+    input  logic         [            NUM_PORTS-1:0]                   i_tx_tready,
+    output logic         [            NUM_PORTS-1:0][      DATA_W-1:0] o_tx_tdata,
+    output logic         [            NUM_PORTS-1:0][      KEEP_W-1:0] o_tx_tkeep,
+    output logic         [            NUM_PORTS-1:0]                   o_tx_tlast,
+    output logic         [            NUM_PORTS-1:0]                   o_tx_tuser,
+    output logic                                                       o_error
 );
 
   localparam int unsigned CLASS_BITS = $clog2(NUM_CLASSES);
@@ -50,9 +50,6 @@ module tn_egr
   localparam int unsigned SKID_HOLD = 4;
   localparam int unsigned SKID_IDX_W = $clog2(SKID_DEPTH);
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
-
-  // discarded chains a port may have between its discard and a release walker
-  localparam int unsigned EGR_CREDITS = 2;
 
   // cycles that a finished-copy record may wait
   localparam int unsigned FIN_BOUND = NUM_PORTS - 1;
@@ -145,8 +142,7 @@ module tn_egr
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     tn_egr_port #(
-        .NUM_CLASSES(NUM_CLASSES),
-        .EGR_CREDITS(EGR_CREDITS)
+        .NUM_CLASSES(NUM_CLASSES)
     ) u_port (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -184,8 +180,7 @@ module tn_egr
   end
 
   tn_egr_rel #(
-      .NUM_PORTS  (NUM_PORTS),
-      .EGR_CREDITS(EGR_CREDITS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_rel (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

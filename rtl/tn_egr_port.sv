@@ -1,41 +1,40 @@
 module tn_egr_port
   import tn_pkg::*;
 #(
-    parameter int unsigned NUM_CLASSES = 8,
-    parameter int unsigned EGR_CREDITS = 2
+    parameter int unsigned NUM_CLASSES = 8
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic         [            1:0] i_desc_valid,
-    input  tn_enq_t      [            1:0] i_desc,
-    output logic                           o_desc_taken,
-    input  logic                           i_flush,
-    input  logic         [NUM_CLASSES-1:0] i_wd_drop,
-    output logic                           o_idle,
-    output logic                           o_rd_req,
-    output logic         [     CELL_W-1:0] o_rd_cell,
-    input  logic                           i_rd_gnt,
-    input  logic                           i_hold_start,
-    input  logic                           i_ret_valid,
-    input  logic         [     CELL_W-1:0] i_ret_next,
-    input  logic         [     CELL_W-1:0] i_ret_skip,
-    input  logic         [CELL_DATA_W-1:0] i_ret_data,
-    output logic         [     PORT_W-1:0] o_ret_port,
-    output logic         [    CLASS_W-1:0] o_ret_pg,
-    output logic                           o_ret_shared,
-    output logic                           o_ret_owned,
-    output tn_drop_evt_t                   o_disc,
-    output tn_rel_t                        o_rel,
-    output tn_ref_upd_t                    o_upd,
-    input  logic                           i_fin_ack,
-    input  logic         [            1:0] i_credit_ret,
-    output logic         [            1:0] o_credit,
-    output logic                           o_tx_tvalid,
-    input  logic                           i_tx_tready,
-    output logic         [     DATA_W-1:0] o_tx_tdata,
-    output logic         [     KEEP_W-1:0] o_tx_tkeep,
-    output logic                           o_tx_tlast,
-    output logic                           o_tx_tuser
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic         [             1:0] i_desc_valid,
+    input  tn_enq_t      [             1:0] i_desc,
+    output logic                            o_desc_taken,
+    input  logic                            i_flush,
+    input  logic         [ NUM_CLASSES-1:0] i_wd_drop,
+    output logic                            o_idle,
+    output logic                            o_rd_req,
+    output logic         [      CELL_W-1:0] o_rd_cell,
+    input  logic                            i_rd_gnt,
+    input  logic                            i_hold_start,
+    input  logic                            i_ret_valid,
+    input  logic         [      CELL_W-1:0] i_ret_next,
+    input  logic         [      CELL_W-1:0] i_ret_skip,
+    input  logic         [ CELL_DATA_W-1:0] i_ret_data,
+    output logic         [      PORT_W-1:0] o_ret_port,
+    output logic         [     CLASS_W-1:0] o_ret_pg,
+    output logic                            o_ret_shared,
+    output logic                            o_ret_owned,
+    output tn_drop_evt_t                    o_disc,
+    output tn_rel_t                         o_rel,
+    output tn_ref_upd_t                     o_upd,
+    input  logic                            i_fin_ack,
+    input  logic         [             1:0] i_credit_ret,
+    output logic         [EGR_CREDIT_W-1:0] o_credit,
+    output logic                            o_tx_tvalid,
+    input  logic                            i_tx_tready,
+    output logic         [      DATA_W-1:0] o_tx_tdata,
+    output logic         [      KEEP_W-1:0] o_tx_tkeep,
+    output logic                            o_tx_tlast,
+    output logic                            o_tx_tuser
 );
 
   localparam int unsigned CLASS_BITS = $clog2(NUM_CLASSES);
@@ -49,7 +48,6 @@ module tn_egr_port
   localparam int unsigned BEAT_IDX_W = $clog2(BEATS_PER_CELL);
   localparam int unsigned TAG_COUNT_W = 2;
   localparam int unsigned BUSY_W = 2;
-  localparam int unsigned CREDIT_W = $clog2(EGR_CREDITS + 1);
 
   typedef enum logic [1:0] {
     CTX_FREE    = 2'd0,
@@ -130,8 +128,8 @@ module tn_egr_port
   logic tx_user_nxt;
 
   // discarded chains of this port not yet in a release walker
-  logic [CREDIT_W-1:0] credit_r;
-  logic [CREDIT_W-1:0] credit_nxt;
+  logic [EGR_CREDIT_W-1:0] credit_r;
+  logic [EGR_CREDIT_W-1:0] credit_nxt;
   logic discard_begin;
   logic needs_credit;
 
@@ -263,7 +261,8 @@ module tn_egr_port
     needs_credit = !shared[send_ctx] && ctx_rd_left_r[send_ctx] != '0;
     discard_begin = ctx_state_r[send_ctx] == CTX_LOADED && drop_now && !other_owe
         && (!needs_credit || credit_r != '0);
-    credit_nxt = credit_r + CREDIT_W'(i_credit_ret) - CREDIT_W'(discard_begin && needs_credit);
+    credit_nxt = credit_r + EGR_CREDIT_W'(i_credit_ret)
+        - EGR_CREDIT_W'(discard_begin && needs_credit);
     if (discard_begin) begin
       ctx_state_nxt[send_ctx]  = CTX_DISCARD;
       ctx_reason_nxt[send_ctx] = i_flush ? DROP_FLUSH : DROP_WATCHDOG;
@@ -450,7 +449,7 @@ module tn_egr_port
       rd_req_r     <= 1'b0;
       tx_valid_r   <= 1'b0;
       desc_taken_r <= 1'b0;
-      credit_r     <= CREDIT_W'(EGR_CREDITS);
+      credit_r     <= EGR_CREDIT_W'(EGR_CREDITS);
       idle_r       <= 1'b1;
       disc_r       <= '0;
       rel_r        <= '0;
@@ -521,7 +520,7 @@ module tn_egr_port
   assign o_disc       = disc_r;
   assign o_rel        = rel_r;
   assign o_upd        = upd_r;
-  assign o_credit     = 2'(credit_r);
+  assign o_credit     = credit_r;
   assign o_tx_tvalid  = tx_valid_r;
   assign o_tx_tdata   = tx_data_r;
   assign o_tx_tkeep   = tx_keep_r;

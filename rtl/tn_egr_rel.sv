@@ -2,7 +2,6 @@ module tn_egr_rel
   import tn_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS   = 16,
-    parameter  int unsigned EGR_CREDITS = 2,
     parameter  int unsigned QUEUE_DEPTH = 64,
     parameter  int unsigned ADM_CHAINS  = 8,
     parameter  int unsigned EGR_CHAINS  = 4,

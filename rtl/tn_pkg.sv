@@ -11,6 +11,10 @@ package tn_pkg;
   localparam int unsigned MAX_PKT_BYTES = 9216;
   localparam int unsigned MAX_PKT_CELLS = MAX_PKT_BYTES / CELL_BYTES;
 
+  // discarded chains a port may have between its discard and a release walker
+  localparam int unsigned EGR_CREDITS = 2;
+  localparam int unsigned EGR_CREDIT_W = $clog2(EGR_CREDITS + 1);
+
   // field widths, sized for the largest build; unused upper bits are zero
   localparam int unsigned PORT_W = 4;
   localparam int unsigned CLASS_W = 3;

@@ -3,25 +3,23 @@ module tn_sch
 #(
     parameter  int unsigned NUM_PORTS   = 16,
     parameter  int unsigned NUM_CLASSES = 8,
-    parameter  int unsigned EGR_CREDITS = 2,
-    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES,
-    localparam int unsigned RELEASE_W   = $clog2(EGR_CREDITS + 1)
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  tn_sch_cfg_t    [NUM_QUEUES-1:0]                  i_sch_cfg,
-    input  tn_shaper_cfg_t [ NUM_PORTS-1:0]                  i_port_shaper,
-    input  logic           [ NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
-    input  logic           [ NUM_PORTS-1:0]                  i_flush,
-    input  logic           [NUM_QUEUES-1:0]                  i_wd_fwd,
-    input  logic           [NUM_QUEUES-1:0]                  i_wd_drop,
-    input  logic           [NUM_QUEUES-1:0]                  i_q_ready,
-    input  logic           [NUM_QUEUES-1:0]                  i_q_backlog,
-    output tn_deq_t        [           1:0]                  o_deq,
-    input  tn_enq_t        [           1:0]                  i_deq_desc,
-    input  logic           [ NUM_PORTS-1:0]                  i_desc_taken,
-    input  logic           [ NUM_PORTS-1:0][  RELEASE_W-1:0] i_rel_credit,
-    input  logic           [ NUM_PORTS-1:0]                  i_port_idle
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  tn_sch_cfg_t    [NUM_QUEUES-1:0]                   i_sch_cfg,
+    input  tn_shaper_cfg_t [ NUM_PORTS-1:0]                   i_port_shaper,
+    input  logic           [ NUM_PORTS-1:0][ NUM_CLASSES-1:0] i_pause,
+    input  logic           [ NUM_PORTS-1:0]                   i_flush,
+    input  logic           [NUM_QUEUES-1:0]                   i_wd_fwd,
+    input  logic           [NUM_QUEUES-1:0]                   i_wd_drop,
+    input  logic           [NUM_QUEUES-1:0]                   i_q_ready,
+    input  logic           [NUM_QUEUES-1:0]                   i_q_backlog,
+    output tn_deq_t        [           1:0]                   o_deq,
+    input  tn_enq_t        [           1:0]                   i_deq_desc,
+    input  logic           [ NUM_PORTS-1:0]                   i_desc_taken,
+    input  logic           [ NUM_PORTS-1:0][EGR_CREDIT_W-1:0] i_rel_credit,
+    input  logic           [ NUM_PORTS-1:0]                   i_port_idle
 );
   localparam int unsigned Q_W = $clog2(NUM_QUEUES);
   localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
@@ -55,87 +53,87 @@ module tn_sch
     logic                drain;
   } charge_t;
 
-  logic           [ NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_r;
-  logic           [ NUM_PORTS-1:0]                  flush_r;
-  logic           [NUM_QUEUES-1:0]                  wd_fwd_r;
-  logic           [NUM_QUEUES-1:0]                  wd_drop_r;
-  logic           [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_r;
-  logic           [ NUM_PORTS-1:0][   CREDIT_W-1:0] credit_nxt;
-  deficit_t       [NUM_QUEUES-1:0]                  deficit_r;
-  deficit_t       [NUM_QUEUES-1:0]                  deficit_nxt;
-  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_r;
-  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] class_ptr_nxt;
-  logic           [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_r;
-  logic           [NUM_QUEUES-1:0][   FLIGHT_W-1:0] q_flight_nxt;
-  logic           [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_r;
-  logic           [ NUM_PORTS-1:0][   FLIGHT_W-1:0] p_flight_nxt;
-  logic           [ NUM_PORTS-1:0]                  req_r;
-  logic           [ NUM_PORTS-1:0]                  req_nxt;
-  logic           [ NUM_PORTS-1:0]                  granted_r;
-  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] granted_class_r;
-  logic           [ NUM_PORTS-1:0]                  repeated;
-  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_r;
-  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] req_class_nxt;
-  logic           [ NUM_PORTS-1:0]                  req_min_r;
-  logic           [ NUM_PORTS-1:0]                  req_min_nxt;
-  sel_t           [           1:0]                  sel_r;
-  sel_t           [           1:0]                  sel_nxt;
-  sel_t           [           1:0]                  ret_r;
-  charge_t        [           1:0]                  charge_r;
-  charge_t        [           1:0]                  charge_nxt;
+  logic           [ NUM_PORTS-1:0][ NUM_CLASSES-1:0] pause_r;
+  logic           [ NUM_PORTS-1:0]                   flush_r;
+  logic           [NUM_QUEUES-1:0]                   wd_fwd_r;
+  logic           [NUM_QUEUES-1:0]                   wd_drop_r;
+  logic           [ NUM_PORTS-1:0][    CREDIT_W-1:0] credit_r;
+  logic           [ NUM_PORTS-1:0][    CREDIT_W-1:0] credit_nxt;
+  deficit_t       [NUM_QUEUES-1:0]                   deficit_r;
+  deficit_t       [NUM_QUEUES-1:0]                   deficit_nxt;
+  logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] class_ptr_r;
+  logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] class_ptr_nxt;
+  logic           [NUM_QUEUES-1:0][    FLIGHT_W-1:0] q_flight_r;
+  logic           [NUM_QUEUES-1:0][    FLIGHT_W-1:0] q_flight_nxt;
+  logic           [ NUM_PORTS-1:0][    FLIGHT_W-1:0] p_flight_r;
+  logic           [ NUM_PORTS-1:0][    FLIGHT_W-1:0] p_flight_nxt;
+  logic           [ NUM_PORTS-1:0]                   req_r;
+  logic           [ NUM_PORTS-1:0]                   req_nxt;
+  logic           [ NUM_PORTS-1:0]                   granted_r;
+  logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] granted_class_r;
+  logic           [ NUM_PORTS-1:0]                   repeated;
+  logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] req_class_r;
+  logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] req_class_nxt;
+  logic           [ NUM_PORTS-1:0]                   req_min_r;
+  logic           [ NUM_PORTS-1:0]                   req_min_nxt;
+  sel_t           [           1:0]                   sel_r;
+  sel_t           [           1:0]                   sel_nxt;
+  sel_t           [           1:0]                   ret_r;
+  charge_t        [           1:0]                   charge_r;
+  charge_t        [           1:0]                   charge_nxt;
 
-  logic           [NUM_QUEUES-1:0]                  drain;
-  logic           [NUM_QUEUES-1:0]                  allowed;
-  logic           [NUM_QUEUES-1:0]                  waiting;
-  logic           [NUM_QUEUES-1:0]                  charge_wait;
-  logic           [NUM_QUEUES-1:0]                  selected_last;
-  logic           [NUM_QUEUES-1:0]                  eligible;
-  logic           [NUM_QUEUES-1:0]                  below_min;
-  logic           [NUM_QUEUES-1:0]                  top;
-  logic           [NUM_QUEUES-1:0]                  refill_r;
-  logic           [NUM_QUEUES-1:0]                  refill_nxt;
-  logic           [NUM_QUEUES-1:0]                  refill_done;
-  logic           [NUM_QUEUES-1:0]                  min_credit;
-  logic           [NUM_QUEUES-1:0]                  max_debt;
-  tn_shaper_cfg_t [NUM_QUEUES-1:0]                  min_cfg;
-  tn_shaper_cfg_t [NUM_QUEUES-1:0]                  max_cfg;
-  logic           [ NUM_PORTS-1:0]                  port_debt;
-  logic           [NUM_QUEUES-1:0]                  max_on;
-  logic           [ NUM_PORTS-1:0]                  port_on;
-  logic           [ NUM_PORTS-1:0]                  p_charge_nxt;
-  logic           [ NUM_PORTS-1:0]                  p_charge_r;
-  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_nxt;
-  logic           [ NUM_PORTS-1:0][   CLASS_SH-1:0] p_class_r;
-  logic           [ NUM_PORTS-1:0]                  p_min_nxt;
-  logic           [ NUM_PORTS-1:0]                  p_min_r;
-  logic           [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_nxt;
-  logic           [ NUM_PORTS-1:0][   CHARGE_W-1:0] p_bytes_r;
-  logic           [NUM_QUEUES-1:0]                  q_busy_r;
-  logic           [NUM_QUEUES-1:0]                  q_busy_nxt;
-  logic           [ NUM_PORTS-1:0]                  p_busy_r;
-  logic           [ NUM_PORTS-1:0]                  p_busy_nxt;
-  logic           [ NUM_PORTS-1:0]                  req_drain;
-  logic           [ NUM_PORTS-1:0]                  offer;
-  logic           [           1:0][  NUM_PORTS-1:0] port_gnt;
-  logic           [           1:0]                  grant;
-  logic           [           1:0][ PORT_IDX_W-1:0] grant_port;
-  logic           [ NUM_PORTS-1:0]                  granted;
+  logic           [NUM_QUEUES-1:0]                   drain;
+  logic           [NUM_QUEUES-1:0]                   allowed;
+  logic           [NUM_QUEUES-1:0]                   waiting;
+  logic           [NUM_QUEUES-1:0]                   charge_wait;
+  logic           [NUM_QUEUES-1:0]                   selected_last;
+  logic           [NUM_QUEUES-1:0]                   eligible;
+  logic           [NUM_QUEUES-1:0]                   below_min;
+  logic           [NUM_QUEUES-1:0]                   top;
+  logic           [NUM_QUEUES-1:0]                   refill_r;
+  logic           [NUM_QUEUES-1:0]                   refill_nxt;
+  logic           [NUM_QUEUES-1:0]                   refill_done;
+  logic           [NUM_QUEUES-1:0]                   min_credit;
+  logic           [NUM_QUEUES-1:0]                   max_debt;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]                   min_cfg;
+  tn_shaper_cfg_t [NUM_QUEUES-1:0]                   max_cfg;
+  logic           [ NUM_PORTS-1:0]                   port_debt;
+  logic           [NUM_QUEUES-1:0]                   max_on;
+  logic           [ NUM_PORTS-1:0]                   port_on;
+  logic           [ NUM_PORTS-1:0]                   p_charge_nxt;
+  logic           [ NUM_PORTS-1:0]                   p_charge_r;
+  logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] p_class_nxt;
+  logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] p_class_r;
+  logic           [ NUM_PORTS-1:0]                   p_min_nxt;
+  logic           [ NUM_PORTS-1:0]                   p_min_r;
+  logic           [ NUM_PORTS-1:0][    CHARGE_W-1:0] p_bytes_nxt;
+  logic           [ NUM_PORTS-1:0][    CHARGE_W-1:0] p_bytes_r;
+  logic           [NUM_QUEUES-1:0]                   q_busy_r;
+  logic           [NUM_QUEUES-1:0]                   q_busy_nxt;
+  logic           [ NUM_PORTS-1:0]                   p_busy_r;
+  logic           [ NUM_PORTS-1:0]                   p_busy_nxt;
+  logic           [ NUM_PORTS-1:0]                   req_drain;
+  logic           [ NUM_PORTS-1:0]                   offer;
+  logic           [           1:0][   NUM_PORTS-1:0] port_gnt;
+  logic           [           1:0]                   grant;
+  logic           [           1:0][  PORT_IDX_W-1:0] grant_port;
+  logic           [ NUM_PORTS-1:0]                   granted;
 
   // release credits of egress, and whether each selection still waiting there was drained
-  logic           [ NUM_PORTS-1:0][  RELEASE_W-1:0] rel_credit_r;
-  logic           [ NUM_PORTS-1:0][  SEL_DEPTH-1:0] drained_r;
-  logic           [ NUM_PORTS-1:0][  SEL_DEPTH-1:0] drained_nxt;
-  logic           [ NUM_PORTS-1:0][     WAIT_W-1:0] drained_wait;
-  logic           [ NUM_PORTS-1:0]                  room_offer;
-  logic           [ NUM_PORTS-1:0]                  room_choice;
-  logic           [NUM_QUEUES-1:0]                  held;
-  logic           [ NUM_PORTS-1:0]                  req_held;
-  logic           [ NUM_PORTS-1:0]                  port_idle_r;
-  logic           [ NUM_PORTS-1:0][     PACE_W-1:0] pace_r;
-  logic           [ NUM_PORTS-1:0][     PACE_W-1:0] pace_nxt;
-  logic           [ NUM_PORTS-1:0]                  drain_due;
-  logic           [ NUM_PORTS-1:0]                  taken_drained_r;
-  logic           [ NUM_PORTS-1:0]                  taken_drained_nxt;
+  logic           [ NUM_PORTS-1:0][EGR_CREDIT_W-1:0] rel_credit_r;
+  logic           [ NUM_PORTS-1:0][   SEL_DEPTH-1:0] drained_r;
+  logic           [ NUM_PORTS-1:0][   SEL_DEPTH-1:0] drained_nxt;
+  logic           [ NUM_PORTS-1:0][      WAIT_W-1:0] drained_wait;
+  logic           [ NUM_PORTS-1:0]                   room_offer;
+  logic           [ NUM_PORTS-1:0]                   room_choice;
+  logic           [NUM_QUEUES-1:0]                   held;
+  logic           [ NUM_PORTS-1:0]                   req_held;
+  logic           [ NUM_PORTS-1:0]                   port_idle_r;
+  logic           [ NUM_PORTS-1:0][      PACE_W-1:0] pace_r;
+  logic           [ NUM_PORTS-1:0][      PACE_W-1:0] pace_nxt;
+  logic           [ NUM_PORTS-1:0]                   drain_due;
+  logic           [ NUM_PORTS-1:0]                   taken_drained_r;
+  logic           [ NUM_PORTS-1:0]                   taken_drained_nxt;
 
   // token buckets
   always_comb begin
@@ -520,7 +518,7 @@ module tn_sch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_credit_r    <= {NUM_PORTS{RELEASE_W'(EGR_CREDITS)}};
+      rel_credit_r    <= {NUM_PORTS{EGR_CREDIT_W'(EGR_CREDITS)}};
       drained_r       <= '0;
       port_idle_r     <= '1;
       pace_r          <= {NUM_PORTS{PACE_W'(DRAIN_PACE)}};
