@@ -483,6 +483,10 @@ class Env:
             await FallingEdge(self.dut.i_clk)
             self.step()
 
+    def check_updates(self):
+        copies = sum(e["copies"] for e in self.shared.values())
+        assert self.updates == copies, f"{self.updates} updates for {copies} copies"
+
     def check(self):
         errors = list(self.errors)
         disc_by_port = [[] for _ in range(self.num_ports)]
@@ -681,8 +685,7 @@ async def shared_copies(dut):
     env.flush = 0
     await env.run(60000)
     env.check()
-    copies = sum(e["copies"] for e in env.shared.values())
-    assert env.updates == copies, f"{env.updates} updates for {copies} copies"
+    env.check_updates()
     assert env.discards, "no shared copy was discarded"
 
 
@@ -707,8 +710,7 @@ async def update_collisions(dut):
             break
     await env.run(100)
     env.check()
-    copies = sum(e["copies"] for e in env.shared.values())
-    assert env.updates == copies, f"{env.updates} updates for {copies} copies"
+    env.check_updates()
     dut._log.info("cycles with more than one update waiting: %d", waiting_together)
     assert waiting_together > 0, "no two updates ever waited together"
 

@@ -29,8 +29,7 @@ async def answer_flood(dut):
             break
     await env.run(100)
     env.check()
-    copies = sum(e["copies"] for e in env.shared.values())
-    assert env.updates == copies, f"{env.updates} updates for {copies} copies"
+    env.check_updates()
     dut._log.info("%d chains in the admission queue at most", fill_peak)
 
 
