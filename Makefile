@@ -152,7 +152,9 @@ ALL_BLOCKS  := $(foreach unit,$(SPLIT),$(BLOCKS_$(unit)))
 SPLIT_UNITS ?= $(foreach unit,$(SPLIT),$(if $(filter-out $(PARTITIONS),$(BLOCKS_$(unit))),,$(unit)))
 PNR_JOBS    ?=
 LAYOUT      := $(BUILD)/units/results/asap7
-layout_flow  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=2 TN_SIZE=small TN_UNIT=$(1)
+PNR_CORES   ?= 2
+layout_flow  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=$(PNR_CORES) TN_SIZE=small TN_UNIT=$(1) \
+               $(if $(filter $(1),$(ALL_BLOCKS)),TN_BLOCK=1)
 blocks_flow  = $(call layout_flow,$(1)) FLOW_VARIANT=blocks BLOCKS="$(BLOCKS_$(1))"
 ROUTE_REPORT = RUN_SCRIPT=$(CURDIR)/syn/report_route.tcl RUN_LOG_NAME_STEM=5_4_layout run
 PNR_STEPS    = $(addprefix pnr-,$(PARTITIONS) $(SPLIT_UNITS))

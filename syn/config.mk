@@ -107,6 +107,12 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
+# a block of a split unit brings its supply up to M7, where the unit's M8 grid reaches it
+TN_BLOCK ?=
+ifeq ($(TN_BLOCK),1)
+export PDN_TCL = $(TN_ROOT)/syn/pdn_partition.tcl
+endif
+
 # split units with their partitions as blocks
 ifneq ($(BLOCKS),)
 export MACRO_PLACE_HALO = 10 10

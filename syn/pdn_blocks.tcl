@@ -1,18 +1,21 @@
-# The platform's grid for designs with blocks connects each block on M5 and M6, but a
-# partition's own grid ends in M6 pins under its M7 routing, which its abstract marks as
-# an obstruction (PDN-0006). The standard cell grid of the platform is laid without a
-# grid over the blocks, so the blocks are left without a supply connection.
-add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
-add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
-global_connect
+# grid of a split unit, with M8 stripes across the core that reach the M7 pins of its
+# blocks and its own M7 stripes
+source [file join [file dirname [info script]] pdn_grid.tcl]
 
-set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+set blocks [list]
+foreach block [split $::env(BLOCKS)] {
+  if {$block ne ""} {
+    lappend blocks $block
+  }
+}
 
-define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M6}
-add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
-add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
-add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} -offset {0.300}
-add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {0.513}
-add_pdn_connect -grid {top} -layers {M1 M2}
-add_pdn_connect -grid {top} -layers {M2 M5}
-add_pdn_connect -grid {top} -layers {M5 M6}
+tn_supply
+tn_cell_grid {M8}
+add_pdn_stripe -grid {top} -layer {M8} -width {0.48} -spacing {0.16} -pitch {10.8} -offset {2.0} \
+  -snap_to_grid
+add_pdn_connect -grid {top} -layers {M7 M8}
+
+define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro -cells $blocks -halo {0 0 0 0}
+add_pdn_connect -grid {blocks} -layers {M7 M8}
+
+tn_macro_grids {*}$blocks
