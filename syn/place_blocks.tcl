@@ -1,6 +1,6 @@
 # blocks of a split unit in rows, tallest first, with the free space of the core shared out
 # evenly between the rows and between the blocks of each row, so that every block has a
-# channel on each side for the buses between blocks and the unit's own logic
+# channel on each side for the buses between blocks and for the unit's own logic
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -24,48 +24,47 @@ if {$count == 0} {
   return
 }
 
-# as many blocks to a row as fit with their channels, at most the square root of the count
-set columns [expr {int(ceil(sqrt($count)))}]
-while {1} {
-  set rows {}
-  for {set i 0} {$i < $count} {incr i $columns} {
-    lappend rows [lrange $macros $i [expr {$i + $columns - 1}]]
-  }
-  set fits 1
-  foreach row $rows {
-    set width 0
-    foreach macro $row {
-      set width [expr {$width + [lindex $macro 1]}]
-    }
-    if {$width + 2 * $halo_x * ([llength $row] + 1) > $core_width} {
-      set fits 0
-    }
-  }
-  if {$fits || $columns == 1} {
-    break
-  }
-  incr columns -1
-}
-
-set height 0
-foreach row $rows {
-  set height [expr {$height + [lindex $row 0 2]}]
-}
-set gap_y [expr {($core_height - $height) / ([llength $rows] + 1)}]
-if {$gap_y < 2 * $halo_y} {
-  error "blocks do not fit in the core with their channels"
-}
-
-set y [expr {$bottom + $gap_y}]
-foreach row $rows {
+proc row_width {row} {
   set width 0
   foreach macro $row {
     set width [expr {$width + [lindex $macro 1]}]
   }
-  set gap_x [expr {($core_width - $width) / ([llength $row] + 1)}]
-  if {$gap_x < 2 * $halo_x} {
-    error "blocks do not fit in the core with their channels"
+  return $width
+}
+
+# the number of blocks to a row that gives the widest narrowest channel
+set best_gap -1
+for {set columns 1} {$columns <= $count} {incr columns} {
+  set rows {}
+  for {set i 0} {$i < $count} {incr i $columns} {
+    lappend rows [lrange $macros $i [expr {$i + $columns - 1}]]
   }
+  set height 0
+  foreach row $rows {
+    set height [expr {$height + [lindex $row 0 2]}]
+  }
+  set gap [expr {($core_height - $height) / ([llength $rows] + 1)}]
+  foreach row $rows {
+    set gap [expr {min($gap, ($core_width - [row_width $row]) / ([llength $row] + 1))}]
+  }
+  if {$gap > $best_gap} {
+    set best_gap $gap
+    set best_rows $rows
+  }
+}
+if {$best_gap < 2 * max($halo_x, $halo_y)} {
+  error "blocks do not fit in the core with channels of twice the halo"
+}
+puts "blocks in [llength $best_rows] rows, narrowest channel [format %.1f $best_gap] um"
+
+set height 0
+foreach row $best_rows {
+  set height [expr {$height + [lindex $row 0 2]}]
+}
+set gap_y [expr {($core_height - $height) / ([llength $best_rows] + 1)}]
+set y [expr {$bottom + $gap_y}]
+foreach row $best_rows {
+  set gap_x [expr {($core_width - [row_width $row]) / ([llength $row] + 1)}]
   set x [expr {$left + $gap_x}]
   foreach macro $row {
     lassign $macro name width height
