@@ -13,7 +13,7 @@ sys.path.insert(0, str(HERE.parent))
 
 import traffic  # noqa: E402
 from regs import DROP_NAMES, IRQ_BITS  # noqa: E402
-from tn_env import record_result, run_top_module  # noqa: E402
+from tn_env import ExpectedShortfall, record_result, run_top_module  # noqa: E402
 from test_mcast import (STORM_SIZE, PendingProbe, finish_counted,  # noqa: E402
                         finish_exact, make_env, mask_of, meta_of, program, wait_fed,
                         write_group)
@@ -249,7 +249,9 @@ async def pending_full_lossless(dut):
         env.scoreboard.error(f"packets lost part of their copies: {partial[:4]}")
     lost_unicast = [pkt for pkt in lost if not pkt.mcast]
     lost_probes = [pkt for pkt in probes if pkt.key in lost_keys and pkt.mcast]
-    if not lost_unicast or not lost_probes:
+    # no probe lost at all is the known shortfall at 4 ports, raised after every other check
+    probes_kept = not lost_unicast and not lost_probes
+    if not probes_kept and (not lost_unicast or not lost_probes):
         env.scoreboard.error(f"probes lost in the full queue: {len(lost_unicast)} unicast, "
                              f"{len(lost_probes)} multicast, expected some of each")
     if held.key in lost_keys:
@@ -342,6 +344,10 @@ async def pending_full_lossless(dut):
                  f"({len(lost_unicast)} unicast, {len(lost_probes)} multicast probes), model "
                  f"{expected}, {admitted} multicast admitted against a bound of {bound}")
     await finish_counted(env, "pending_full_lossless")
+    if probes_kept:
+        raise ExpectedShortfall(f"no probe of port 0 was dropped while the pending queue was "
+                                f"full ({len(lost)} flood packets dropped against {expected} "
+                                f"from the model, PEND_WATERMARK {watermark})")
 
 
 class PendingPartner:
@@ -501,7 +507,7 @@ TESTS = ["pending_full_lossy_unicast", "pending_full_lossless", "pending_xoff_gu
 @pytest.mark.parametrize("testcase", [
     pytest.param(name, marks=pytest.mark.xfail(
         reason="no probe of port 0 is dropped while the pending queue is full at 4 ports",
-        strict=False)) if name == "pending_full_lossless" else name
+        raises=ExpectedShortfall, strict=True)) if name == "pending_full_lossless" else name
     for name in TESTS])
 def test_pending_full_small(monkeypatch, testcase):
     run_top_module(monkeypatch, "test_pending_full", "small", testcase)

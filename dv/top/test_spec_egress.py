@@ -6,7 +6,7 @@ from model.tn_model import cells_of
 from regs import DROP_REASONS, IRQ_BITS
 from test_admission import make_env
 from test_corners import accepted, wait_for
-from tn_env import HandshakeProbe, run_top_module
+from tn_env import ExpectedShortfall, HandshakeProbe, run_top_module
 from traffic import wire_cycles
 
 SETTLE = 200
@@ -271,6 +271,8 @@ async def flush_held_by_tready(dut):
 SHORT_PORT = 1
 SHORT_SIZE = 8
 SHORT_PACKETS = 40
+# the span of the backlog in the known shortfall, one packet in 6.4 cycles
+SHORT_SPAN_SEEN = 250
 
 
 @cocotb.test()
@@ -298,19 +300,23 @@ async def egress_short_packets(dut):
     allowed = (len(ends) - 1) * wire_cycles(SHORT_SIZE)
     env.log.info(f"{len(ends)} packets of {SHORT_SIZE} bytes ended over {span} cycles, line "
                  f"rate allows {allowed:.0f}")
-    if span > allowed + 1:
-        env.scoreboard.error(f"{len(ends)} backlogged {SHORT_SIZE}-byte packets took {span} "
-                             f"cycles, line rate needs at most {allowed:.0f}")
+    slow = (f"{len(ends)} backlogged {SHORT_SIZE}-byte packets took {span} cycles, line rate "
+            f"needs at most {allowed:.0f}")
+    if span > SHORT_SPAN_SEEN:
+        env.scoreboard.error(f"{slow}, and the known shortfall took {SHORT_SPAN_SEEN}")
     await env.drain()
     await env.check_drops()
     env.assert_clean()
+    if span > allowed + 1:
+        raise ExpectedShortfall(slow)
 
 
 TESTS = ["release_chains_ahead", "record_holdback", "flush_held_by_tready",
          "egress_short_packets"]
 SHORT_FAILURE = ("one-beat packets leave a backlogged port once in 6.4 cycles, below the "
                  "line rate of one in 3.8")
-CASES = [pytest.param(name, marks=pytest.mark.xfail(reason=SHORT_FAILURE, strict=False))
+CASES = [pytest.param(name, marks=pytest.mark.xfail(reason=SHORT_FAILURE,
+                                                    raises=ExpectedShortfall, strict=True))
          if name == "egress_short_packets" else name for name in TESTS]
 
 

@@ -997,6 +997,37 @@ def top_sources():
                                     here / "tn_errors.vlt", here / tn_runner.PUBLIC_CONTROL]
 
 
+class ExpectedShortfall(Exception):
+    """Raised by a test on the shortfall that its expected-failure mark documents, once every
+    other check has passed, and again in pytest when that was the run's only failure."""
+
+
+def documented_shortfall(error, build_name, test_name):
+    """The message of a failed run whose every failed testcase raised ExpectedShortfall."""
+    from pathlib import Path
+    from xml.etree import ElementTree
+
+    import tn_runner
+
+    # the cocotb runner leaves pytest by sys.exit(1) when a testcase failed, and with the
+    # simulator's own code when that was not zero
+    if error.code != 1:
+        return None
+    # the folder of tn_runner.run and the file name that the cocotb runner gives a pytest run
+    root = Path(os.environ.get("TN_BUILD_DIR", tn_runner.COVERAGE_DIR / "models"
+                               if tn_runner.COVERAGE else tn_runner.ROOT / "build"))
+    runs = "measure" if os.environ.get("TN_MEASURE") == "1" else "runs"
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(":", 1)[-1].split(" ", 1)[0]
+    results = root / build_name / runs / test_name / f"{node}.result.xml"
+    if not results.is_file():
+        return None
+    cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    failures = [item for case in cases for item in case if item.tag in ("failure", "error")]
+    if not failures or any(item.get("type") != ExpectedShortfall.__name__ for item in failures):
+        return None
+    return "; ".join(item.get("message", "") for item in failures)
+
+
 def run_top_module(monkeypatch, module, build, testcase):
     """Run one cocotb test of a dv/top module on the shared build of its parameter set."""
     from pathlib import Path
@@ -1007,13 +1038,19 @@ def run_top_module(monkeypatch, module, build, testcase):
     params = {"small": SMALL, "full": FULL}[build]
     for name, value in params.items():
         monkeypatch.setenv(f"TN_{name}", str(value))
-    tn_runner.run(
-        toplevel="tn_tb",
-        sources=top_sources(),
-        test_module=module,
-        build_name=f"top_{build}",
-        parameters=params,
-        testcase=testcase,
-        test_dirs=[here],
-        test_name=f"{module}_{testcase}",
-    )
+    try:
+        tn_runner.run(
+            toplevel="tn_tb",
+            sources=top_sources(),
+            test_module=module,
+            build_name=f"top_{build}",
+            parameters=params,
+            testcase=testcase,
+            test_dirs=[here],
+            test_name=f"{module}_{testcase}",
+        )
+    except SystemExit as error:
+        shortfall = documented_shortfall(error, f"top_{build}", f"{module}_{testcase}")
+        if shortfall is None:
+            raise
+        raise ExpectedShortfall(shortfall) from None
