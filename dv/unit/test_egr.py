@@ -125,6 +125,7 @@ class Env:
         self.shared_of_cell = {}
         self.ref_pipe = deque([[{}, {}] for _ in range(REF_LATENCY)])
         self.updates = 0
+        self.answered = 0
         self.wd_drop = 0
         # tn_buf's rotating-pointer scheduler in place of random grants
         self.rr_mode = False
@@ -142,6 +143,9 @@ class Env:
         self.short_reads = {}
         self.lnk_grant_prob = 1.0
         self.flush = 0
+        # every port flushed and queue drained so far, which give the discard reasons
+        self.flushed = 0
+        self.drained = 0
         self.cycle = 0
         self.gap_beats = 0
         self.gap_left = []
@@ -310,6 +314,7 @@ class Env:
                              "pg": ans["pg"]})
             else:
                 rets.append({})
+        self.answered += sum(1 for ret in rets if ret)
         if self.extra_ref_ret is not None:
             rets[1] = self.extra_ref_ret
             self.extra_ref_ret = None
@@ -479,6 +484,8 @@ class Env:
         dut.i_deq_desc.value = pack_lanes(ENQ_FIELDS, lanes)
         dut.i_flush.value = self.flush
         dut.i_wd_drop.value = self.wd_drop
+        self.flushed |= self.flush
+        self.drained |= self.wd_drop
 
     async def run(self, limit):
         for _ in range(limit):
@@ -490,6 +497,10 @@ class Env:
             await FallingEdge(self.dut.i_clk)
             self.step()
 
+    def owed(self):
+        """Updates seen on o_ref_upd whose answer has not yet been taken by the unit."""
+        return self.updates - self.answered
+
     def check_updates(self):
         copies = sum(e["copies"] for e in self.shared.values())
         assert self.updates == copies, f"{self.updates} updates for {copies} copies"
@@ -498,9 +509,12 @@ class Env:
         errors = list(self.errors)
         disc_by_port = [[] for _ in range(self.num_ports)]
         for evt in self.discards:
-            if evt["reason"] not in (DROP_FLUSH, DROP_WATCHDOG) or not evt["queue_valid"]:
+            port = evt["qid"] // self.num_classes
+            reasons = ({DROP_FLUSH} if self.flushed >> port & 1 else set()) | (
+                {DROP_WATCHDOG} if self.drained >> evt["qid"] & 1 else set())
+            if evt["reason"] not in reasons or not evt["queue_valid"]:
                 errors.append(f"bad discard event {evt}")
-            disc_by_port[evt["qid"] // self.num_classes].append(evt)
+            disc_by_port[port].append(evt)
         for p in range(self.num_ports):
             got = self.received[p]
             disc = disc_by_port[p]
@@ -535,7 +549,8 @@ class Env:
 
 class RecordWaits:
     """Waits of the finished-copy records, counted in the cycles in which the release engine
-    has room, and the cycles in which room is withheld."""
+    has room, and the cycles in which room is withheld. Withheld room is justified by the
+    testbench's own counts of queued chains and answers owed."""
 
     def __init__(self, dut, num_ports):
         self.dut = dut
@@ -546,14 +561,12 @@ class RecordWaits:
         self.withheld_longest = 0
         self.errors = []
 
-    def sample(self, cycle):
+    def sample(self, cycle, queue, owed):
         dut = self.dut
         if not int(dut.egr_room.value):
             self.withheld += 1
             self.withheld_run += 1
             self.withheld_longest = max(self.withheld_longest, self.withheld_run)
-            queue = int(dut.u_rel.queue_count_r.value)
-            owed = int(dut.u_rel.owed_r.value)
             if queue <= READY_LIMIT and owed <= OWED_ROOM and len(self.errors) < 20:
                 self.errors.append(f"cycle {cycle}: room withheld with {queue} chains queued "
                                    f"and {owed} answers owed")
@@ -577,6 +590,7 @@ class AdmissionOrder:
         self.dut = dut
         self.expected = deque()
         self.loaded = 0
+        self.queued = 0
         self.arrivals_peak = 0
         self.four_arrivals = 0
         self.fill_peak = 0
@@ -592,7 +606,9 @@ class AdmissionOrder:
         self.expected.extend((r["head"], r["cells"], r["port"], r["pg"]) for r in arrived)
         self.arrivals_peak = max(self.arrivals_peak, len(arrived))
         self.four_arrivals += len(arrived) == 4
-        self.fill_peak = max(self.fill_peak, len(self.expected))
+        # the count of the queue as its registers hold it now, before the coming loads
+        self.queued = len(self.expected)
+        self.fill_peak = max(self.fill_peak, self.queued)
 
         # chains loaded at the coming edge, lane 0 the older
         loads = int(dut.u_rel.adm_load.value)
@@ -978,15 +994,19 @@ async def record_rotation(dut):
         env.add_shared(list(range(n)), 64)
     for p in flushed:
         env.flush |= 1 << p
+    order = AdmissionOrder(dut)
     records = RecordWaits(dut, n)
     for _ in range(60000):
         await FallingEdge(dut.i_clk)
+        order.sample(env.cycle)
+        owed = env.owed()
         env.step()
-        records.sample(env.cycle)
+        records.sample(env.cycle, order.queued, owed)
         if not env.outstanding_work():
             break
     await env.run(100)
     env.check()
+    assert not order.expected, f"{len(order.expected)} chains never loaded"
     done = {p: len([d for d in env.discards if d["qid"] // env.num_classes == p]) for p in flushed}
     dut._log.info("longest record wait %d cycles, room withheld in %d cycles, discards %s",
                   records.longest, records.withheld, done)
@@ -1154,17 +1174,17 @@ async def discard_between_packets(dut):
     n = env.num_ports
     drained = 1
     others = [cls for cls in range(env.num_classes) if cls != drained]
-    to_send = [0] * n
-    to_drop = 0
+    to_send = [[] for _ in range(n)]
+    to_drop = [[] for _ in range(n)]
     for p in range(n):
         for k in range(48):
             if k >= WARM_UP and k % 4 == 2:
                 env.add_packet(p, env.rng.choice([64, 129, 1518, 9216]), cls=drained)
-                to_drop += 1
+                to_drop[p].append(env.pending[p][-1])
             else:
                 env.add_packet(p, env.rng.choice([64, 65, 128, 129, 200, 256]),
                                cls=env.rng.choice(others))
-                to_send[p] += 1
+                to_send[p].append(env.pending[p][-1])
     for p in range(n):
         env.wd_drop |= 1 << (p * env.num_classes + drained)
 
@@ -1199,20 +1219,35 @@ async def discard_between_packets(dut):
             if env.taken >> p & 1:
                 waiting[p].popleft()
             started = len(env.received[p]) >= WARM_UP
-            sending = to_send[p] - len(env.received[p]) >= 2
+            sending = len(to_send[p]) - len(env.received[p]) >= 2
             if started and sending and env.tready >> p & 1 and not tvalid >> p & 1:
                 idle += 1
-        if len(env.discards) > discards and all(
-                to_send[e["qid"] // env.num_classes] - len(env.received[e["qid"] // env.num_classes])
-                >= 2 for e in env.discards[discards:]):
-            between += len(env.discards) - discards
+        ports = [e["qid"] // env.num_classes for e in env.discards[discards:]]
+        if ports and all(len(to_send[p]) - len(env.received[p]) >= 2 for p in ports):
+            between += len(ports)
         if not env.outstanding_work():
             break
     await env.run(100)
     env.check()
+
+    # the drained packets are discarded in the order they were queued, and every other packet
+    # leaves whole and in order
+    wrong = []
+    for p in range(n):
+        events = [(e["reason"], e["queue_valid"], e["qid"], e["port"], e["pg"])
+                  for e in env.discards if e["qid"] // env.num_classes == p]
+        asked = [(DROP_WATCHDOG, 1, pkt["qid"], pkt["port"], pkt["pg"]) for pkt in to_drop[p]]
+        if events != asked:
+            wrong.append(f"port {p}: discard events {events}, expected {asked}")
+        frames = [b"".join(data for data, _ in beats) for beats in env.received[p]]
+        if frames != [pkt["payload"] for pkt in to_send[p]]:
+            first = next((k for k, (frame, pkt) in enumerate(zip(frames, to_send[p]))
+                          if frame != pkt["payload"]), min(len(frames), len(to_send[p])))
+            wrong.append(f"port {p}: {len(frames)} packets sent of {len(to_send[p])}, the "
+                         f"first wrong or missing is packet {first} of the port's sent list")
+    total = sum(len(drops) for drops in to_drop)
     dut._log.info("%d packets discarded, %d of them while the port had packets to send, idle "
                   "cycles between packets sent: %d", len(env.discards), between, idle)
-    assert len(env.discards) == to_drop, f"{len(env.discards)} of {to_drop} packets discarded"
-    assert {e["reason"] for e in env.discards} == {DROP_WATCHDOG}
-    assert between >= to_drop // 3, f"only {between} discards fell between packets sent"
+    assert not wrong, "\n".join(wrong)
+    assert between >= total // 3, f"only {between} discards fell between packets sent"
     assert idle == 0, f"{idle} idle cycles between packets sent"

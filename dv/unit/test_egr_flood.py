@@ -5,7 +5,7 @@ import pytest
 from cocotb.triggers import FallingEdge
 
 import tn_runner
-from test_egr import PARAMS, AdmissionOrder, RecordWaits, start
+from test_egr import PARAMS, READY_LIMIT, AdmissionOrder, RecordWaits, start
 
 
 @cocotb.test()
@@ -13,8 +13,9 @@ async def answer_flood(dut):
     """Every port flushes two-copy shared packets while long dropped chains hold the walkers
     and link reads are granted half the time. o_rel_ready holds i_rel back, and the room for
     updates holds back the answers with last set, so the admission queue holds every chain.
-    Room is withheld only behind more than READY_LIMIT queued chains, and no record waits
-    more than NUM_PORTS - 1 cycles with room."""
+    The queue count, the answers owed and o_rel_ready follow the testbench's own counts in
+    every cycle, room is withheld only behind more than READY_LIMIT queued chains, and no
+    record waits more than NUM_PORTS - 1 cycles with room."""
     env = await start(dut, 29, 31000)
     env.lnk_grant_prob = 0.5
     n = env.num_ports
@@ -23,24 +24,39 @@ async def answer_flood(dut):
     for _ in range(60 * n):
         env.add_shared(env.rng.sample(range(n), 2), 64)
     env.flush = (1 << n) - 1
-    fill_peak = 0
     order = AdmissionOrder(dut)
     records = RecordWaits(dut, n)
+    mismatches = []
+    compared = 0
     for _ in range(30000):
         await FallingEdge(dut.i_clk)
         order.sample(env.cycle)
+        owed = env.owed()
+
+        # registers against the testbench's counts, from the first edge out of reset, before
+        # which o_rel_ready still shows its reset value
+        if env.cycle:
+            seen = (int(dut.u_rel.queue_count_r.value), int(dut.u_rel.owed_r.value),
+                    int(dut.o_rel_ready.value))
+            expected = (order.queued, owed, int(order.queued + owed <= READY_LIMIT))
+            if seen != expected and len(mismatches) < 20:
+                mismatches.append(f"cycle {env.cycle}: queue_count_r, owed_r and o_rel_ready "
+                                  f"are {seen}, the testbench counts give {expected}")
+            compared += 1
+
         env.step()
-        records.sample(env.cycle)
-        fill_peak = max(fill_peak, int(dut.u_rel.queue_count_r.value))
+        records.sample(env.cycle, order.queued, owed)
         if not env.outstanding_work():
             break
     await env.run(100)
     env.check()
     env.check_updates()
-    dut._log.info("%d chains in the admission queue at most", fill_peak)
+    dut._log.info("%d cycles compared, %d chains in the admission queue at most", compared,
+                  order.fill_peak)
     dut._log.info("%d chains loaded in order, room withheld in %d cycles (%d in a row), "
                   "longest record wait %d cycles with room", order.loaded, records.withheld,
                   records.withheld_longest, records.longest)
+    assert not mismatches, "\n".join(mismatches)
     assert not order.expected, f"{len(order.expected)} chains never loaded"
     assert not records.errors, "\n".join(records.errors)
     assert records.longest <= n - 1, f"a record waited {records.longest} cycles with room"
