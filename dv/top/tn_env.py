@@ -1021,8 +1021,8 @@ def documented_shortfall(error, build_name, test_name):
     results = root / build_name / runs / test_name / f"{node}.result.xml"
     if not results.is_file():
         return None
-    cases = list(ElementTree.parse(results).getroot().iter("testcase"))
-    failures = [item for case in cases for item in case if item.tag in ("failure", "error")]
+    failures = [item for case in ElementTree.parse(results).getroot().iter("testcase")
+                for item in case if item.tag in ("failure", "error")]
     if not failures or any(item.get("type") != ExpectedShortfall.__name__ for item in failures):
         return None
     return "; ".join(item.get("message", "") for item in failures)

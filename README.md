@@ -600,23 +600,32 @@ Missed targets and failing checks:
    (216,976) are the largest. The shadow configuration of `tn_csr` (15,915
    flops) is kept in flops for an atomic commit.
 8. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
-   own stimulus check and is marked as an expected failure: no probe of
-   port 0 is dropped while the pending queue is full (144 flood packets
-   dropped against 137 from the model, PEND_USED at 1,022). The case
-   passes at 16 ports. See item 31 for the fairness of freed entries.
+   own stimulus check and is marked as a strict expected failure: no probe
+   of port 0 is dropped while the pending queue is full (144 flood packets
+   dropped against 137 from the model, `PEND_WATERMARK` at 1,022). The test
+   raises `ExpectedShortfall` (`dv/top/tn_env.py`) for this shortfall once
+   every other check has passed, and the mark accepts no other exception,
+   so a further failing check, a time-out or a crash fails the case. The
+   case passes at 16 ports. See item 31 for the fairness of freed entries.
 9. The headroom formula is not tight. With a line-rate partner sending
    129-byte frames, a lossless group used at most 342 cells of the formula's
    351 at both ends, so a headroom of 350 cells drops nothing. Runs with
    smaller headrooms used fewer cells, and the first drops appear at 339 (`dv/top/test_headroom.py`). The formula is safe but
    about 9 cells generous.
 10. At 4 ports `egress_short_packets` of `dv/top/test_spec_egress.py` fails
-    and is marked as an expected failure. A port with a backlog of 40
+    and is marked as a strict expected failure. A port with a backlog of 40
     packets of 8 bytes spread over every class sends one every 6.4 cycles
     (250 cycles for the 40 in `make coverage`), where the line rate with
     preamble and gap needs one every 3.8 (149 cycles). The specification
     asks for line rate from 64 bytes, the smallest size of the requirements,
     so the case checks beyond it and stays as it was written. It fails in the
     same way at 16 ports (250 cycles), where it is also an expected failure.
+    As in item 8, the test raises `ExpectedShortfall` for a span above the
+    line rate once its other checks have passed, and the mark accepts
+    nothing else. A span above the 250 cycles measured is an ordinary
+    failure. With the strict mark the span was 250 cycles again at both
+    ends (`python3 -m pytest dv/top/test_spec_egress.py -k
+    egress_short_packets`).
 
 Weaknesses:
 
