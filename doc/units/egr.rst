@@ -540,15 +540,18 @@ to 12 cells hold the walkers and link reads are granted half the time. The
 test checks that every chain that enters the admission queue is loaded into
 a walker in order, that room is withheld only behind more than 28 queued
 chains (or more than 12 answers owed), and that no record waits more than
-``NUM_PORTS`` - 1 cycles with room.
+``NUM_PORTS`` - 1 cycles with room. The queue count, the answers owed and
+``o_rel_ready`` are held to the testbench's own counts in every cycle. The
+figures below are from ``python3 -m pytest dv/unit/test_egr_flood.py`` (part
+of ``make test``), with the queue peak taken from the testbench's count.
 
 ============ ================ ============== ============== ============
 size         chains loaded    queue peak     room withheld  record wait
 ============ ================ ============== ============== ============
-4 ports      640              61             78 cycles,     2 cycles
+4 ports      640              62             68 cycles,     2 cycles
                                              24 in a row
-16 ports     1,360            62             273 cycles,    9 cycles
-                                             25 in a row
+16 ports     1,360            62             361 cycles,    9 cycles
+                                             24 in a row
 ============ ================ ============== ============== ============
 
 Before room was bounded by the queue's fill, the same test overflowed the

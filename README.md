@@ -735,7 +735,7 @@ Weaknesses:
     Room is withheld only while answers with `last` set have filled the
     admission queue past 28 chains, and then every port's records wait, and
     with them the next packet of each port that holds one. `answer_flood`
-    of `dv/unit/test_egr_flood.py` measured up to 25 cycles in a row without
+    of `dv/unit/test_egr_flood.py` measured up to 24 cycles in a row without
     room. Before this rule the queue could overflow and lose a chain of
     cells.
 36. The uniform figure of the requirements, 99.5% of offered bytes delivered
