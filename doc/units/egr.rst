@@ -642,7 +642,7 @@ Known limitations
 * While answers with ``last`` set fill the admission queue faster than the
   walkers load it, every port's records wait for room, and with them the
   next packet of each port that holds one. ``answer_flood`` measured up to
-  25 cycles in a row without room.
+  24 cycles in a row without room.
 * The first packets after a port has been idle wait for their reads together,
   so a two-cell packet right behind a short first packet can start a few
   cycles late.
