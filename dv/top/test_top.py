@@ -15,7 +15,7 @@ sys.path.insert(0, str(HERE))
 
 import traffic  # noqa: E402
 from regs import DROP_REASONS, default_shared_size  # noqa: E402
-from tn_env import FULL, SMALL, Env  # noqa: E402
+from tn_env import FULL, SMALL, Env, ExpectedShortfall  # noqa: E402
 from traffic import SizeDist  # noqa: E402
 
 SMOKE_SIZES = (1, 2, 3, 4, 5, 6, 7, 8, 64, 65, 127, 128, 129, 1518, 9216)
@@ -160,10 +160,22 @@ async def run_uniform(dut, size, mesh=False):
                   f"window {window} cycles)")
     dut._log.info(f"throughput {name} size={size} ports={env.num_ports}: delivered/offered "
                   f"{figures['delivered_over_offered']:.4f}, ideal/offered "
-                  f"{figures['ideal_over_offered']:.4f}, offered counted as beats taken at "
-                  f"ingress on all ports, {figures['ingress_stalls']} port-cycles with a beat "
-                  f"presented and not taken")
+                  f"{figures['ideal_over_offered']:.4f}, offered {figures['offered_bytes']} B "
+                  f"by the sources' schedules, taken {figures['taken_bytes']} B at ingress "
+                  f"(taken/offered {figures['taken_over_offered']:.4f}), "
+                  f"{figures['ingress_stalls']} port-cycles with a beat presented and not taken")
     return env, figures
+
+
+def record_outcome(env, figures):
+    """Leave the quotients and the verdict of every other check where the pytest side of
+    run_offered reads them."""
+    path = os.environ.get("TN_OUTCOME")
+    if path:
+        Path(path).write_text(json.dumps({
+            "delivered_over_offered": figures["delivered_over_offered"],
+            "delivered_over_ideal": figures["ratio"],
+            "checks_passed": not env.scoreboard.errors}))
 
 
 def assert_offered(figures):
@@ -187,9 +199,10 @@ async def uniform(dut, size):
 @cocotb.test()
 @cocotb.parametrize(size=UNIFORM_SIZES)
 async def uniform_offered(dut, size):
-    """Delivered bytes against the bytes taken at ingress, the quotient of the requirement."""
+    """Delivered bytes against the bytes the sources offer, the quotient of the requirement."""
     env, figures = await run_uniform(dut, size)
     record_result(f"uniform_offered_{size}_{env.num_ports}ports", figures)
+    record_outcome(env, figures)
     env.assert_clean()
     assert_offered(figures)
 
@@ -197,7 +210,7 @@ async def uniform_offered(dut, size):
 @cocotb.test()
 @cocotb.parametrize(size=UNIFORM_SIZES)
 async def uniform_mesh(dut, size):
-    """Fully meshed unicast at line rate, delivered bytes against the bytes taken at ingress.
+    """Fully meshed unicast at line rate, delivered bytes against the bytes offered.
 
     Every port sends back to back at 25GbE line rate. Port p sends its packet number k
     (from 0) to port (p + 1 + k mod (P - 1)) mod P, with P ports, so in each turn the
@@ -205,6 +218,7 @@ async def uniform_mesh(dut, size):
     """
     env, figures = await run_uniform(dut, size, mesh=True)
     record_result(f"uniform_mesh_{size}_{env.num_ports}ports", figures)
+    record_outcome(env, figures)
     env.assert_clean()
     assert_offered(figures)
 
@@ -372,7 +386,11 @@ MESH_SHORTFALL = {
 
 
 def shortfall_param(param, ports, shortfall):
-    """Mark a case as an expected failure where its figures fell short."""
+    """Mark a case as an expected failure where its figures fell short.
+
+    The mark accepts ExpectedShortfall alone, which run_offered raises only when every other
+    check of the run passed, so a crash, a time-out, a scoreboard error or a pass fails.
+    """
     size = param.values[0]
     key = param.id or size
     if (ports, key) not in shortfall:
@@ -381,8 +399,38 @@ def shortfall_param(param, ports, shortfall):
     delivered, ideal = shortfall[ports, key]
     reason = (f"delivered/offered {delivered:.4f} at {ports} ports, size {key}, {window}-cycle "
               f"window, where the ideal switch on the same arrivals reaches {ideal:.4f}")
-    return pytest.param(size, id=param.id,
-                        marks=[*param.marks, pytest.mark.xfail(reason=reason, strict=False)])
+    mark = pytest.mark.xfail(reason=reason, raises=ExpectedShortfall, strict=True)
+    return pytest.param(size, id=param.id, marks=[*param.marks, mark])
+
+
+def run_offered(testcase, build, label, outcome):
+    """Run a case that checks delivered over offered bytes, and raise ExpectedShortfall when
+    the quotient alone failed.
+
+    The design must still deliver TARGET of the ideal switch fed the same arrivals, because
+    the documented shortfall is that of the traffic.
+    """
+    outcome.unlink(missing_ok=True)
+    os.environ["TN_OUTCOME"] = str(outcome)
+    try:
+        run_top(testcase, build, label=label)
+    except SystemExit as error:
+        # the cocotb runner exits with 1 under pytest when a testcase failed
+        if error.code != 1 or not outcome.exists():
+            raise
+        figures = json.loads(outcome.read_text())
+        offered = figures["delivered_over_offered"]
+        ideal = figures["delivered_over_ideal"]
+        if not figures["checks_passed"] or offered >= TARGET:
+            raise
+        if ideal < TARGET:
+            raise AssertionError(f"delivered/offered {offered:.4f} and delivered/ideal "
+                                 f"{ideal:.4f} are both below {TARGET}") from error
+        raise ExpectedShortfall(f"delivered/offered {offered:.4f} is below {TARGET}, "
+                                f"delivered/ideal {ideal:.4f}, every other check "
+                                f"passed") from error
+    finally:
+        del os.environ["TN_OUTCOME"]
 
 
 # the requirement's quotient, delivered over offered bytes, at its 16 ports
@@ -390,22 +438,25 @@ OFFERED_PARAMS = [shortfall_param(param, 16, OFFERED_SHORTFALL) for param in UNI
 
 
 @pytest.mark.parametrize("size", OFFERED_PARAMS)
-def test_uniform_offered_full(size):
-    run_top(f"uniform_offered/size={size}", "full", label=f"uniform_offered_{size}")
+def test_uniform_offered_full(size, tmp_path):
+    run_offered(f"uniform_offered/size={size}", "full", f"uniform_offered_{size}",
+                tmp_path / "outcome.json")
 
 
 # the fully meshed pattern over the short window at both ends in make test, and every size
 # at 16 ports in make measure
 @pytest.mark.parametrize("size",
                          [shortfall_param(pytest.param("mix", id="mix-short"), 4, MESH_SHORTFALL)])
-def test_uniform_mesh_small(size):
-    run_top(f"uniform_mesh/size={size}", "small", label=f"uniform_mesh_{size}_small")
+def test_uniform_mesh_small(size, tmp_path):
+    run_offered(f"uniform_mesh/size={size}", "small", f"uniform_mesh_{size}_small",
+                tmp_path / "outcome.json")
 
 
 @pytest.mark.parametrize("size",
                          [shortfall_param(param, 16, MESH_SHORTFALL) for param in UNIFORM_PARAMS])
-def test_uniform_mesh_full(size):
-    run_top(f"uniform_mesh/size={size}", "full", label=f"uniform_mesh_{size}")
+def test_uniform_mesh_full(size, tmp_path):
+    run_offered(f"uniform_mesh/size={size}", "full", f"uniform_mesh_{size}",
+                tmp_path / "outcome.json")
 
 
 @pytest.mark.parametrize("build", BUILDS)

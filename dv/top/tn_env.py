@@ -38,6 +38,11 @@ CONGESTION_REASONS = (DROP_REASONS["DROP_INGRESS"], DROP_REASONS["DROP_QUEUE_CEL
                       DROP_REASONS["DROP_PENDING_FULL"])
 
 
+class ExpectedShortfall(AssertionError):
+    """A figure below its target in a run whose every other check passed, the failure that
+    an expected-failure mark names in raises."""
+
+
 def build_parameters():
     """Parameters of the build under test, as set by the pytest function."""
     params = {}
@@ -887,20 +892,26 @@ class Env:
         self.window = (start, start + length)
 
     def throughput(self):
-        """Accepted, delivered and ideal output-queued bytes in the window.
+        """Offered, taken, delivered and ideal output-queued bytes in the window.
 
-        Offered bytes are the data bytes of the ingress beats taken (tvalid and
-        tready high) on every port in the window, without the wire overhead.
+        Offered bytes are the data bytes that the sources present in the window by
+        their schedules, and taken bytes those of the ingress beats taken (tvalid and
+        tready high), both without the wire overhead.
         """
         start, stop = self.window
-        carried = [pkt for pkt in self.scoreboard.sent.values()
-                   if pkt.accept_cycle is not None and not pkt.expect_drop]
+        sent = list(self.scoreboard.sent.values())
+        carried = [pkt for pkt in sent if pkt.accept_cycle is not None and not pkt.expect_drop]
         ideal = traffic.ideal_output_queued(carried, start, stop)
-        offered = sum(self.rx_window_bytes)
+        rates = [LINE_BYTES_PER_CYCLE if self.line_rate and port not in self.bus_rate_ports
+                 else BUS_BYTES for port in range(self.num_ports)]
+        offered = traffic.presented_bytes(sent, start, stop, rates)
+        taken = sum(self.rx_window_bytes)
         delivered = sum(self.tx_window_bytes)
         return {
             "window_cycles": stop - start,
-            "offered_bytes": offered,
+            "offered_bytes": round(offered),
+            "taken_bytes": taken,
+            "taken_over_offered": taken / offered if offered else 0.0,
             "delivered_bytes": delivered,
             "ideal_bytes": round(ideal),
             "ratio": delivered / ideal if ideal else 0.0,

@@ -232,3 +232,19 @@ def ideal_output_queued(packets, window_start, window_stop, counted=None):
             if overlap > 0:
                 total += overlap * LINE_BYTES_PER_CYCLE * weight
     return total
+
+
+def presented_bytes(packets, window_start, window_stop, rates):
+    """Data bytes that the sources present in the window by their schedules.
+
+    Each packet's bytes are spread evenly over its data time from its start
+    cycle, at the rate of its port in rates (bytes per cycle).
+    """
+    total = 0.0
+    for pkt in packets:
+        rate = rates[pkt.port]
+        begin = float(pkt.start_cycle)
+        overlap = min(begin + pkt.size / rate, window_stop) - max(begin, window_start)
+        if overlap > 0:
+            total += overlap * rate
+    return total
