@@ -145,6 +145,16 @@ def spread_shifts(env):
     return [turn * step / (PHASES * len(classes)) for step in range(PHASES * len(classes))]
 
 
+def port_arrivals(env, ports, packets, start, stop, what):
+    """Every measured port must receive packets in the window, or its ratio measures
+    nothing."""
+    for port in ports:
+        if not any(port in pkt.destinations
+                   and start <= pkt.start_cycle + traffic.wire_cycles(pkt.size) < stop
+                   for pkt in packets):
+            env.scoreboard.error(f"egress {port} received no packet in the window {what}")
+
+
 def class_ratios(env, packets, beats, start, window, what, shifts):
     """Bytes of each measured class of the watched port against its first-come share of an
     ideal switch fed the same arrivals, both averaged over the windows that begin at start
@@ -157,14 +167,21 @@ def class_ratios(env, packets, beats, start, window, what, shifts):
     ratios = {}
     for cls in classes:
         ideal = sent = 0.0
+        empty = 0
         for shift in shifts:
-            ideal += traffic.ideal_output_queued(arrivals, start + shift, start + window + shift,
+            begin, end = start + shift, start + window + shift
+            if not any(pkt.tc == cls and begin <= pkt.accept_cycle < end for pkt in arrivals):
+                empty += 1
+            ideal += traffic.ideal_output_queued(arrivals, begin, end,
                                                  counted=lambda pkt, cls=cls: pkt.tc == cls)
-            sent += beats.sent(cls, start + shift, start + window + shift)
+            sent += beats.sent(cls, begin, end)
         ideal /= len(shifts)
         sent /= len(shifts)
-        ratios[cls] = sent / ideal if ideal else 1.0
-        if sent < TARGET * ideal:
+        ratios[cls] = sent / ideal if ideal else 0.0
+        if empty:
+            env.scoreboard.error(f"class {cls} of port {WATCHED_PORT} received no packet in "
+                                 f"{empty} of the {len(shifts)} windows {what}")
+        elif not ideal or sent < TARGET * ideal:
             env.scoreboard.error(f"class {cls} of port {WATCHED_PORT} sent {sent:.0f} bytes "
                                  f"{what}, {ratios[cls]:.4f} of the ideal {ideal:.0f}")
     return ratios
@@ -261,13 +278,16 @@ async def run_isolation(dut, shifts_of, name):
     await ClockCycles(dut.clk, 100)
     counted = await regs.read("DROP_COUNT", WATCHDOG)
     queue_drops = await regs.read("Q_DROP_COUNT", port=WATCHED_PORT, entry=WATCHED_CLASS)
+
+    # every copy the test sent into the stormed queue is discarded and counted once
+    expected = sum(1 for pkt in [*backlog, *steady] for dest in pkt.destinations
+                   if dest == WATCHED_PORT and pkt.tc == WATCHED_CLASS)
     sent_backlog = sum(1 for pkt in backlog if pkt.delivered)
-    expected = len(backlog) - sent_backlog
     if sent_backlog:
         env.scoreboard.error(f"{sent_backlog} packets of the stormed queue were sent")
     if counted != expected or queue_drops != expected:
         env.scoreboard.error(f"DROP_WATCHDOG is {counted} and Q_DROP_COUNT of the stormed "
-                             f"queue {queue_drops}, {expected} packets were drained")
+                             f"queue {queue_drops}, {expected} copies were sent into it")
     storms = await regs.read("WD_STORM_COUNT")
     if storms != 1:
         env.scoreboard.error(f"WD_STORM_COUNT is {storms}, expected 1")
@@ -286,13 +306,16 @@ async def run_isolation(dut, shifts_of, name):
     # every measured class and port against the ideal switch, before and during the drain
     others = [port for port in range(num_ports) if port != WATCHED_PORT]
     shifts = shifts_of(env)
+    port_arrivals(env, others, steady, *reference, "before the storm")
+    port_arrivals(env, [*others, WATCHED_PORT], steady, start, stop, "during the drain")
     before = class_ratios(env, steady, beats, reference[0], window, "before the storm", shifts)
     before_ports = check_port_ratios(env, others, steady, reference_delivered, *reference,
                                      TARGET, "before the storm")
     ratios = class_ratios(env, steady, beats, start, window, "during the drain", shifts)
     port_ratios = check_port_ratios(env, others, steady, delivered, start, stop, TARGET,
                                     "during the watchdog drain")
-    watched = delivered[WATCHED_PORT] / ideal_bytes(steady, WATCHED_PORT, start, stop)
+    watched_ideal = ideal_bytes(steady, WATCHED_PORT, start, stop)
+    watched = delivered[WATCHED_PORT] / watched_ideal if watched_ideal else 0.0
     env.log.info(
         f"watchdog drain of {len(backlog)} packets in {backlog_cells} cells, storm o_irq after "
         f"{edges} edges, {window}-cycle window with {drained} packets discarded, {left} cells "
