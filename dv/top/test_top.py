@@ -366,21 +366,21 @@ def test_uniform_full(size):
 # destinations the output backlogs grow through the window
 OFFERED_SHORTFALL = {
     (16, "mix-short"): (0.8061, 0.8073),
-    (16, 64): (0.9879, 0.9879),
-    (16, 65): (0.9874, 0.9875),
-    (16, 128): (0.9846, 0.9845),
-    (16, 129): (0.9785, 0.9786),
+    (16, 64): (0.9878, 0.9878),
+    (16, 65): (0.9874, 0.9874),
+    (16, 128): (0.9847, 0.9847),
+    (16, 129): (0.9786, 0.9786),
     (16, 256): (0.9772, 0.9771),
     (16, 1518): (0.9258, 0.9259),
-    (16, 9216): (0.8460, 0.8464),
-    (16, "mix"): (0.8895, 0.8904),
+    (16, 9216): (0.8459, 0.8464),
+    (16, "mix"): (0.8895, 0.8903),
 }
 
 # with the random mix each port draws its own sizes, so the ports drift apart in their
 # rotation and an output is oversubscribed at times, and the ideal switch falls short as well
 MESH_SHORTFALL = {
-    (4, "mix-short"): (0.9053, 0.9055),
-    (16, "mix-short"): (0.8964, 0.8967),
+    (4, "mix-short"): (0.9054, 0.9055),
+    (16, "mix-short"): (0.8964, 0.8966),
     (16, "mix"): (0.9036, 0.9037),
 }
 

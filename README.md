@@ -198,32 +198,32 @@ random mix over an 8,000-cycle window at both ends.
 | random mix | 0.9999 | 0.9991 |
 
 The requirement counts delivered bytes against offered bytes. Offered bytes
-are the data bytes of the ingress beats taken (`tvalid` and `tready` high) on
-all ports in the window, without preamble and gap. `uniform_offered` checks
+are the data bytes that the sources present in the window by their
+schedules, without preamble and gap, each packet's bytes spread over its
+data time at line rate from its scheduled start. `uniform_offered` checks
 this quotient against 0.995 at 16 ports on the stimulus of `uniform`, and
-both testcases log it for the ideal switch as well. Some beats waited for
-`tready`, but at every fixed size the bytes taken in the window are those of
-the line rate to within 0.01%, so the count at ingress is also what the
-sources presented.
+both testcases log it for the ideal switch as well. The data bytes of the
+ingress beats taken (`tvalid` and `tready` high) are logged beside the
+offered bytes, and in every run below they agree with them to within 0.02%.
 
 No size reaches 0.995, and the ideal switch fed the same arrivals falls
 short by the same amount to within 0.0012 (known issue 36). The rows below
-were measured by the testcases that `make test` (8,000-cycle rows) and
-`make measure` (20,000-cycle rows) run, each run on its own through pytest.
-At 4 ports only the short random mix was run for this quotient.
+were measured on this build by the testcases that `make test` (8,000-cycle
+rows) and `make measure` (20,000-cycle rows) run, through pytest two at a
+time. At 4 ports only the short random mix was run for this quotient.
 
 | packet size (bytes) | ports | window (cycles) | delivered/offered | ideal/offered | delivered/ideal |
 |---|---|---|---|---|---|
-| random mix | 4 | 8,000 | 0.8856 | 0.8861 | 0.9994 |
-| random mix | 16 | 8,000 | 0.8061 | 0.8073 | 0.9986 |
-| 64 | 16 | 20,000 | 0.9879 | 0.9879 | 1.0000 |
-| 65 | 16 | 20,000 | 0.9874 | 0.9875 | 0.9999 |
-| 128 | 16 | 20,000 | 0.9846 | 0.9845 | 1.0000 |
-| 129 | 16 | 20,000 | 0.9785 | 0.9786 | 0.9999 |
+| random mix | 4 | 8,000 | 0.8854 | 0.8861 | 0.9992 |
+| random mix | 16 | 8,000 | 0.8061 | 0.8073 | 0.9985 |
+| 64 | 16 | 20,000 | 0.9878 | 0.9878 | 1.0000 |
+| 65 | 16 | 20,000 | 0.9874 | 0.9874 | 0.9999 |
+| 128 | 16 | 20,000 | 0.9847 | 0.9847 | 1.0001 |
+| 129 | 16 | 20,000 | 0.9786 | 0.9786 | 1.0000 |
 | 256 | 16 | 20,000 | 0.9772 | 0.9771 | 1.0001 |
 | 1,518 | 16 | 20,000 | 0.9258 | 0.9259 | 0.9999 |
-| 9,216 | 16 | 20,000 | 0.8460 | 0.8464 | 0.9995 |
-| random mix | 16 | 20,000 | 0.8895 | 0.8904 | 0.9991 |
+| 9,216 | 16 | 20,000 | 0.8459 | 0.8464 | 0.9994 |
+| random mix | 16 | 20,000 | 0.8895 | 0.8903 | 0.9991 |
 
 The fully meshed pattern of RFC 2889 ("Benchmarking Methodology for LAN
 Switching Devices", Section 5.1) was added as the testcase `uniform_mesh`
@@ -238,20 +238,19 @@ offered bytes are those of `uniform_offered`, and the test requires
 delivered over offered bytes of at least 0.995 and logs the ideal switch fed
 the same arrivals beside it. The scoreboard, drop and counter checks are
 those of `uniform`, and the bytes that left egress after the drain matched
-those taken at ingress in every run. Each row below was run on its own
-through pytest by the make target and testcase it names
-(`dv/top/test_top.py`), and a second run of all ten cases together gave the
-same figures.
+those taken at ingress in every run. Each row below was measured on this
+build by the testcase it names (`dv/top/test_top.py`), with the settings of
+the make target it names, through pytest two at a time.
 
 | packet size (bytes) | ports | window (cycles) | delivered/offered | ideal/offered | result | make target, testcase |
 |---|---|---|---|---|---|---|
-| random mix | 4 | 8,000 | 0.9053 | 0.9055 | expected failure | `make test`, `test_uniform_mesh_small[mix-short]` |
-| random mix | 16 | 8,000 | 0.8964 | 0.8967 | expected failure | `make test`, `test_uniform_mesh_full[mix-short]` |
-| 64 | 16 | 20,000 | 0.9999 | 1.0001 | passes | `make measure`, `test_uniform_mesh_full[64]` |
-| 65 | 16 | 20,000 | 1.0001 | 1.0001 | passes | `make measure`, `test_uniform_mesh_full[65]` |
-| 128 | 16 | 20,000 | 1.0000 | 0.9999 | passes | `make measure`, `test_uniform_mesh_full[128]` |
+| random mix | 4 | 8,000 | 0.9054 | 0.9055 | expected failure | `make test`, `test_uniform_mesh_small[mix-short]` |
+| random mix | 16 | 8,000 | 0.8964 | 0.8966 | expected failure | `make test`, `test_uniform_mesh_full[mix-short]` |
+| 64 | 16 | 20,000 | 0.9999 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[64]` |
+| 65 | 16 | 20,000 | 1.0001 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[65]` |
+| 128 | 16 | 20,000 | 1.0002 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[128]` |
 | 129 | 16 | 20,000 | 1.0000 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[129]` |
-| 256 | 16 | 20,000 | 1.0000 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[256]` |
+| 256 | 16 | 20,000 | 0.9999 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[256]` |
 | 1,518 | 16 | 20,000 | 1.0001 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[1518]` |
 | 9,216 | 16 | 20,000 | 0.9993 | 1.0000 | passes | `make measure`, `test_uniform_mesh_full[9216]` |
 | random mix | 16 | 20,000 | 0.9036 | 0.9037 | expected failure | `make measure`, `test_uniform_mesh_full[mix]` |
@@ -280,7 +279,7 @@ switch falls short by the same amount (known issue 37).
 | flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9981, longest record wait 0 cycles with room (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
 | flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush) | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 4,687 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
 | flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 0.9996, never low | `make test`, `dv/top/test_flush_release.py` |
-| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every drained packet counted once | passes at both ends: the other classes of the port 0.9995 to 1.0001 at 4 ports and 0.9999 to 1.0000 at 16, every other port 0.9998 or more, 1 and 2 packets discarded in the 1,945- and 6,950-cycle windows, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`. Each class is measured over windows whose ends are spread over one turn of the classes. Over the one window that opens with the storm (`watchdog_isolation_single_window`) the other classes read 1.0000 to 1.0005 at 4 ports and 0.9987 to 1.0000 at 16, and port 0 reads 0.9998 of the ideal switch at 16 ports. Before drained packets were discarded without stopping the port, that case read 0.9796 and 0.9823 for two classes at 16 ports | `make test`, `dv/top/test_watchdog_isolation.py` |
+| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every packet sent into the queue counted once | passes at both ends: the other classes of the port 0.9995 to 1.0001 at 4 ports and 0.9999 to 1.0000 at 16, every other port 0.9998 or more, 1 and 2 packets discarded in the 1,945- and 6,950-cycle windows, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`, the numbers the test sent into the queue. A class or port that receives no packet in a measured window fails the test. Each class is measured over windows whose ends are spread over one turn of the classes. Over the one window that opens with the storm (`watchdog_isolation_single_window`) the other classes read 1.0000 to 1.0005 at 4 ports and 0.9987 to 1.0000 at 16, and port 0 reads 0.9998 of the ideal switch at 16 ports. Before drained packets were discarded without stopping the port, that case read 0.9796 and 0.9823 for two classes at 16 ports | `make test`, `dv/top/test_watchdog_isolation.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
 | pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
@@ -731,7 +730,7 @@ Weaknesses:
     cells.
 36. The uniform figure of the requirements, 99.5% of offered bytes delivered
     over 20,000 cycles, is not met at 16 ports at any size. Delivered over
-    offered bytes ranges from 0.8460 (9,216 bytes) to 0.9879 (64 bytes), and
+    offered bytes ranges from 0.8459 (9,216 bytes) to 0.9878 (64 bytes), and
     an ideal output-queued switch fed the same arrivals reaches the same
     quotient to within 0.0009 over 20,000 cycles, so the shortfall comes from
     the traffic. At load 1 with uniform destinations every output is loaded
@@ -739,19 +738,22 @@ Weaknesses:
     that builds up is still queued when the window closes. Long packets make
     the backlog larger. `test_uniform_offered_full` of `dv/top/test_top.py`
     checks the requirement's quotient as written and is marked as an expected
-    failure at every size, with its figures in the reason. The design's own
-    figure against the ideal switch is at least 0.9986 in every run. The
-    fully meshed pattern of `uniform_mesh` meets the target at every fixed
-    size (see Measured results).
+    failure at every size, with its figures in the reason. The mark is
+    strict and accepts only a run in which this quotient alone failed, every
+    other check passed and the design delivered at least 0.995 of the ideal
+    switch. The design's own figure against the ideal switch is at least
+    0.9985 in every run. The fully meshed pattern of `uniform_mesh` meets
+    the target at every fixed size (see Measured results).
 37. With the random mix, the fully meshed runs of `uniform_mesh`
     (`dv/top/test_top.py`) miss the uniform figure of the requirements.
     Delivered over offered bytes is 0.9036 over 20,000 cycles at 16 ports,
-    and 0.9053 and 0.8964 over 8,000 cycles at 4 and 16 ports. The ideal
+    and 0.9054 and 0.8964 over 8,000 cycles at 4 and 16 ports. The ideal
     output-queued switch fed the same arrivals reaches the same quotient to
     within 0.0003. Each port draws its own sizes, so the ports fall out of
     step in their rotation and an output receives more than its line rate at
     times. The three cases are marked as expected failures with their
-    figures in the reason. No other destination rule was tried for the mix.
+    figures in the reason, under the same strict mark as known issue 36. No
+    other destination rule was tried for the mix.
 38. `make check` is above the half hour that the requirements aim at on two
     cores. It took 34 minutes 31 seconds there on an earlier build, of which
     the coverage run took 32 minutes, and this build adds the soak, the
