@@ -167,22 +167,17 @@ async def run_uniform(dut, size, mesh=False):
     return env, figures
 
 
-def record_outcome(env, figures):
-    """Leave the quotients and the verdict of every other check where the pytest side of
-    run_offered reads them."""
-    path = os.environ.get("TN_OUTCOME")
-    if path:
-        Path(path).write_text(json.dumps({
-            "delivered_over_offered": figures["delivered_over_offered"],
-            "delivered_over_ideal": figures["ratio"],
-            "checks_passed": not env.scoreboard.errors}))
-
-
 def assert_offered(figures):
-    assert figures["delivered_over_offered"] >= TARGET, (
-        f"delivered/offered {figures['delivered_over_offered']:.4f} is below {TARGET} "
-        f"(ideal/offered {figures['ideal_over_offered']:.4f}, delivered/ideal "
-        f"{figures['ratio']:.4f})")
+    """Fail on the requirement's quotient, with ExpectedShortfall where the design still
+    delivers TARGET of the ideal switch fed the same arrivals, the shortfall of the traffic
+    that the expected-failure marks document. Called after every other check."""
+    offered = figures["delivered_over_offered"]
+    if offered >= TARGET:
+        return
+    message = (f"delivered/offered {offered:.4f} is below {TARGET} (ideal/offered "
+               f"{figures['ideal_over_offered']:.4f}, delivered/ideal {figures['ratio']:.4f})")
+    assert figures["ratio"] >= TARGET, message
+    raise ExpectedShortfall(message)
 
 
 @cocotb.test()
@@ -202,7 +197,6 @@ async def uniform_offered(dut, size):
     """Delivered bytes against the bytes the sources offer, the quotient of the requirement."""
     env, figures = await run_uniform(dut, size)
     record_result(f"uniform_offered_{size}_{env.num_ports}ports", figures)
-    record_outcome(env, figures)
     env.assert_clean()
     assert_offered(figures)
 
@@ -218,7 +212,6 @@ async def uniform_mesh(dut, size):
     """
     env, figures = await run_uniform(dut, size, mesh=True)
     record_result(f"uniform_mesh_{size}_{env.num_ports}ports", figures)
-    record_outcome(env, figures)
     env.assert_clean()
     assert_offered(figures)
 
@@ -323,21 +316,28 @@ BUILDS = {"small": SMALL, "full": FULL}
 def run_top(testcase, build, label=None):
     sys.path.insert(0, str(HERE.parent))
     import tn_runner
-    from tn_env import top_sources
+    from tn_env import documented_shortfall, top_sources
 
     params = BUILDS[build]
     for name, value in params.items():
         os.environ[f"TN_{name}"] = str(value)
-    tn_runner.run(
-        toplevel="tn_tb",
-        sources=top_sources(),
-        test_module="test_top",
-        build_name=f"top_{build}",
-        parameters=params,
-        testcase=testcase,
-        test_dirs=[HERE],
-        test_name=f"top_{label or testcase}",
-    )
+    test_name = f"top_{label or testcase}"
+    try:
+        tn_runner.run(
+            toplevel="tn_tb",
+            sources=top_sources(),
+            test_module="test_top",
+            build_name=f"top_{build}",
+            parameters=params,
+            testcase=testcase,
+            test_dirs=[HERE],
+            test_name=test_name,
+        )
+    except SystemExit as error:
+        shortfall = documented_shortfall(error, f"top_{build}", test_name)
+        if shortfall is None:
+            raise
+        raise ExpectedShortfall(shortfall) from None
 
 
 @pytest.mark.parametrize("build", BUILDS)
@@ -388,7 +388,7 @@ MESH_SHORTFALL = {
 def shortfall_param(param, ports, shortfall):
     """Mark a case as an expected failure where its figures fell short.
 
-    The mark accepts ExpectedShortfall alone, which run_offered raises only when every other
+    The mark accepts ExpectedShortfall alone, which the test raises only after every other
     check of the run passed, so a crash, a time-out, a scoreboard error or a pass fails.
     """
     size = param.values[0]
@@ -403,60 +403,27 @@ def shortfall_param(param, ports, shortfall):
     return pytest.param(size, id=param.id, marks=[*param.marks, mark])
 
 
-def run_offered(testcase, build, label, outcome):
-    """Run a case that checks delivered over offered bytes, and raise ExpectedShortfall when
-    the quotient alone failed.
-
-    The design must still deliver TARGET of the ideal switch fed the same arrivals, because
-    the documented shortfall is that of the traffic.
-    """
-    outcome.unlink(missing_ok=True)
-    os.environ["TN_OUTCOME"] = str(outcome)
-    try:
-        run_top(testcase, build, label=label)
-    except SystemExit as error:
-        # the cocotb runner exits with 1 under pytest when a testcase failed
-        if error.code != 1 or not outcome.exists():
-            raise
-        figures = json.loads(outcome.read_text())
-        offered = figures["delivered_over_offered"]
-        ideal = figures["delivered_over_ideal"]
-        if not figures["checks_passed"] or offered >= TARGET:
-            raise
-        if ideal < TARGET:
-            raise AssertionError(f"delivered/offered {offered:.4f} and delivered/ideal "
-                                 f"{ideal:.4f} are both below {TARGET}") from error
-        raise ExpectedShortfall(f"delivered/offered {offered:.4f} is below {TARGET}, "
-                                f"delivered/ideal {ideal:.4f}, every other check "
-                                f"passed") from error
-    finally:
-        del os.environ["TN_OUTCOME"]
-
-
 # the requirement's quotient, delivered over offered bytes, at its 16 ports
 OFFERED_PARAMS = [shortfall_param(param, 16, OFFERED_SHORTFALL) for param in UNIFORM_PARAMS]
 
 
 @pytest.mark.parametrize("size", OFFERED_PARAMS)
-def test_uniform_offered_full(size, tmp_path):
-    run_offered(f"uniform_offered/size={size}", "full", f"uniform_offered_{size}",
-                tmp_path / "outcome.json")
+def test_uniform_offered_full(size):
+    run_top(f"uniform_offered/size={size}", "full", label=f"uniform_offered_{size}")
 
 
 # the fully meshed pattern over the short window at both ends in make test, and every size
 # at 16 ports in make measure
 @pytest.mark.parametrize("size",
                          [shortfall_param(pytest.param("mix", id="mix-short"), 4, MESH_SHORTFALL)])
-def test_uniform_mesh_small(size, tmp_path):
-    run_offered(f"uniform_mesh/size={size}", "small", f"uniform_mesh_{size}_small",
-                tmp_path / "outcome.json")
+def test_uniform_mesh_small(size):
+    run_top(f"uniform_mesh/size={size}", "small", label=f"uniform_mesh_{size}_small")
 
 
 @pytest.mark.parametrize("size",
                          [shortfall_param(param, 16, MESH_SHORTFALL) for param in UNIFORM_PARAMS])
-def test_uniform_mesh_full(size, tmp_path):
-    run_offered(f"uniform_mesh/size={size}", "full", f"uniform_mesh_{size}",
-                tmp_path / "outcome.json")
+def test_uniform_mesh_full(size):
+    run_top(f"uniform_mesh/size={size}", "full", label=f"uniform_mesh_{size}")
 
 
 @pytest.mark.parametrize("build", BUILDS)

@@ -38,11 +38,6 @@ CONGESTION_REASONS = (DROP_REASONS["DROP_INGRESS"], DROP_REASONS["DROP_QUEUE_CEL
                       DROP_REASONS["DROP_PENDING_FULL"])
 
 
-class ExpectedShortfall(AssertionError):
-    """A figure below its target in a run whose every other check passed, the failure that
-    an expected-failure mark names in raises."""
-
-
 def build_parameters():
     """Parameters of the build under test, as set by the pytest function."""
     params = {}
