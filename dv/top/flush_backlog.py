@@ -5,6 +5,7 @@ from types import SimpleNamespace
 from cocotb.triggers import ClockCycles
 
 import traffic
+from model.tn_model import cells_of
 from regs import DROP_NAMES, DROP_REASONS
 from tn_env import CONGESTION_REASONS
 
@@ -23,6 +24,23 @@ async def queued_cells(env, port):
     for cls in range(env.num_classes):
         total += await env.regs.read("Q_CELLS", port=port, entry=cls)
     return total
+
+
+def taken_for(env, port, until):
+    """Unicast packets for port taken at ingress by cycle until."""
+    return [pkt for pkt in env.scoreboard.sent.values()
+            if not pkt.mcast and pkt.dest == port and pkt.accept_cycle is not None
+            and pkt.accept_cycle <= until]
+
+
+def check_backlog(env, port, cells, start, margin):
+    """The cells queued for port at start lie between those of the packets for it taken a
+    margin before start and those taken by start, as the last few may still be undecided."""
+    low = sum(cells_of(pkt.size) for pkt in taken_for(env, port, start - margin))
+    high = sum(cells_of(pkt.size) for pkt in taken_for(env, port, start))
+    if not low <= cells <= high:
+        env.scoreboard.error(f"{cells} cells queued for port {port} as the flush began, the "
+                             f"packets taken for it give {low} to {high}")
 
 
 async def build_backlog(env, victim, backlog, sizes):
@@ -59,13 +77,19 @@ def check_port_ratios(env, ports, packets, delivered, start, stop, target, what)
     return ratios
 
 
-async def end_flush(env, victim):
+async def end_flush(env, victim, discarded=()):
     """Stop the flush, release the victim and drain; every packet for the victim that did not
-    leave must be counted in DROP_FLUSH. Return that count."""
+    leave must be counted in DROP_FLUSH and in the drop counter of its queue, and none of
+    the packets in discarded may leave. Return the DROP_FLUSH count."""
     await env.regs.write("FLUSH", 0)
     for cls in range(env.num_classes):
         env.set_pause(victim, cls, 0)
     await env.drain()
+    for pkt in discarded:
+        ports = [port for port, _, _ in pkt.delivered if port == victim]
+        if ports:
+            env.scoreboard.error(f"packet {pkt.key}, queued before the flush, left the "
+                                 f"flushed port {victim}")
     flushed = [pkt for pkt, port in env.scoreboard.missing() if port == victim]
     for pkt in flushed:
         pkt.expect_drop = DROP_REASONS["DROP_FLUSH"]
@@ -73,6 +97,12 @@ async def end_flush(env, victim):
     if count != len(flushed):
         env.scoreboard.error(f"DROP_FLUSH is {count}, {len(flushed)} packets for the flushed "
                              f"port were not delivered")
+    for cls in range(env.num_classes):
+        want = sum(1 for pkt in flushed if pkt.tc & (env.num_classes - 1) == cls)
+        value = await env.regs.read("Q_DROP_COUNT", port=victim, entry=cls)
+        if value != want:
+            env.scoreboard.error(f"Q_DROP_COUNT[{victim}][{cls}] is {value}, {want} packets "
+                                 f"for the queue were not delivered")
     return count
 
 

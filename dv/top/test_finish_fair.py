@@ -3,7 +3,8 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
-from flush_backlog import build_backlog, check_port_ratios, end_flush, queued_cells
+from flush_backlog import (build_backlog, check_backlog, check_port_ratios, end_flush,
+                           queued_cells)
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import QCfg
@@ -21,6 +22,9 @@ BACKLOG = 2500
 GROUP_SHARE = 0.056
 VICTIM_SHARE = 0.16
 
+# a packet taken this long before the flush has been decided before it
+DECISION_MARGIN = 100
+
 
 class RecordProbe:
     """Longest wait of a finished-copy record in tn_egr, counted from its requests and grants
@@ -30,6 +34,7 @@ class RecordProbe:
         self.env = env
         self.egr = env.dut.u_top.u_egr
         self.longest = 0
+        self.record_cycles = 0
         self.running = True
         cocotb.start_soon(self._run())
 
@@ -41,6 +46,7 @@ class RecordProbe:
                 continue
             ready = int(self.egr.fin_ready.value)
             ack = int(self.egr.fin_ack.value)
+            self.record_cycles += bin(ready).count("1")
             for port in range(self.env.num_ports):
                 if ready >> port & 1 and not ack >> port & 1:
                     waits[port] += 1
@@ -89,6 +95,7 @@ async def finish_fair(dut):
     await ClockCycles(dut.clk, begin + WARMUP - env.cycle)
 
     queued = await queued_cells(env, VICTIM)
+    check_backlog(env, VICTIM, queued, env.cycle, DECISION_MARGIN)
     flush_start = env.cycle
     env.open_window(flush_start, WINDOW)
     await env.regs.write("FLUSH", 1 << VICTIM)
@@ -111,17 +118,21 @@ async def finish_fair(dut):
     await env.check_idle_counters()
 
     bound = num_ports - 1
+    if not probe.record_cycles:
+        env.scoreboard.error("no finished-copy record was seen in a cycle with room")
     if probe.longest > bound:
         env.scoreboard.error(f"a finished-copy record waited {probe.longest} cycles, "
                              f"bound {bound}")
     worst = min(rows.values())
     env.log.info(f"backlog {held} cells, {queued - left} discarded in the window, slowest other "
                  f"port {worst:.4f} of the ideal, longest record wait {probe.longest} cycles "
-                 f"(bound {bound}), DROP_FLUSH {count}")
+                 f"(bound {bound}), {probe.record_cycles} record cycles with room, "
+                 f"DROP_FLUSH {count}")
     record_result(f"finish_fair_{num_ports}ports", {
         "backlog_cells": held, "window_cycles": WINDOW, "flushed_packets": count,
         "discarded_in_window": queued - left,
-        "per_port": rows, "worst_egress_ratio": worst, "longest_record_wait": probe.longest})
+        "per_port": rows, "worst_egress_ratio": worst, "longest_record_wait": probe.longest,
+        "record_cycles": probe.record_cycles})
     env.assert_clean()
 
 

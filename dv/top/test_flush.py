@@ -3,10 +3,11 @@ import pytest
 from cocotb.triggers import ClockCycles
 
 import traffic
-from flush_backlog import build_backlog, check_port_ratios, end_flush, queued_cells
+from flush_backlog import (build_backlog, check_port_ratios, end_flush, queued_cells,
+                           taken_for)
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
-from model.tn_model import QCfg
+from model.tn_model import QCfg, cells_of
 
 VICTIM = 0
 TARGET = 0.99
@@ -75,10 +76,16 @@ async def flush_isolation(dut):
             steady.append(pkt)
     await ClockCycles(dut.clk, begin + WARMUP - env.cycle)
 
-    # the paused victim begins no packet, and nothing more arrives for it
-    packets = await queued_packets(env, VICTIM)
-    cells = await queued_cells(env, VICTIM)
+    # the paused victim begins no packet, and nothing more arrives for it, so its backlog is
+    # every packet for it taken at ingress
+    backlog_packets = taken_for(env, VICTIM, env.cycle)
+    packets = len(backlog_packets)
+    cells = sum(cells_of(pkt.size) for pkt in backlog_packets)
     bound = max(PACKET_CYCLES * packets, CELL_CYCLES * cells) + FLUSH_SLACK
+    queued = (await queued_packets(env, VICTIM), await queued_cells(env, VICTIM))
+    if queued != (packets, cells):
+        env.scoreboard.error(f"the victim's queues hold {queued[0]} packets in {queued[1]} "
+                             f"cells, {packets} packets in {cells} cells were sent to it")
     flush_start = env.cycle
     env.open_window(flush_start, length)
     await env.regs.write("FLUSH", 1 << VICTIM)
@@ -87,6 +94,10 @@ async def flush_isolation(dut):
     while env.cycle < begin + length:
         if await env.regs.read("FLUSH_DONE") >> VICTIM & 1:
             done_cycle = env.cycle
+            left = (await queued_packets(env, VICTIM), await queued_cells(env, VICTIM))
+            if left != (0, 0):
+                env.scoreboard.error(f"FLUSH_DONE set with {left[0]} packets in {left[1]} "
+                                     f"cells still queued for the victim")
             break
         if len(progress) <= (env.cycle - flush_start) // 500:
             progress.append((env.cycle - flush_start, await queued_cells(env, VICTIM),
@@ -142,7 +153,10 @@ async def flush_isolation(dut):
                              f"in {cells} cells")
 
     # the flushed port's packets left whole or were counted as flushed
-    count = await end_flush(env, VICTIM)
+    count = await end_flush(env, VICTIM, backlog_packets)
+    if count != packets:
+        env.scoreboard.error(f"DROP_FLUSH is {count}, {packets} packets were queued for the "
+                             f"victim")
     await env.check_drops()
     await env.check_idle_counters()
 

@@ -3,7 +3,8 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
-from flush_backlog import build_backlog, check_port_ratios, end_flush, queued_cells
+from flush_backlog import (build_backlog, check_backlog, check_port_ratios, end_flush,
+                           queued_cells, taken_for)
 from model.tn_model import cells_of
 from test_admission import make_env
 from test_overload import check_queue_drops
@@ -42,6 +43,9 @@ OVERLOAD_ALPHA = 0
 GRANT_CYCLES = 8
 
 POLL_CYCLES = 200
+
+# a packet taken this long before the flush has been decided before it
+DECISION_MARGIN = 100
 
 
 class ReadyProbe:
@@ -209,6 +213,7 @@ async def flush_release(dut):
 
     # the flush and the window start together
     queued = await queued_cells(env, VICTIM)
+    check_backlog(env, VICTIM, queued, env.cycle, DECISION_MARGIN)
     drops_before = await congestion_drops(env)
     flush_start = env.cycle
     window_end = flush_start + WINDOW
@@ -242,7 +247,12 @@ async def flush_release(dut):
                              f"flush, {FLUSH_BUDGET} after the traffic ended")
     probe.running = False
 
-    count = await end_flush(env, VICTIM)
+    # the victim is paused or flushed throughout, so none of its packets leaves
+    victim_packets = taken_for(env, VICTIM, env.cycle)
+    count = await end_flush(env, VICTIM, victim_packets)
+    if count != len(victim_packets):
+        env.scoreboard.error(f"DROP_FLUSH is {count}, {len(victim_packets)} packets were sent "
+                             f"to the victim")
     await env.check_drops(allow_congestion=True)
     lost = [(pkt, port) for pkt, port in env.scoreboard.missing()
             if not pkt.expect_drop and port not in overloaded]
@@ -255,6 +265,10 @@ async def flush_release(dut):
     # the measured ports against the ideal switch, and the ready levels in the window
     ratios = check_port_ratios(env, measured, steady, delivered, flush_start, window_end,
                                TARGET, "during the flush")
+    # the window opens once the drop counts are read, which may be after the first
+    # cycle's falling edge
+    if probe.cycles < WINDOW - 1:
+        env.scoreboard.error(f"the ready probe sampled {probe.cycles} of {WINDOW} cycles")
     if probe.pkt_low:
         causes = {f"enq_ready={enq:#x} rel_ready={rel:#x} hold={hold:#x}": cycles
                   for (enq, rel, hold), cycles in probe.low_inputs.items()}

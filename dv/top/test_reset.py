@@ -3,16 +3,18 @@ import pytest
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
-from regs import (CONFIG_ARRAYS, ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS, NUM_PROFILES,
-                  PORT_ARRAYS, PORT_SHP_FIELDS, SHP_FIELDS, WD_CTRL_DROP, WD_CTRL_ENABLE,
+from regs import (CONFIG_ARRAYS, DROP_REASONS, ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS,
+                  NUM_PROFILES, PORT_ARRAYS, PORT_SHP_FIELDS, SHP_FIELDS, WD_CTRL_DROP, WD_CTRL_ENABLE,
                   WD_FIELDS, address, default_shared_size)
 from test_admission import make_env, program
+from test_corners import wait_for
 from tn_env import record_result, run_top_module
-from model.tn_model import (LINE_RATE_BPS, GlbCfg, PgCfg, QCfg, SchCfg, min_burst,
-                            rate_code)
+from model.tn_model import (LINE_RATE_BPS, GlbCfg, PgCfg, QCfg, SchCfg, cells_of,
+                            min_burst, rate_code)
 
 ID_VALUE = 0x544E0100
 WRITE_WAIT_STATES = 1
+READ_WAIT_STATES = 2
 
 PG_RESET = {"PG_LOSSLESS": 0, "PG_MIN": 16, "PG_HEADROOM": 0, "PG_XOFF": 0xFFFF,
             "PG_XON": 0xFFFF, "PG_ALPHA": 7, "PG_DESC_XOFF": 0xFFFF, "PG_DESC_XON": 0xFFFF}
@@ -48,16 +50,23 @@ def global_reset_values(env):
     }
 
 
-async def apb_timed(env, addr, write=False, value=0):
-    """One APB access driven by hand from the current cycle; returns (data, error, waits)."""
-    dut = env.dut
+def present_access(dut, addr, write=False, value=0):
+    """Drive the setup phase of an APB access."""
     dut.apb_paddr.value = addr
     dut.apb_pwrite.value = int(write)
     dut.apb_pwdata.value = value
     dut.apb_pstrb.value = 0xF if write else 0
     dut.apb_psel.value = 1
     dut.apb_penable.value = 0
-    await RisingEdge(dut.clk)
+
+
+async def apb_timed(env, addr, write=False, value=0, presented=False):
+    """One APB access driven by hand from the current cycle; returns (data, error, waits).
+    With presented, the setup phase was driven in the cycle before."""
+    dut = env.dut
+    if not presented:
+        present_access(dut, addr, write, value)
+        await RisingEdge(dut.clk)
     dut.apb_penable.value = 1
     waits = 0
     while True:
@@ -77,8 +86,10 @@ async def apb_timed(env, addr, write=False, value=0):
     return data, error, waits
 
 
-async def check_reset_values(env, skip=()):
-    """Every mapped register against its reset value; returns the number read."""
+async def check_reset_values(env, skip=(), overrides=None):
+    """Every mapped register against its reset value, or against overrides keyed by name,
+    port and entry; returns the number read."""
+    overrides = overrides or {}
     regs = env.regs
     num_ports = env.num_ports
     num_classes = env.num_classes
@@ -108,7 +119,8 @@ async def check_reset_values(env, skip=()):
             for name, value in SCH_RESET.items():
                 await expect(name, value if present else 0, port=port, entry=entry)
             for name in PORT_ARRAYS:
-                await expect(name, 0, port=port, entry=entry)
+                await expect(name, overrides.get((name, port, entry), 0), port=port,
+                             entry=entry)
     return count
 
 
@@ -159,12 +171,14 @@ async def reset_restores_everything(dut):
         env.scoreboard.error(f"before the reset: {cells} cells on the paused port, o_xoff "
                              f"raised {xoff_seen}, o_irq {irq_seen}")
 
-    # a write and a read in the first cycles after reset, during the sweep
+    # a write in the first cycle after reset and a read behind it, during the sweep
     for cls in range(env.num_classes):
         env.set_pause(paused, cls, 0)
-    await env.reset(cycles=5, wait_init=False)
     probe = 0x155
-    _, error, waits = await apb_timed(env, GLOBAL["SHARED_SIZE"], write=True, value=probe)
+    await env.reset(cycles=5, wait_init=False,
+                    on_release=lambda: present_access(dut, GLOBAL["SHARED_SIZE"], True, probe))
+    _, error, waits = await apb_timed(env, GLOBAL["SHARED_SIZE"], write=True, value=probe,
+                                      presented=True)
     if error or waits != WRITE_WAIT_STATES:
         env.scoreboard.error(f"write in the first cycle after reset: pslverr {error}, "
                              f"{waits} wait states")
@@ -230,6 +244,95 @@ async def reset_pulses(dut):
     await env.finish()
     record_result(f"reset_pulses_{env.num_ports}ports", {"sweep_cycles": sweeps,
                                                          "bound": bound})
+
+
+ALONE_GROUP = 3
+ALONE_ERRORS = 6
+ALONE_PACKETS = 40
+
+
+@cocotb.test()
+async def reset_alone(dut):
+    """A reset of an idle block whose settings, counters and group table are away from
+    reset: a read in the first cycle after it, no beat or word taken during the sweep, every
+    register back at its reset value, and clean traffic after."""
+    env, model, _ = make_env(dut, seed=71)
+    env.watchdog(150000)
+    await env.start()
+    regs = env.regs
+    pg, q, sch, glb = busy_profile(env)
+    await program(env, model, pg_cfg=pg, q_cfg=q, glb=glb, sch_cfg=sch)
+    await env.write_group(ALONE_GROUP, 0b0110)
+    await regs.write("IRQ_MASK", 0x7)
+    await regs.write("PEND_RESERVE", 12)
+    await regs.write("WD_PRESCALE", 9)
+    await regs.write("MAX_RATE", rate_code(0.5 * LINE_RATE_BPS), port=1, entry=0)
+    await regs.commit()
+
+    # drops, watermarks and a multicast copy, then a quiet block
+    start = env.cycle + 10
+    for index in range(ALONE_PACKETS):
+        port = index % env.num_ports
+        env.send(env.make_packet(port, (port + 1) % env.num_ports, 300,
+                                 error=index < ALONE_ERRORS, start=start))
+    env.send(env.make_multicast(0, ALONE_GROUP, size=200, start=start))
+    await env.finish()
+    errors = await regs.read("DROP_COUNT", DROP_REASONS["DROP_ERROR"])
+    if errors != ALONE_ERRORS:
+        env.scoreboard.error(f"DROP_ERROR is {errors} before the reset, {ALONE_ERRORS} "
+                             f"errored packets were sent")
+    await ClockCycles(dut.clk, 200)
+
+    # the reset alone, with an ID read and a packet presented in the first cycle after it
+    early = env.make_packet(0, 1, 64, start=0)
+
+    def release():
+        present_access(dut, GLOBAL["ID"])
+        env.launch(early)
+
+    await env.reset(cycles=3, wait_init=False, on_release=release)
+    data, error, waits = await apb_timed(env, GLOBAL["ID"], presented=True)
+    if error or data != ID_VALUE or waits != READ_WAIT_STATES:
+        env.scoreboard.error(f"ID read in the first cycle after reset gave {data:#010x}, "
+                             f"pslverr {error}, {waits} wait states")
+
+    # a STATUS read issued in cycle c that reads the sweep as running shows that it had not
+    # ended by c + 1; INIT_DONE may lag the ports by two cycles
+    bound = env.num_cells // 8 + 64
+    busy = None
+    for _ in range(bound):
+        issued = env.cycle
+        if await regs.read("STATUS") & 1:
+            break
+        busy = issued
+    else:
+        env.scoreboard.error(f"INIT_DONE not set {env.cycle - env.release_cycle} cycles "
+                             f"after reset")
+    if busy is None:
+        env.scoreboard.error("STATUS showed no sweep after reset")
+    for what, first in (("beat", env.first_rx_accept), ("metadata word", env.first_meta_accept)):
+        if first is not None and busy is not None and first < busy - 2:
+            env.scoreboard.error(f"ingress took a {what} in cycle {first}, while STATUS read "
+                                 f"the sweep as running in cycle {busy}")
+
+    # the early packet has left by now, and its queue's watermark holds its cells
+    await wait_for(env, lambda: early.delivered, 2000, "the packet presented after reset")
+    watermark = {("Q_WATERMARK", early.dest, early.tc): cells_of(early.size)}
+    count = await check_reset_values(env, overrides=watermark)
+    count += await check_new_reset_values(env)
+    ports = await regs.read_group(ALONE_GROUP)
+    if ports:
+        env.scoreboard.error(f"group {ALONE_GROUP} holds ports {ports:#x} after reset")
+    env.group_masks.clear()
+
+    start = env.cycle + 10
+    env.send_uniform(start, start + 3000, 0.8, traffic.SizeDist(mix=traffic.RANDOM_MIX),
+                     classes=tuple(range(env.num_classes)))
+    # the packet presented in the first cycle after reset is on the scoreboard with the rest
+    await env.finish()
+    record_result(f"reset_alone_{env.num_ports}ports", {
+        "registers_checked": count,
+        "sweep_busy_until": None if busy is None else busy - env.release_cycle})
 
 
 async def check_new_reset_values(env):
@@ -337,10 +440,12 @@ def test_reset_new_state(monkeypatch, build):
 
 
 # make test runs the reset pulses at 16 ports, which time the sweep of the full cell count,
-# and make measure the register check
+# and make measure the register checks
 @pytest.mark.parametrize("testcase,build", [
     ("reset_restores_everything", "small"),
     pytest.param("reset_restores_everything", "full", marks=pytest.mark.measure),
+    ("reset_alone", "small"),
+    pytest.param("reset_alone", "full", marks=pytest.mark.measure),
     ("reset_pulses", "small"),
     ("reset_pulses", "full"),
 ], ids=lambda value: value)
