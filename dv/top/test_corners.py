@@ -4,13 +4,16 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from regs import (DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, WD_CTRL_DROP,
                   WD_CTRL_ENABLE, default_shared_size)
-from model.tn_model import min_burst, rate_code, shaped_bytes_bound
+from model.tn_model import FREE_MARGIN, alpha, min_burst, rate_code, shaped_bytes_bound
 from tn_env import Env, run_top_module
-from traffic import WIRE_OVERHEAD, wire_cycles
+from traffic import LINE_BYTES_PER_CYCLE, WIRE_OVERHEAD, wire_cycles
 
 LAST_CELL_CLASS = 2
 QUEUE_LIMIT = 8
 SHARED_PACKETS = 3
+
+# share of the port's line time left by the shaped queue that the lower group must take
+LOWER_SHARE = 0.9
 
 
 async def wait_for(env, condition, budget, what):
@@ -197,6 +200,16 @@ async def known_drops(env):
     return expected
 
 
+def desc_admitted(env, desc_min, desc_alpha):
+    """Packets one empty queue admits before its descriptor threshold, with the pool
+    otherwise idle."""
+    cap = env.num_cells - env.num_ports * env.num_classes
+    count = 0
+    while count < desc_min + alpha(desc_alpha, max(0, cap - count - FREE_MARGIN)):
+        count += 1
+    return count
+
+
 async def queue_drops(env):
     """Queue cell and descriptor drops of unicast and multicast packets from a lossy and a
     lossless group, into a lossy queue held by pause."""
@@ -244,11 +257,14 @@ async def queue_drops(env):
                 lost = [pkt for pkt in packets if not pkt.delivered]
                 for pkt in lost:
                     pkt.expect_drop = DROP_REASONS[reason]
-                if reason == "DROP_QUEUE_CELLS" and len(lost) != count - 4:
-                    env.scoreboard.error(f"{len(lost)} of {count} packets lost against a "
-                                         f"threshold of 4 cells, expected {count - 4}")
-                if not lost:
-                    env.scoreboard.error(f"no {reason} drop, group {group}, multicast {mcast}")
+                if reason == "DROP_QUEUE_CELLS":
+                    want = count - settings["Q_MIN"]
+                else:
+                    want = count - desc_admitted(env, settings["Q_DESC_MIN"],
+                                                 settings["Q_DESC_ALPHA"])
+                if len(lost) != want:
+                    env.scoreboard.error(f"{len(lost)} of {count} packets lost as {reason}, "
+                                         f"group {group}, multicast {mcast}, expected {want}")
                 expected[reason] += len(lost)
                 await env.drain()
 
@@ -358,12 +374,25 @@ async def shaped_out(env):
             env.send(env.make_packet(port, egress, 1518, tc=cls, start=start + offset))
     await ClockCycles(env.dut.clk, length)
 
-    wire = sum(pkt.size + WIRE_OVERHEAD for pkt in env.scoreboard.sent.values()
-               if pkt.tc == 2 for port, cycle, _ in pkt.delivered if cycle < start + length)
+    def wire_bytes(cls):
+        return sum(pkt.size + WIRE_OVERHEAD for pkt in env.scoreboard.sent.values()
+                   if pkt.tc == cls for port, cycle, _ in pkt.delivered
+                   if port == egress and start <= cycle < start + length)
+
+    wire = wire_bytes(2)
     _, highest = shaped_bytes_bound(code, length, min_burst(code))
     if wire > highest:
         env.scoreboard.error(f"the shaped queue sent {wire} wire bytes in {length} cycles, "
                              f"at most {highest:.0f} allowed")
+
+    # the lower group takes the line time that the shaper leaves
+    lower = wire_bytes(1)
+    least = LOWER_SHARE * (LINE_BYTES_PER_CYCLE * length - highest)
+    if lower < least:
+        env.scoreboard.error(f"the lower group sent {lower} wire bytes in {length} cycles "
+                             f"beside the shaped queue, at least {least:.0f} expected")
+    env.log.info(f"shaped queue {wire} wire bytes (at most {highest:.0f}), lower group "
+                 f"{lower} (at least {least:.0f})")
     await regs.write("MAX_RATE", 0, port=egress, entry=2)
     await regs.write("GROUP", 0, port=egress, entry=2)
     await regs.commit()
@@ -386,6 +415,11 @@ async def corner_cases(dut):
         for reason, count in (await step(env)).items():
             expected[DROP_REASONS[reason]] += count
 
+    for pkt in env.scoreboard.sent.values():
+        if pkt.expect_drop and pkt.delivered:
+            env.scoreboard.error(f"packet {pkt.key}, expected to be dropped as "
+                                 f"{DROP_NAMES[pkt.expect_drop]}, left on "
+                                 f"{[port for port, _, _ in pkt.delivered]}")
     counts = await env.regs.drop_counts()
     for code in range(NUM_DROP_REASONS):
         if counts[code] != expected[code]:

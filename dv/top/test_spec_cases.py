@@ -5,7 +5,7 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
-from model.tn_model import FREE_MARGIN, Drop, GlbCfg, PgCfg, QCfg
+from model.tn_model import FREE_MARGIN, Drop, GlbCfg, PgCfg, QCfg, cells_of
 from regs import default_shared_size
 from test_admission import make_env, meta_of, program
 from test_corners import accepted, wait_for
@@ -390,24 +390,39 @@ CHARGE_ROUNDS = 3
 CHARGE_LENGTH = 1500
 
 
-async def quiet_counts(env, mins, where):
-    """With egress paused and ingress idle, each group's cells sit in the one queue it
-    feeds, and the shared part is what lies above the group minimum."""
+async def quiet_counts(env):
+    """ING_CELLS of every group, Q_CELLS of the one queue each group feeds and SHARED_USED,
+    read with egress paused and ingress idle."""
     regs = env.regs
-    shared = 0
+    ing = {}
+    queued = {}
     for port in range(env.num_ports):
         egress = (port + 1) % env.num_ports
         for group in range(env.num_classes):
-            ing = await regs.read("ING_CELLS", port=port, entry=group)
-            queued = await regs.read("Q_CELLS", port=egress, entry=group)
-            if ing != queued:
-                env.scoreboard.error(f"{where}: ING_CELLS[{port}][{group}] is {ing}, "
-                                     f"Q_CELLS[{egress}][{group}] is {queued}")
-            shared += max(0, ing - mins[group])
-    value = await regs.read("SHARED_USED")
-    if value != shared:
-        env.scoreboard.error(f"{where}: SHARED_USED is {value}, the group minimums leave "
-                             f"{shared}")
+            ing[port, group] = await regs.read("ING_CELLS", port=port, entry=group)
+            queued[port, group] = await regs.read("Q_CELLS", port=egress, entry=group)
+    return ing, queued, await regs.read("SHARED_USED")
+
+
+def check_quiet_counts(env, mins, counts, waiting, where):
+    """Counts read at a pause against the packets then waiting. A waiting packet that left
+    after the pause held its cells, and one that never left was dropped and held none."""
+    ing, queued, shared_used = counts
+    held = {}
+    for pkt in waiting:
+        if pkt.delivered:
+            key = (pkt.port, pkt.pg & (env.num_classes - 1))
+            held[key] = held.get(key, 0) + cells_of(pkt.size)
+    for (port, group), value in ing.items():
+        want = held.get((port, group), 0)
+        if value != want or queued[port, group] != want:
+            env.scoreboard.error(f"{where}: ING_CELLS[{port}][{group}] is {value} and the "
+                                 f"queue it feeds holds {queued[port, group]}, the waiting "
+                                 f"packets hold {want}")
+    shared = sum(max(0, cells - mins[group]) for (_, group), cells in held.items())
+    if shared_used != shared:
+        env.scoreboard.error(f"{where}: SHARED_USED is {shared_used}, the waiting packets "
+                             f"leave {shared} above the group minimums")
     return shared
 
 
@@ -439,13 +454,15 @@ async def free_and_charge(dut):
                 env.set_pause(port, group, 1)
         await wait_for(env, accepted(batch), 4 * CHARGE_LENGTH, "the batch")
         await ClockCycles(dut.clk, SETTLE)
-        shared = await quiet_counts(env, mins, f"round {round_index}")
-        env.log.info(f"round {round_index}: {len(batch)} packets, {shared} shared cells at "
-                     f"the pause")
+        waiting = [pkt for pkt in batch if not pkt.delivered]
+        counts = await quiet_counts(env)
         for port in range(env.num_ports):
             for group in classes:
                 env.set_pause(port, group, 0)
         await env.drain()
+        shared = check_quiet_counts(env, mins, counts, waiting, f"round {round_index}")
+        env.log.info(f"round {round_index}: {len(batch)} packets, {len(waiting)} waiting and "
+                     f"{shared} shared cells at the pause")
     await env.check_drops(allow_congestion=True)
     await env.check_idle_counters()
     env.assert_clean()
