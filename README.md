@@ -142,7 +142,7 @@ Outside `make check`, each with the reason it was left out:
 
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
-| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends), and the same sizes in the fully meshed pattern at 16 ports; `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`), five `tn_sch` shaper measurements at 16 ports and the second seed of the soak that flushes every port | measurement-length runs and 16-port repeats, so that `make check` stays near the half hour that the requirements aim at |
+| `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends), and the same sizes in the fully meshed pattern at 16 ports; `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`, `reset_alone`), five `tn_sch` shaper measurements at 16 ports and the second seed of the soak that flushes every port | measurement-length runs and 16-port repeats, so that `make check` stays near the half hour that the requirements aim at |
 | `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 37 CPU-minutes (longest task 592 CPU-s, 41 minutes on three jobs of a shared build machine), more than the two-core limit of `make check` allows beside the other checks |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
@@ -277,8 +277,8 @@ switch falls short by the same amount (known issue 37).
 | XOFF seen from the ports, every port completing cells at once | at most 30 cycles after the beat (specification, XOFF) | worst 20 cycles as sampled at 16 ports, 8 at 4 ports | `make test`, `dv/top/test_contention.py` |
 | packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `make test`, `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
 | egress gap, every port reading one bank | no gap inside a packet | no gap | `make test`, `dv/unit/test_egr.py` (`same_bank_reads`), `dv/top/test_egress_gap.py` |
-| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9981, longest record wait 0 cycles with room (bound 15) | `make test`, `dv/top/test_finish_fair.py` |
-| flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush) | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 4,687 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
+| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9983, longest record wait 1 cycle with room (bound 15) over 5,151 record cycles with room | `make test`, `dv/top/test_finish_fair.py` |
+| flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush), with P and C counted from the packets sent to the port, and every queued packet counted once as `DROP_FLUSH` | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 4,687 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
 | flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 0.9996, never low | `make test`, `dv/top/test_flush_release.py` |
 | watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every drained packet counted once | passes at both ends: the other classes of the port 0.9995 to 1.0001 at 4 ports and 0.9999 to 1.0000 at 16, every other port 0.9998 or more, 1 and 2 packets discarded in the 1,945- and 6,950-cycle windows, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`. Each class is measured over windows whose ends are spread over one turn of the classes. Over the one window that opens with the storm (`watchdog_isolation_single_window`) the other classes read 1.0000 to 1.0005 at 4 ports and 0.9987 to 1.0000 at 16, and port 0 reads 0.9998 of the ideal switch at 16 ports. Before drained packets were discarded without stopping the port, that case read 0.9796 and 0.9823 for two classes at 16 ports | `make test`, `dv/top/test_watchdog_isolation.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
@@ -290,6 +290,7 @@ switch falls short by the same amount (known issue 37).
 | random soak over every feature: unicast of every class and multicast of every group size up to broadcast on the lossless and strict-priority classes, every priority group, lossy and lossless profiles, congestion drops and ECN marks, random pause and shapers, and in each of three rounds a flush of one port with shared multicast copies queued, a watchdog storm that drains a paused queue and a burst of short packets, then a drain, seeds 1 to 4 | every copy leaves once in flow order with its bytes or is counted once under a reason that can apply to it, lossless copies are lost only to the flush or the storm, and after the drain `FREE_COUNT` is `NUM_CELLS`, `PEND_USED` and every count are zero, no error bit is set and no assertion fires | passes for every seed at both ends, measured by `python3 -m pytest -n 2 dv/top/test_soak.py` on this build and not yet in a run of `make check`. At 4 ports 2,874 to 3,521 packets (5,040 to 6,683 copies) in 90,000 cycles, at 16 ports 6,964 to 7,756 packets (41,071 to 48,955 copies) in 60,000 cycles. Every drop reason but `DROP_HEADROOM` was counted at 16 ports, and every one but `DROP_HEADROOM` and `DROP_PENDING_FULL` at 4 ports, where the ports cannot offer copies faster than the pending queue passes them on. The multicast classes never drop at their queues, so a lost multicast packet is known to be dropped whole or copy by copy. Only a packet that lost every copy at the flushed port or the stormed queue is held to the counters by bounds. Each case took 26 to 45 s at 4 ports and 52 to 61 s at 16 ports, two at a time | `make test`, `dv/top/test_soak.py` (`soak`) |
 | every port flushed at once: the soak with a flush of every port in each round (seeds 1 and 2, the second in `make measure`), and a directed case with 40 two-copy packets queued per port while errored 9,216-byte packets arrive at the bus rate on every port | every copy leaves or is counted as `DROP_FLUSH`, and no assertion fires | the soak passes for both seeds at both ends, with up to 915 copies queued at 16 ports when the flush began. The directed case passes at both ends. Before the release engine withheld room for updates it tripped `a_queue_room` at 16 ports 465 cycles after the flush write, with 640 copies queued, and it passed after that fix without a change to its stimulus (9 minutes for both ends, `python3 -m pytest dv/top/test_soak.py -k flush_all_backlog`) | `make test`, `dv/top/test_soak.py` (`soak_flush_all`, `flush_all_backlog`) |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
+| reset of an idle block (`reset_alone`) and in mid-traffic (`reset_restores_everything`), each with an APB access presented in the first cycle after reset | the access answered with its wait states, no ingress beat or word taken while `STATUS` shows the sweep, every register at its reset value, clean traffic after | passes at 4 ports; the 16-port cases are in `make measure` and were not run on this build | `make test`, `dv/top/test_reset.py` |
 
 Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` is described below the table):
 
@@ -758,3 +759,22 @@ Weaknesses:
     fully meshed and offered-bytes cases and the cocotbext-axi stream
     models, which cost the top-level tests about 27% more CPU time. On six
     cores it took 21 minutes 20 seconds.
+39. `finish_fair` (`dv/top/test_finish_fair.py`) counts the wait of a
+    finished-copy record only in cycles in which `egr_room` of `tn_egr`
+    shows room, so a record that waits while room is wrongly withheld is
+    not seen. The test also ends the flush before the backlog is gone, so it
+    requires the victim's queues to shrink during the window but not every
+    queued packet to be discarded.
+40. `check_flushed_drops` of `dv/top/flush_backlog.py`, which
+    `dv/top/test_profiles.py` and `dv/top/test_shaping.py` use, holds
+    `DROP_FLUSH` to the copies missing for the flushed ports only as an
+    upper bound. Only the sum of the congestion and flush counts is held to
+    the missing copies exactly.
+41. The lower-group check of `shaped_out` (`dv/top/test_corners.py`) allows
+    the line time less the upper bound of the shaped queue, which carries
+    the burst and one packet. It would pass a lower group that sent 30,990
+    wire bytes in the 8,000 cycles, where it sent 55,368 at both ends.
+42. `reset_in_traffic` of `dv/top/test_top.py` drives its first APB read
+    after `Env.reset` returns, which is one cycle after the first cycle
+    after reset. `reset_alone` and `reset_restores_everything` of
+    `dv/top/test_reset.py` present their access in that first cycle.
