@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
 from flush_backlog import (build_backlog, check_backlog, check_port_ratios, end_flush,
-                           queued_cells)
+                           queued_cells, taken_for)
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import QCfg
@@ -24,6 +24,10 @@ VICTIM_SHARE = 0.16
 
 # a packet taken this long before the flush has been decided before it
 DECISION_MARGIN = 100
+
+# the rest of the backlog goes after the traffic, within this many cycles
+FLUSH_BUDGET = 60000
+POLL_CYCLES = 200
 
 
 class RecordProbe:
@@ -103,6 +107,21 @@ async def finish_fair(dut):
     delivered = list(env.tx_window_bytes)
     left = await queued_cells(env, VICTIM)
     await ClockCycles(dut.clk, max(0, begin + length - env.cycle + 10))
+
+    # the flush stays on until the backlog is gone, so every packet for the victim is
+    # discarded or dropped at admission
+    while env.feeding():
+        await ClockCycles(dut.clk, 16)
+    budget = env.cycle + FLUSH_BUDGET
+    done_cycle = None
+    while done_cycle is None and env.cycle < budget:
+        if await env.regs.read("FLUSH_DONE") >> VICTIM & 1:
+            done_cycle = env.cycle
+        else:
+            await ClockCycles(dut.clk, POLL_CYCLES)
+    if done_cycle is None:
+        env.scoreboard.error(f"FLUSH_DONE not set {env.cycle - flush_start} cycles into the "
+                             f"flush, {FLUSH_BUDGET} after the traffic ended")
     await env.drain()
 
     rows = check_port_ratios(env, others, steady, delivered, flush_start, flush_start + WINDOW,
@@ -112,7 +131,11 @@ async def finish_fair(dut):
         env.scoreboard.error(f"the victim discarded nothing in {WINDOW} cycles of flush")
 
     # the flushed port's packets were discarded or dropped at admission, and counted
-    count = await end_flush(env, VICTIM)
+    victim_packets = taken_for(env, VICTIM, env.cycle)
+    count = await end_flush(env, VICTIM, victim_packets)
+    if count != len(victim_packets):
+        env.scoreboard.error(f"DROP_FLUSH is {count}, {len(victim_packets)} packets were sent "
+                             f"to the victim")
     probe.running = False
     await env.check_drops()
     await env.check_idle_counters()
@@ -124,15 +147,17 @@ async def finish_fair(dut):
         env.scoreboard.error(f"a finished-copy record waited {probe.longest} cycles, "
                              f"bound {bound}")
     worst = min(rows.values())
+    flush_cycles = None if done_cycle is None else done_cycle - flush_start
     env.log.info(f"backlog {held} cells, {queued - left} discarded in the window, slowest other "
                  f"port {worst:.4f} of the ideal, longest record wait {probe.longest} cycles "
                  f"(bound {bound}), {probe.record_cycles} record cycles with room, "
-                 f"DROP_FLUSH {count}")
+                 f"DROP_FLUSH {count}, flush done {flush_cycles} cycles after it began")
     record_result(f"finish_fair_{num_ports}ports", {
         "backlog_cells": held, "window_cycles": WINDOW, "flushed_packets": count,
         "discarded_in_window": queued - left,
         "per_port": rows, "worst_egress_ratio": worst, "longest_record_wait": probe.longest,
-        "record_cycles": probe.record_cycles})
+        "record_cycles": probe.record_cycles,
+        "flush_cycles": flush_cycles})
     env.assert_clean()
 
 

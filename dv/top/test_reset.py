@@ -4,8 +4,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
 from regs import (CONFIG_ARRAYS, DROP_REASONS, ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS,
-                  NUM_PROFILES, PORT_ARRAYS, PORT_SHP_FIELDS, SHP_FIELDS, WD_CTRL_DROP, WD_CTRL_ENABLE,
-                  WD_FIELDS, address, default_shared_size)
+                  NUM_PROFILES, PORT_ARRAYS, PORT_SHP_FIELDS, SHP_FIELDS, WD_CTRL_DROP,
+                  WD_CTRL_ENABLE, WD_FIELDS, address, default_shared_size)
 from test_admission import make_env, program
 from test_corners import wait_for
 from tn_env import record_result, run_top_module

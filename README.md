@@ -277,7 +277,7 @@ switch falls short by the same amount (known issue 37).
 | XOFF seen from the ports, every port completing cells at once | at most 30 cycles after the beat (specification, XOFF) | worst 20 cycles as sampled at 16 ports, 8 at 4 ports | `make test`, `dv/top/test_contention.py` |
 | packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `make test`, `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
 | egress gap, every port reading one bank | no gap inside a packet | no gap | `make test`, `dv/unit/test_egr.py` (`same_bank_reads`), `dv/top/test_egress_gap.py` |
-| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound | slowest other port 0.9983, longest record wait 1 cycle with room (bound 15) over 5,151 record cycles with room | `make test`, `dv/top/test_finish_fair.py` |
+| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bound, every packet for the flushed port discarded or dropped at admission | slowest other port 0.9983, longest record wait 1 cycle with room (bound 15) over 5,151 record cycles with room, `FLUSH_DONE` 11,410 cycles after the write and all 5,278 packets sent to the flushed port counted as `DROP_FLUSH` | `make test`, `dv/top/test_finish_fair.py` |
 | flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush), with P and C counted from the packets sent to the port, and every queued packet counted once as `DROP_FLUSH` | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 4,687 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
 | flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 0.9996, never low | `make test`, `dv/top/test_flush_release.py` |
 | watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every drained packet counted once | passes at both ends: the other classes of the port 0.9995 to 1.0001 at 4 ports and 0.9999 to 1.0000 at 16, every other port 0.9998 or more, 1 and 2 packets discarded in the 1,945- and 6,950-cycle windows, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`. Each class is measured over windows whose ends are spread over one turn of the classes. Over the one window that opens with the storm (`watchdog_isolation_single_window`) the other classes read 1.0000 to 1.0005 at 4 ports and 0.9987 to 1.0000 at 16, and port 0 reads 0.9998 of the ideal switch at 16 ports. Before drained packets were discarded without stopping the port, that case read 0.9796 and 0.9823 for two classes at 16 ports | `make test`, `dv/top/test_watchdog_isolation.py` |
@@ -762,9 +762,7 @@ Weaknesses:
 39. `finish_fair` (`dv/top/test_finish_fair.py`) counts the wait of a
     finished-copy record only in cycles in which `egr_room` of `tn_egr`
     shows room, so a record that waits while room is wrongly withheld is
-    not seen. The test also ends the flush before the backlog is gone, so it
-    requires the victim's queues to shrink during the window but not every
-    queued packet to be discarded.
+    not seen.
 40. `check_flushed_drops` of `dv/top/flush_backlog.py`, which
     `dv/top/test_profiles.py` and `dv/top/test_shaping.py` use, holds
     `DROP_FLUSH` to the copies missing for the flushed ports only as an
