@@ -1,7 +1,8 @@
 """Long random run over every feature at once, checked for conservation after a drain."""
 
+import bisect
 import os
-from collections import Counter
+from collections import Counter, defaultdict, namedtuple
 from pathlib import Path
 
 import cocotb
@@ -10,7 +11,9 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
 from model.tn_model import (
+    PAUSE_BOUND,
     PEND_DEPTH,
+    cells_of,
     headroom_cells,
     min_burst,
     rate_code,
@@ -28,6 +31,8 @@ COPY_REASONS = (DROP["DROP_QUEUE_CELLS"], DROP["DROP_QUEUE_DESC"], DROP["DROP_FL
 # every class and priority group takes the kind of its index modulo four
 CONGESTED, LOSSLESS, SHAPED, PRIORITY = range(4)
 STORM_CLASS = LOSSLESS
+# ECN mark thresholds in cells, the strict-priority class at the reset value
+MARK_CELLS = {CONGESTED: 24, LOSSLESS: 64, SHAPED: 48, PRIORITY: 0xFFFF}
 
 HOT_PORT = 0
 FLUSH_PORT = 1
@@ -79,11 +84,24 @@ FLUSH_HOLD_ALL = 3000
 DRAIN_BUDGET = 200000
 POLL = 100
 
+# dense WD_STATE reads start this long before a window opens
+STATE_LEAD = 64
+# WD_STATE may show a change up to two edges late, as the counters do
+STATE_LAG = 2
+# the last cell is granted within 17 cycles of the last beat and charged within 5 of its
+# grant, and the packet is decided once it is written
+DECISION_BOUND = 17 + 5
+# a dequeue reaches the counts of a decision up to two cycles late
+DEQUEUE_LAG = 2
+
 PEND_RESERVE = 768
 PEND_XOFF = 8
 PEND_XON = 4
 DESC_XOFF = 128
 DESC_XON = 64
+
+
+FlushWindow = namedtuple("FlushWindow", "paused began done ending ended")
 
 
 def kind(index):
@@ -116,6 +134,9 @@ class Plan:
         self.flush_all = flush_all
         self.flush_ports = set(range(self.num_ports)) if flush_all else {FLUSH_PORT}
         self.flush_windows = []
+        # from the pause of the stormed queue to the end of its storm
+        self.storm_windows = []
+        self.pend_used_max = 0
         safe = watchdog_safe_length(WD_TIME, WD_PRESCALE)
         assert PAUSE_LONGEST + PAUSE_EVERY < safe and FLUSH_PAUSE + 4 * POLL < safe
 
@@ -135,12 +156,13 @@ async def configure(env, plan):
         }[sort]
         q = {
             CONGESTED: dict(Q_LOSSLESS=0, Q_MIN=16, Q_ALPHA_GREEN=2, Q_ALPHA_YELLOW=1,
-                            Q_ALPHA_RED=0, Q_DESC_MIN=8, Q_DESC_ALPHA=3, Q_MARK=24),
-            LOSSLESS: dict(Q_LOSSLESS=1, Q_MARK=64),
+                            Q_ALPHA_RED=0, Q_DESC_MIN=8, Q_DESC_ALPHA=3),
+            LOSSLESS: dict(Q_LOSSLESS=1),
             SHAPED: dict(Q_LOSSLESS=0, Q_MIN=32, Q_ALPHA_GREEN=6, Q_ALPHA_YELLOW=5,
-                         Q_ALPHA_RED=4, Q_DESC_MIN=4, Q_DESC_ALPHA=0, Q_MARK=48),
+                         Q_ALPHA_RED=4, Q_DESC_MIN=4, Q_DESC_ALPHA=0),
             PRIORITY: dict(Q_LOSSLESS=0, Q_MIN=0xFFFF, Q_DESC_MIN=0xFFFF),
         }[sort]
+        q["Q_MARK"] = MARK_CELLS[sort]
         for name, value in {**pg, **q}.items():
             await regs.write(name, value, profile)
     await regs.write("SHARED_SIZE", plan.shared_size)
@@ -390,6 +412,18 @@ class Pauses:
         self.ends.clear()
 
 
+async def poll_state(env, level, until):
+    """Read WD_STATE of the stormed queue back to back until it shows level. Returns the start
+    of the last read before that and the end of the read that showed it."""
+    before = None
+    while env.cycle < until:
+        begun = env.cycle
+        if (await env.regs.read("WD_STATE", STORM_PORT) >> STORM_CLASS & 1) == level:
+            return before, env.cycle
+        before = begun
+    return before, None
+
+
 async def storm_phase(env, plan, traffic_gen, facts, start):
     """Pause the storm queue until the watchdog drains it, keep it paused a while, then
     let it recover."""
@@ -399,15 +433,23 @@ async def storm_phase(env, plan, traffic_gen, facts, start):
     traffic_gen.storm_feed = True
     env.set_pause(STORM_PORT, STORM_CLASS, 1)
     paused = env.cycle
+    earliest = watchdog_window(paused, WD_TIME, WD_PRESCALE, num_queues)[0]
     budget = watchdog_window(0, WD_TIME, WD_PRESCALE, num_queues)[1] + 4000
-    entered = None
+
+    # More copies than pause lets begin keep the queue backlogged from the time they reach
+    # it, and an empty pending queue shows that they have, which bounds the start of the
+    # condition from above.
+    backlogged = appended = None
     queued = 0
-    while env.cycle < paused + budget:
-        if await regs.read("WD_STATE", STORM_PORT) >> STORM_CLASS & 1:
-            entered = env.cycle
-            break
-        queued = max(queued, await regs.read("Q_DESC", port=STORM_PORT, entry=STORM_CLASS))
-        await ClockCycles(env.dut.clk, POLL)
+    while env.cycle < earliest - STATE_LEAD:
+        await ClockCycles(env.dut.clk, min(POLL, max(1, earliest - STATE_LEAD - env.cycle)))
+        value = await regs.read("Q_DESC", port=STORM_PORT, entry=STORM_CLASS)
+        queued = max(queued, value)
+        if backlogged is None and value > PAUSE_BOUND:
+            backlogged = env.cycle
+        elif backlogged is not None and appended is None and not await read_pend_used(env, plan):
+            appended = env.cycle
+    before, entered = await poll_state(env, 1, paused + budget)
     facts["storm_queued"] = queued
     if entered is None:
         env.scoreboard.error(f"queue ({STORM_PORT}, {STORM_CLASS}) paused for {budget} cycles "
@@ -416,17 +458,17 @@ async def storm_phase(env, plan, traffic_gen, facts, start):
     traffic_gen.storm_feed = False
     env.set_pause(STORM_PORT, STORM_CLASS, 0)
     released = env.cycle
+    first = watchdog_window(released, WD_RECOVERY, WD_PRESCALE, num_queues)[0]
     budget = watchdog_window(0, WD_RECOVERY, WD_PRESCALE, num_queues)[1] + 2000
-    left = None
-    while env.cycle < released + budget:
-        if not await regs.read("WD_STATE", STORM_PORT) >> STORM_CLASS & 1:
-            left = env.cycle
-            break
-        await ClockCycles(env.dut.clk, POLL)
+    await ClockCycles(env.dut.clk, max(1, first - STATE_LEAD - env.cycle))
+    still, left = await poll_state(env, 0, released + budget)
     if left is None:
         env.scoreboard.error(f"the storm on ({STORM_PORT}, {STORM_CLASS}) did not end "
                              f"{budget} cycles after pause fell")
-    facts.update(storm_paused=paused, storm_entered=entered, storm_released=released,
+    plan.storm_windows.append((paused, left if left is not None else env.cycle))
+    facts.update(storm_paused=paused, storm_backlogged=backlogged, storm_appended=appended,
+                 storm_entry_before=before,
+                 storm_entered=entered, storm_released=released, storm_restore_before=still,
                  storm_left=left)
 
 
@@ -457,7 +499,6 @@ async def flush_phase(env, plan, traffic_gen, pauses, facts, start):
     shared = sum(shared_copies(env, port, paused) for port in ports)
     await regs.write("FLUSH", mask)
     began = env.cycle
-    plan.flush_windows.append((paused, began))
     done = None
     while env.cycle < began + FLUSH_BUDGET:
         if await regs.read("FLUSH_DONE") & mask == mask:
@@ -470,8 +511,10 @@ async def flush_phase(env, plan, traffic_gen, pauses, facts, start):
     await ClockCycles(env.dut.clk, FLUSH_HOLD)
     traffic_gen.flush_feed = False
     traffic_gen.chain_feed = False
+    ending = env.cycle
     await regs.write("FLUSH", 0)
     ended = env.cycle
+    plan.flush_windows.append(FlushWindow(paused, began, done, ending, ended))
     for port in ports:
         for cls in held:
             env.set_pause(port, cls, 0)
@@ -485,7 +528,22 @@ async def flush_phase(env, plan, traffic_gen, pauses, facts, start):
                  flush_done=(done - began) if done else None, flush_ended=ended)
 
 
-async def burst_phase(env, traffic_gen, facts, start):
+async def read_pend_used(env, plan):
+    value = await env.regs.read("PEND_USED")
+    plan.pend_used_max = max(plan.pend_used_max, value)
+    return value
+
+
+async def check_pend_watermark(env, plan):
+    watermark = await env.regs.read("PEND_WATERMARK")
+    if not plan.pend_used_max <= watermark <= PEND_DEPTH:
+        env.scoreboard.error(f"PEND_WATERMARK is {watermark}, PEND_USED was read as "
+                             f"{plan.pend_used_max} and the pending queue has {PEND_DEPTH} "
+                             f"entries")
+    return watermark
+
+
+async def burst_phase(env, plan, traffic_gen, facts, start):
     """Short broadcast packets back to back on every port, which fill the pending queue
     and the descriptor limits."""
     await ClockCycles(env.dut.clk, max(1, start - env.cycle))
@@ -493,7 +551,8 @@ async def burst_phase(env, traffic_gen, facts, start):
     began = env.cycle
     highest = 0
     while env.cycle < began + BURST_LENGTH:
-        highest = max(highest, await env.regs.read("PEND_USED"))
+        highest = max(highest, await read_pend_used(env, plan))
+        await check_pend_watermark(env, plan)
         await ClockCycles(env.dut.clk, POLL)
     traffic_gen.burst = False
     facts.update(burst_began=began, burst_pend_used=highest)
@@ -505,11 +564,203 @@ async def run_round(env, plan, traffic_gen, pauses, begin):
     tasks = [cocotb.start_soon(storm_phase(env, plan, traffic_gen, facts, begin + STORM_AT)),
              cocotb.start_soon(flush_phase(env, plan, traffic_gen, pauses, facts,
                                            begin + int(FLUSH_AT * length))),
-             cocotb.start_soon(burst_phase(env, traffic_gen, facts,
+             cocotb.start_soon(burst_phase(env, plan, traffic_gen, facts,
                                            begin + int(BURST_AT * length)))]
     for task in tasks:
         await task
     return facts
+
+
+def check_storms(env, plan, packets, rounds):
+    """Storm entry and end of every round against the windows of the watchdog settings."""
+    error = env.scoreboard.error
+    num_queues = plan.num_ports * plan.num_classes
+    queue = (STORM_PORT, STORM_CLASS)
+    arrivals = sorted((pkt.accept_cycle, min(cycle for _, cycle, _ in pkt.delivered))
+                      for pkt in packets
+                      if pkt.mcast and pkt.delivered and pkt.accept_cycle is not None)
+    accepted = [accept for accept, _ in arrivals]
+    for index, facts in enumerate(rounds, start=1):
+        paused, backlogged = facts["storm_paused"], facts["storm_backlogged"]
+        before, entered = facts["storm_entry_before"], facts["storm_entered"]
+
+        # Pending entries are appended in admission order, so every copy decided before the
+        # backlog was read had also reached its queue when a later multicast packet first left.
+        later = arrivals[bisect.bisect_right(accepted, backlogged or 0):]
+        appended = [facts["storm_appended"]] if facts["storm_appended"] else []
+        appended += [min(sent for _, sent in later)] if later else []
+        if backlogged is None or not appended:
+            error(f"round {index}: queue {queue} held no more than {PAUSE_BOUND} copies before "
+                  f"its window opened, so the latest storm entry is not known")
+        else:
+            start = max(paused + 1, min(appended))
+            low = watchdog_window(paused, WD_TIME, WD_PRESCALE, num_queues)[0]
+            high = watchdog_window(start, WD_TIME, WD_PRESCALE, num_queues)[1]
+            facts.update(storm_condition_by=start, storm_entry_window=(low, high))
+            if entered is not None and entered < low:
+                error(f"round {index}: queue {queue} paused at cycle {paused} showed the storm "
+                      f"by cycle {entered}, before its window opens at {low}")
+            if before is not None and before - STATE_LAG >= high:
+                error(f"round {index}: queue {queue} backlogged and paused from cycle {start} "
+                      f"had no storm at cycle {before - STATE_LAG}, after its window closed at "
+                      f"{high}")
+
+        released, still, left = (facts["storm_released"], facts["storm_restore_before"],
+                                 facts["storm_left"])
+        low = watchdog_window(released, WD_RECOVERY, WD_PRESCALE, num_queues)[0]
+        high = watchdog_window(released + 1, WD_RECOVERY, WD_PRESCALE, num_queues)[1]
+        facts["storm_restore_window"] = (low, high)
+        if left is not None and left < low:
+            error(f"round {index}: the storm of queue {queue} was gone by cycle {left}, before "
+                  f"its recovery window opens at {low}")
+        if still is not None and still - STATE_LAG >= high:
+            error(f"round {index}: the storm of queue {queue} still showed at cycle "
+                  f"{still - STATE_LAG}, after its recovery window closed at {high}")
+
+        # copies decided while the storm showed are dropped at admission
+        if entered is None or still is None:
+            continue
+        for pkt in packets:
+            if (pkt.tc != STORM_CLASS or pkt.accept_cycle is None
+                    or not entered <= pkt.accept_cycle
+                    or pkt.accept_cycle + DECISION_BOUND > still - STATE_LAG):
+                continue
+            for port, cycle, _ in pkt.delivered:
+                if port == STORM_PORT:
+                    error(f"round {index}: packet {pkt.key} taken at cycle {pkt.accept_cycle} "
+                          f"during the storm of queue {queue} left at cycle {cycle}")
+
+
+def check_flush_leaks(env, plan, packets):
+    """Nothing leaves a flushed port once its flush is done, and nothing decided during the
+    flush leaves it at all."""
+    for index, window in enumerate(plan.flush_windows, start=1):
+        done = window.done if window.done is not None else window.ending
+        for pkt in packets:
+            if pkt.accept_cycle is None:
+                continue
+            for port, cycle, _ in pkt.delivered:
+                if port not in plan.flush_ports or not window.began < cycle < window.ending:
+                    continue
+                if cycle > done or pkt.accept_cycle >= window.began:
+                    error = env.scoreboard.error
+                    error(f"flush {index}: packet {pkt.key} taken at cycle {pkt.accept_cycle} "
+                          f"left flushed port {port} at cycle {cycle}, the flush began at "
+                          f"{window.began} and was done by {window.done}")
+
+
+def suffix_sums(values, weights, queries):
+    """For each query (first, limit), the weight of the items from index first on whose value
+    is at most limit."""
+    ranks = sorted(set(values))
+    tree = [0] * (len(ranks) + 1)
+    answers = [0] * len(queries)
+    order = sorted(range(len(queries)), key=lambda index: -queries[index][0])
+    item = len(values)
+    for index in order:
+        first, limit = queries[index]
+        while item > first:
+            item -= 1
+            position = bisect.bisect_left(ranks, values[item]) + 1
+            while position <= len(ranks):
+                tree[position] += weights[item]
+                position += position & -position
+        position = bisect.bisect_right(ranks, limit)
+        total = 0
+        while position > 0:
+            total += tree[position]
+            position -= position & -position
+        answers[index] = total
+    return answers
+
+
+def check_marks(env, plan, ledger, packets):
+    """ECN marks of the copies that left against bounds on their queue's cells at the decision.
+
+    The mark depends on the queue's cell count at the decision, which the egress monitor
+    cannot see, so the rule of the specification is checked through two bounds on that count.
+    A copy that may have been decided first and may not yet have been dequeued can count
+    (upper bound). A copy that was surely decided first and surely not yet dequeued must count
+    (lower bound): it was taken at ingress more than DECISION_BOUND cycles earlier, and it
+    began after the decision, behind a packet of its port that ended after DECISION_BOUND,
+    but is not one of the PAUSE_BOUND packets of its class that can be selected before they
+    begin. The lower bound is left out where a flush or the storm may change the selection.
+    """
+    error = env.scoreboard.error
+    num_classes = plan.num_classes
+    left = defaultdict(list)
+    lost = defaultdict(list)
+    for pkt in packets:
+        if pkt.accept_cycle is None or pkt.expect_drop:
+            continue
+        cells = cells_of(pkt.size)
+        delivered = set()
+        for port, cycle, mark in pkt.delivered:
+            delivered.add(port)
+            left[port].append((cycle, pkt, cells, mark))
+        for port in set(pkt.destinations) - delivered:
+            queue = port * num_classes + pkt.tc
+            until = ledger.discarded_by(queue, pkt.accept_cycle)
+            if until is not None:
+                lost[queue].append((pkt.accept_cycle, until, cells))
+
+    queues = defaultdict(list)
+    for port, copies in left.items():
+        copies.sort(key=lambda copy: copy[0])
+        previous = -1
+        for cycle, pkt, cells, mark in copies:
+            queues[port * num_classes + pkt.tc].append((cycle, previous, pkt, cells, mark))
+            previous = cycle
+
+    checked = bounded = 0
+    # how close the bounds came to the threshold, over marked and unmarked copies
+    closest = {True: None, False: None}
+    for queue, copies in sorted(queues.items()):
+        port, cls = divmod(queue, num_classes)
+        threshold = MARK_CELLS[kind(cls)]
+        ends = [copy[0] for copy in copies]
+        previous = [copy[1] for copy in copies]
+        accepts = [copy[2].accept_cycle for copy in copies]
+        weights = [copy[3] for copy in copies]
+        upper_queries = []
+        lower_queries = []
+        for cycle, _, pkt, cells, _ in copies:
+            accept = pkt.accept_cycle
+            upper_queries.append((bisect.bisect_left(ends, accept - DEQUEUE_LAG),
+                                  accept + DECISION_BOUND))
+            first = bisect.bisect_left(previous, accept + DECISION_BOUND) + PAUSE_BOUND
+            lower_queries.append((min(first, len(copies)), accept - DECISION_BOUND - 1))
+        uppers = suffix_sums(accepts, weights, upper_queries)
+        lowers = suffix_sums(accepts, weights, lower_queries)
+        windows = [(window.began, window.ended) for window in plan.flush_windows
+                   if port in plan.flush_ports]
+        if queue == plan.storm_queue:
+            windows += plan.storm_windows
+        for (cycle, _, pkt, cells, mark), upper, lower in zip(copies, uppers, lowers):
+            if not pkt.ecn:
+                continue
+            accept = pkt.accept_cycle
+            upper += sum(weight for taken, until, weight in lost[queue]
+                         if taken <= accept + DECISION_BOUND and until >= accept - DEQUEUE_LAG)
+            upper -= cells
+            if any(begin <= accept + DECISION_BOUND and accept <= end for begin, end in windows):
+                lower = 0
+            else:
+                bounded += 1
+            checked += 1
+            margin = upper - threshold if mark else threshold - 1 - lower
+            if closest[mark] is None or margin < closest[mark]:
+                closest[mark] = margin
+            if mark and upper < threshold:
+                error(f"packet {pkt.key} left port {port} marked, but queue ({port}, {cls}) "
+                      f"held at most {upper} cells at its decision, below its mark threshold "
+                      f"of {threshold}")
+            elif not mark and lower >= threshold:
+                error(f"packet {pkt.key} left port {port} unmarked, but queue ({port}, {cls}) "
+                      f"held at least {lower} cells at its decision, at or above its mark "
+                      f"threshold of {threshold}")
+    return dict(marks_checked=checked, marks_lower_bounded=bounded,
+                mark_upper_margin=closest[True], unmarked_lower_margin=closest[False])
 
 
 def shared_copies(env, port, since):
@@ -556,6 +807,8 @@ class Ledger:
         self.either_missing = 0
         self.either_protected = 0
         self.marks = Counter()
+        # ECN-capable copies lost where a flush or the storm may have discarded them marked
+        self.lost_ecn = Counter()
         self.copies = 0
         self.delivered = 0
         self.shared_flushed = 0
@@ -566,6 +819,18 @@ class Ledger:
     def exposed(self, queue):
         return queue // self.plan.num_classes in self.plan.flush_ports \
             or queue == self.plan.storm_queue
+
+    def discarded_by(self, queue, accept):
+        """The cycle by which a flush or the storm has discarded a copy for queue taken at
+        ingress at cycle accept, or None where neither can. A copy that was still queued when
+        a flush or storm began is gone when it ends."""
+        plan = self.plan
+        ends = []
+        if queue // plan.num_classes in plan.flush_ports:
+            ends += [window.ended for window in plan.flush_windows if accept <= window.ended][:1]
+        if queue == plan.storm_queue:
+            ends += [left for _, left in plan.storm_windows if accept <= left][:1]
+        return max(ends) if ends else None
 
     def add(self, env, pkt):
         plan = self.plan
@@ -614,13 +879,18 @@ class Ledger:
             elif queue == plan.storm_queue:
                 self.storm_missing += 1
                 self.storm_protected += protected
-            if protected and not self.exposed(queue):
+            if pkt.ecn and self.discarded_by(queue, pkt.accept_cycle) is not None:
+                self.lost_ecn[queue] += 1
+            if protected and self.discarded_by(queue, pkt.accept_cycle) is None:
                 env.scoreboard.error(f"lossless packet {pkt.key} ({pkt.size} bytes, class "
-                                     f"{pkt.tc}, group {pkt.pg}) never left port {port}")
+                                     f"{pkt.tc}, group {pkt.pg}) taken at cycle "
+                                     f"{pkt.accept_cycle} never left port {port}, and no "
+                                     f"flush or storm after it could discard it")
         if not missing:
             return
         if (pkt.mcast and len(wanted) > 1 and missing & plan.flush_ports
-                and any(start <= pkt.accept_cycle < end for start, end in plan.flush_windows)):
+                and any(window.paused <= pkt.accept_cycle < window.began
+                        for window in plan.flush_windows)):
             self.shared_flushed += 1
         if not pkt.mcast:
             self.unicast[self.queue(pkt.dest, pkt.tc)] += 1
@@ -631,10 +901,11 @@ class Ledger:
             counter = self.partial if delivered else self.copy_level
             for queue in queues:
                 counter[queue] += 1
-                if not self.exposed(queue):
-                    env.scoreboard.error(f"multicast packet {pkt.key} lost its copy for "
-                                         f"queue {divmod(queue, plan.num_classes)}, which "
-                                         f"neither drops nor discards")
+                if self.discarded_by(queue, pkt.accept_cycle) is None:
+                    env.scoreboard.error(f"multicast packet {pkt.key} taken at cycle "
+                                         f"{pkt.accept_cycle} lost its copy for queue "
+                                         f"{divmod(queue, plan.num_classes)}, which neither "
+                                         f"drops nor is discarded after that cycle")
         elif all(self.exposed(queue) for queue in queues):
             self.either.append(len(queues))
             for queue in queues:
@@ -731,14 +1002,14 @@ def check_ledger(env, plan, ledger, counts, queue_drops, queue_marks):
         error(f"DROP_FLUSH and DROP_WATCHDOG total {flush + watchdog}, {protected} lossless "
               f"copies were discarded")
 
-    # marks: a queue without discards counts exactly the marked copies that left it
+    # marks: every marked copy that left, and perhaps those discarded after their mark
     for queue in range(ledger.num_queues):
         port, cls = divmod(queue, plan.num_classes)
         seen = ledger.marks[queue]
         value = queue_marks[queue]
-        discards = port in plan.flush_ports or queue == plan.storm_queue
-        if value < seen or (not discards and value != seen):
-            error(f"Q_MARK_COUNT[{port}][{cls}] is {value}, {seen} marked copies left")
+        if not seen <= value <= seen + ledger.lost_ecn[queue]:
+            error(f"Q_MARK_COUNT[{port}][{cls}] is {value}, {seen} marked copies left and "
+                  f"{ledger.lost_ecn[queue]} ECN-capable copies were discarded or dropped")
     return dict(counted_copies=counted, packet_drops=packet_drops, whole=ledger.whole,
                 either=either, unicast_packet=unicast_packet)
 
@@ -764,10 +1035,10 @@ def require(env, plan, facts, counts, ledger):
             env.scoreboard.error(f"the run saw no {what}")
 
 
-async def wait_queues_empty(env, budget):
+async def wait_queues_empty(env, plan, budget):
     end = env.cycle + budget
     while env.cycle < end:
-        if not await env.regs.read("DESC_USED") and not await env.regs.read("PEND_USED"):
+        if not await env.regs.read("DESC_USED") and not await read_pend_used(env, plan):
             return True
         await ClockCycles(env.dut.clk, 5 * POLL)
     return False
@@ -815,7 +1086,7 @@ async def run_soak(dut, flush_all):
     await ClockCycles(dut.clk, 1)
 
     # a queue behind a 5 Gb/s shaper takes about 6,300 cycles for a 9,216-byte packet
-    if not await wait_queues_empty(env, DRAIN_BUDGET):
+    if not await wait_queues_empty(env, plan, DRAIN_BUDGET):
         env.scoreboard.error(f"descriptors or pending entries still in use {DRAIN_BUDGET} "
                              f"cycles after the traffic ended")
     await env.drain(quiet=2000, budget=DRAIN_BUDGET)
@@ -828,6 +1099,9 @@ async def run_soak(dut, flush_all):
         1 for pkt in traffic_gen.packets
         if pkt.mcast and len(pkt.copies) == num_ports and len(pkt.delivered) == num_ports)
     derived = check_ledger(env, plan, ledger, counts, queue_drops, queue_marks)
+    check_storms(env, plan, traffic_gen.packets, rounds)
+    check_flush_leaks(env, plan, traffic_gen.packets)
+    derived.update(check_marks(env, plan, ledger, traffic_gen.packets))
     require(env, plan, facts, counts, ledger)
 
     # idle after the drain
@@ -848,9 +1122,7 @@ async def run_soak(dut, flush_all):
     for name in ("HEADROOM_DROP", "PENDING_FULL", "COUNTER_SAT", "ERROR"):
         if irq & IRQ_BITS[name]:
             env.scoreboard.error(f"IRQ_STATUS.{name} is set")
-    watermark = await env.regs.read("PEND_WATERMARK")
-    if watermark > PEND_DEPTH:
-        env.scoreboard.error(f"PEND_WATERMARK is {watermark}, above the pending queue depth")
+    watermark = await check_pend_watermark(env, plan)
 
     shown = {DROP_NAMES[code]: count for code, count in enumerate(counts) if count}
     name = "soak_flush_all" if flush_all else "soak"
@@ -933,15 +1205,21 @@ async def flush_all_backlog(dut):
             env.set_pause(port, cls, 0)
     await env.drain(quiet=2000, budget=DRAIN_BUDGET)
 
-    # every copy that did not leave was flushed, at admission or from its queue
+    # Every class of every port was paused before the first packet arrived, so no copy could
+    # be selected before the flush, and every copy queued is flushed at admission or from its
+    # queue.
     counts, queue_drops, _ = await read_counters(env, Plan(env))
-    missing = Counter()
+    queued_copies = Counter()
     for pkt in pairs:
-        delivered = {port for port, _, _ in pkt.delivered}
-        for port in set(pkt.copies) - delivered:
-            missing[port * num_classes + pkt.tc] += 1
+        for port in pkt.copies:
+            queued_copies[port * num_classes + pkt.tc] += 1
+    for pkt in pairs + chains:
+        for port, cycle, _ in pkt.delivered:
+            env.scoreboard.error(f"packet {pkt.key} taken at cycle {pkt.accept_cycle} left "
+                                 f"port {port} at cycle {cycle}, with every port paused and "
+                                 f"flushed from cycle {began}")
     expected = [0] * NUM_DROP_REASONS
-    expected[DROP["DROP_FLUSH"]] = sum(missing.values())
+    expected[DROP["DROP_FLUSH"]] = sum(queued_copies.values())
     expected[DROP["DROP_ERROR"]] = len(chains)
     for code in range(NUM_DROP_REASONS):
         if counts[code] != expected[code]:
@@ -949,8 +1227,8 @@ async def flush_all_backlog(dut):
                                  f"expected {expected[code]}")
     for queue, value in queue_drops.items():
         port, cls = divmod(queue, num_classes)
-        expect = missing[queue] + sum(1 for pkt in chains
-                                      if pkt.dest == port and pkt.tc == cls)
+        expect = queued_copies[queue] + sum(1 for pkt in chains
+                                            if pkt.dest == port and pkt.tc == cls)
         if value != expect:
             env.scoreboard.error(f"Q_DROP_COUNT[{port}][{cls}] is {value}, expected {expect}")
     await env.check_idle_counters()
@@ -958,10 +1236,10 @@ async def flush_all_backlog(dut):
     env.log.info(f"flush of every port with {queued} copies queued, done "
                  f"{(done - began) if done else None} cycles after the write; {len(pairs)} "
                  f"two-copy packets and {len(chains)} errored chains, "
-                 f"{sum(missing.values())} copies flushed")
+                 f"{sum(queued_copies.values())} copies flushed")
     record_result(f"flush_all_backlog_{num_ports}ports", {
         "queued": queued, "flush_cycles": (done - began) if done else None,
-        "pairs": len(pairs), "chains": len(chains), "flushed": sum(missing.values())})
+        "pairs": len(pairs), "chains": len(chains), "flushed": sum(queued_copies.values())})
     env.assert_clean()
 
 
