@@ -234,15 +234,22 @@ async def reset_in_traffic(dut):
     await ClockCycles(dut.clk, 3000 + env.rng.randrange(500))
     assert env.scoreboard.delivered or env.last_rx_cycle, "no traffic moved before the reset"
 
-    # reset, then an APB read and an ingress packet in the first cycle after it ends
+    # reset, then an ID read and an ingress packet presented in the first cycle after it
+    from test_reset import apb_timed, present_access
+
     early = env.make_packet(0, 1, 64, start=0)
-    await env.reset(cycles=6, wait_init=False, on_release=lambda: env.launch(early))
-    data, error, waits = await apb_first_cycle_read(env, 0x0000)
+
+    def release():
+        present_access(dut, 0x0000)
+        env.launch(early)
+
+    await env.reset(cycles=6, wait_init=False, on_release=release)
+    data, error, waits = await apb_timed(env, 0x0000, presented=True)
     if error or data != ID_VALUE or waits != READ_WAIT_STATES:
         env.scoreboard.error(f"ID read in the first cycle after reset gave {data:#010x}, "
                              f"pslverr {error}, {waits} wait states")
 
-    env.log.info(f"reset released in cycle {env.cycle - 1}")
+    env.log.info(f"reset released in cycle {env.release_cycle}")
 
     # o_irq marks the end of initialization once INIT_DONE is unmasked
     await env.regs.write("IRQ_MASK", 1)
