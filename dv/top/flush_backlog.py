@@ -64,13 +64,24 @@ async def build_backlog(env, victim, backlog, sizes):
     return await queued_cells(env, victim)
 
 
+def arrivals(packets, port, start, stop):
+    """Packets for port whose last byte would cross a line-rate ingress port in the window."""
+    return sum(1 for pkt in packets if port in pkt.destinations
+               and start <= pkt.start_cycle + traffic.wire_cycles(pkt.size) < stop)
+
+
 def check_port_ratios(env, ports, packets, delivered, start, stop, target, what):
     """Bytes each port sent in the window against the ideal switch fed with packets; return
-    the ratio of each port."""
+    the ratio of each port. A port with no arrivals in the window fails, as the ratio
+    would then measure nothing."""
     ratios = {}
     for port in ports:
+        if not arrivals(packets, port, start, stop):
+            env.scoreboard.error(f"egress {port} received no packet {what}")
+            ratios[port] = 0.0
+            continue
         ideal = ideal_bytes(packets, port, start, stop)
-        ratios[port] = delivered[port] / ideal if ideal else 1.0
+        ratios[port] = delivered[port] / ideal
         if delivered[port] < target * ideal:
             env.scoreboard.error(f"egress {port} sent {delivered[port]} bytes {what}, "
                                  f"{ratios[port]:.4f} of the ideal {ideal:.0f}")
@@ -106,26 +117,59 @@ async def end_flush(env, victim, discarded=()):
     return count
 
 
+def waiting_copies(env, cycle):
+    """Copies taken at ingress whose last beat had not left their port by cycle."""
+    return [(pkt, port) for pkt in env.scoreboard.sent.values() if pkt.accept_cycle is not None
+            for port in pkt.destinations
+            if not any(where == port and end <= cycle for where, end, _ in pkt.delivered)]
+
+
+def left_port(pkt, port):
+    return any(where == port for where, _, _ in pkt.delivered)
+
+
 async def flush_ports(env, mask):
-    """Flush the ports in mask once every packet has entered, clear the flush and return
-    the drop counts taken before it."""
+    """Flush the ports in mask once every packet has entered, and clear the flush. Return
+    the drop counts taken before it, the cycle in which the write ended and the copies for
+    the flushed ports that were then still waiting."""
     while env.feeding():
         await ClockCycles(env.dut.clk, 16)
     # let the last admission decisions reach the counters
     await ClockCycles(env.dut.clk, 200)
     before = await env.regs.drop_counts()
     await env.regs.write("FLUSH", mask)
+    written = env.cycle
+    queued = [(pkt, port) for pkt, port in waiting_copies(env, written) if mask >> port & 1]
     while await env.regs.read("FLUSH_DONE") & mask != mask:
         await ClockCycles(env.dut.clk, 64)
     await env.regs.write("FLUSH", 0)
-    return before
+    return SimpleNamespace(before=before, cycle=written, queued=queued)
 
 
-async def check_flushed_drops(env, before, mask, allowed=CONGESTION_REASONS):
+def check_late_copies(env, start):
+    """Copies waiting at the flush write that left after it. Each port may finish the packet
+    it had begun, and the pause rule allows at most two selected packets of a class that
+    have not begun, which may be sent or discarded."""
+    late = {}
+    for pkt, port in start.queued:
+        if left_port(pkt, port):
+            queue = (port, pkt.tc & (env.num_classes - 1))
+            late[queue] = late.get(queue, 0) + 1
+    for port in sorted({port for port, _ in late}):
+        counts = {cls: count for (where, cls), count in late.items() if where == port}
+        if sum(max(0, count - 2) for count in counts.values()) > 1:
+            env.scoreboard.error(f"egress {port} sent {sum(counts.values())} packets queued "
+                                 f"when its flush began (per class {counts})")
+    return sum(late.values())
+
+
+async def check_flushed_drops(env, start, mask, allowed=CONGESTION_REASONS):
     """Every copy offered is delivered, dropped in congestion before the flush or discarded
-    by the flush of a port in mask, and each drop is counted once. Return the congestion
-    drop counts and the number of packets flushed."""
+    by the flush of a port in mask, each drop is counted once, and DROP_FLUSH counts the
+    copies waiting for the flushed ports at the write that did not leave. Return the
+    congestion drop counts and the number of packets flushed."""
     counts = await env.regs.drop_counts()
+    before = start.before
     flush = DROP_REASONS["DROP_FLUSH"]
     for code, count in enumerate(counts):
         if count and code not in (*allowed, flush):
@@ -133,15 +177,50 @@ async def check_flushed_drops(env, before, mask, allowed=CONGESTION_REASONS):
         if code != flush and count != before[code]:
             env.scoreboard.error(f"DROP_COUNT[{DROP_NAMES.get(code, code)}] rose from "
                                  f"{before[code]} to {count} after the last packet arrived")
+    if before[flush]:
+        env.scoreboard.error(f"DROP_FLUSH was {before[flush]} before the flush began")
     missing = env.scoreboard.missing()
     congestion = sum(counts[code] for code in CONGESTION_REASONS)
     if congestion + counts[flush] != len(missing):
         env.scoreboard.error(f"{len(missing)} copies not delivered, drop counters show "
                              f"{congestion} in congestion and {counts[flush]} flushed")
-    flushable = sum(1 for _, port in missing if mask >> port & 1)
-    if counts[flush] > flushable:
-        env.scoreboard.error(f"{counts[flush]} packets flushed, only {flushable} for the "
-                             f"flushed ports were not delivered")
+
+    late = check_late_copies(env, start)
+    held = [(pkt, port) for pkt, port in start.queued if not left_port(pkt, port)]
+    waiting = {(pkt.key, port) for pkt, port in held}
+    stray = [(pkt, port) for pkt, port in missing
+             if mask >> port & 1 and (pkt.key, port) not in waiting]
+    if stray:
+        pkt, port = stray[0]
+        env.scoreboard.error(f"{len(stray)} copies for the flushed ports missing but not "
+                             f"waiting at the write, first {pkt.key} for port {port}")
+
+    if not sum(before[code] for code in CONGESTION_REASONS):
+        if counts[flush] != len(held):
+            env.scoreboard.error(f"DROP_FLUSH is {counts[flush]}, {len(held)} copies were "
+                                 f"waiting for the flushed ports and did not leave")
+    else:
+        # The ledger cannot tell a copy dropped in congestion from one that waited for the
+        # flush. A copy passed over by a later copy of its flow that left before the write
+        # was dropped, because a queue keeps flow order, and any other may have been, so
+        # DROP_FLUSH is held between those two counts.
+        last = {}
+        for pkt in env.scoreboard.sent.values():
+            for where, end, _ in pkt.delivered:
+                if mask >> where & 1 and end <= start.cycle:
+                    flow = (pkt.port, pkt.tc, where)
+                    last[flow] = max(last.get(flow, -1), pkt.order)
+        dropped = sum(1 for pkt, port in held
+                      if pkt.order < last.get((pkt.port, pkt.tc, port), -1))
+        low = len(held) - congestion
+        high = len(held) - dropped
+        if not low <= counts[flush] <= high:
+            env.scoreboard.error(f"DROP_FLUSH is {counts[flush]}, {len(held)} copies were "
+                                 f"waiting for the flushed ports and did not leave, "
+                                 f"{dropped} of them known to be dropped and {congestion} "
+                                 f"congestion drops counted")
+    env.log.info(f"flush: {len(start.queued)} copies waiting at the write, {late} left after "
+                 f"it, DROP_FLUSH {counts[flush]}, {congestion} congestion drops before it")
     for pkt in env.scoreboard.sent.values():
         if pkt.expect_drop:
             env.scoreboard.error(f"packet {pkt.key} was sent expecting a drop")

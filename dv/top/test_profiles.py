@@ -56,11 +56,11 @@ async def default_alpha_incast(dut):
     await sampler
     # the hot queue's backlog is flushed, because draining it at line rate takes about
     # 260,000 cycles at 16 ports and is not what the test measures
-    before = await flush_ports(env, 1 << HOT)
+    flush_start = await flush_ports(env, 1 << HOT)
     await env.drain(budget=BUDGET)
 
     congestion = (DROP_REASONS["DROP_QUEUE_CELLS"], DROP_REASONS["DROP_INGRESS"])
-    counts, discarded = await check_flushed_drops(env, before, 1 << HOT, congestion)
+    counts, discarded = await check_flushed_drops(env, flush_start, 1 << HOT, congestion)
     await check_queue_drops(env)
     await env.check_idle_counters()
     check_lossy_outputs(env)

@@ -92,9 +92,9 @@ async def finish_shaped(env):
     # The backlogs are flushed rather than sent, because sending them at line rate took
     # 16% to 51% of each test's cycles. The flush counts every packet it discards.
     every_port = (1 << env.num_ports) - 1
-    before = await flush_ports(env, every_port)
+    flush_start = await flush_ports(env, every_port)
     await env.drain(budget=600000)
-    await check_flushed_drops(env, before, every_port)
+    await check_flushed_drops(env, flush_start, every_port)
     await env.check_idle_counters()
 
 
