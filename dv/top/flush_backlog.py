@@ -163,11 +163,12 @@ def check_late_copies(env, start):
     return sum(late.values())
 
 
-async def check_flushed_drops(env, start, mask, allowed=CONGESTION_REASONS):
+async def check_flushed_drops(env, start, mask, allowed=CONGESTION_REASONS, most=None):
     """Every copy offered is delivered, dropped in congestion before the flush or discarded
     by the flush of a port in mask, each drop is counted once, and DROP_FLUSH counts the
-    copies waiting for the flushed ports at the write that did not leave. Return the
-    congestion drop counts and the number of packets flushed."""
+    copies waiting for the flushed ports at the write that did not leave, and at most most
+    copies where the test knows what the flushed queues can hold. Return the congestion
+    drop counts and the number of packets flushed."""
     counts = await env.regs.drop_counts()
     before = start.before
     flush = DROP_REASONS["DROP_FLUSH"]
@@ -195,32 +196,31 @@ async def check_flushed_drops(env, start, mask, allowed=CONGESTION_REASONS):
         env.scoreboard.error(f"{len(stray)} copies for the flushed ports missing but not "
                              f"waiting at the write, first {pkt.key} for port {port}")
 
-    if not sum(before[code] for code in CONGESTION_REASONS):
-        if counts[flush] != len(held):
-            env.scoreboard.error(f"DROP_FLUSH is {counts[flush]}, {len(held)} copies were "
-                                 f"waiting for the flushed ports and did not leave")
-    else:
-        # The ledger cannot tell a copy dropped in congestion from one that waited for the
-        # flush. A copy passed over by a later copy of its flow that left before the write
-        # was dropped, because a queue keeps flow order, and any other may have been, so
-        # DROP_FLUSH is held between those two counts.
-        last = {}
-        for pkt in env.scoreboard.sent.values():
-            for where, end, _ in pkt.delivered:
-                if mask >> where & 1 and end <= start.cycle:
-                    flow = (pkt.port, pkt.tc, where)
-                    last[flow] = max(last.get(flow, -1), pkt.order)
-        dropped = sum(1 for pkt, port in held
-                      if pkt.order < last.get((pkt.port, pkt.tc, port), -1))
-        low = len(held) - congestion
-        high = len(held) - dropped
-        if not low <= counts[flush] <= high:
-            env.scoreboard.error(f"DROP_FLUSH is {counts[flush]}, {len(held)} copies were "
-                                 f"waiting for the flushed ports and did not leave, "
-                                 f"{dropped} of them known to be dropped and {congestion} "
-                                 f"congestion drops counted")
+    # The ledger cannot tell a copy dropped in congestion from one that waited for the
+    # flush, unless a later copy of its flow left before the write, as a queue keeps flow
+    # order. DROP_FLUSH is therefore exact only when no congestion drop was counted, and is
+    # otherwise held between the waiting copies less every congestion drop and the waiting
+    # copies less those known to be dropped, or what the flushed queues can hold. With every
+    # port flushed, the sum above makes the lower end exact.
+    last = {}
+    for pkt in env.scoreboard.sent.values():
+        for where, end, _ in pkt.delivered:
+            if mask >> where & 1 and end <= start.cycle:
+                flow = (pkt.port, pkt.tc, where)
+                last[flow] = max(last.get(flow, -1), pkt.order)
+    dropped = sum(1 for pkt, port in held if pkt.order < last.get((pkt.port, pkt.tc, port), -1))
+    earlier = sum(before[code] for code in CONGESTION_REASONS)
+    low = len(held) - earlier
+    high = len(held) - dropped if most is None else min(len(held) - dropped, most)
+    if not low <= counts[flush] <= high:
+        env.scoreboard.error(f"DROP_FLUSH is {counts[flush]}, {len(held)} copies were waiting "
+                             f"for the flushed ports and did not leave, {dropped} of them "
+                             f"passed over by a later copy of their flow, {earlier} "
+                             f"congestion drops were counted before the flush, and the "
+                             f"flushed queues hold at most {most}")
     env.log.info(f"flush: {len(start.queued)} copies waiting at the write, {late} left after "
-                 f"it, DROP_FLUSH {counts[flush]}, {congestion} congestion drops before it")
+                 f"it, {dropped} known to be dropped, DROP_FLUSH {counts[flush]} against "
+                 f"{low} to {high}")
     for pkt in env.scoreboard.sent.values():
         if pkt.expect_drop:
             env.scoreboard.error(f"packet {pkt.key} was sent expecting a drop")

@@ -59,8 +59,10 @@ async def default_alpha_incast(dut):
     flush_start = await flush_ports(env, 1 << HOT)
     await env.drain(budget=BUDGET)
 
+    # the hot queue holds at most its bound, and two selected packets may have left its count
     congestion = (DROP_REASONS["DROP_QUEUE_CELLS"], DROP_REASONS["DROP_INGRESS"])
-    counts, discarded = await check_flushed_drops(env, flush_start, 1 << HOT, congestion)
+    counts, discarded = await check_flushed_drops(env, flush_start, 1 << HOT, congestion,
+                                                  most=bound // cells_of(FRAME) + 2)
     await check_queue_drops(env)
     await env.check_idle_counters()
     check_lossy_outputs(env)

@@ -291,6 +291,21 @@ switch falls short by the same amount (known issue 37).
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
 | reset of an idle block (`reset_alone`) and in mid-traffic (`reset_restores_everything`), each with an APB access presented in the first cycle after reset | the access answered with its wait states, no ingress beat or word taken while `STATUS` shows the sweep, every register at its reset value, clean traffic after | passes at 4 ports; the 16-port cases are in `make measure` and were not run on this build | `make test`, `dv/top/test_reset.py` |
 
+The shaping tests and `default_alpha_incast` flush their backlogs at the end
+(`dv/top/flush_backlog.py`). The copies still waiting for a flushed port
+when the `FLUSH` write completes are taken from the scoreboard. After the
+write a port may finish the packet it had begun and send at most two
+selected packets of each class, the most that the pause rule leaves
+selected, and `DROP_FLUSH` must equal the waiting copies that never left.
+When copies were dropped in congestion before the flush, the scoreboard
+cannot tell them from waiting copies, and `DROP_FLUSH` is then held between
+the waiting copies less every congestion drop and the waiting copies less
+those passed over by a later copy of their flow. In `default_alpha_incast`
+it is also held to the packets that the hot queue's bound from the model can
+hold, plus the two selected packets that may have left the queue's count. In
+the flush tests a port with no arrival in a measured window fails its ratio
+check.
+
 Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` is described below the table):
 
 | proof | property | engine, depth | CPU s |
@@ -773,17 +788,10 @@ Weaknesses:
 39. `finish_fair` (`dv/top/test_finish_fair.py`) counts the wait of a
     finished-copy record only in cycles in which `egr_room` of `tn_egr`
     shows room, so a record that waits while room is wrongly withheld is
-    not seen.
-40. `check_flushed_drops` of `dv/top/flush_backlog.py`, which
-    `dv/top/test_profiles.py` and `dv/top/test_shaping.py` use, holds
-    `DROP_FLUSH` to the copies missing for the flushed ports only as an
-    upper bound. Only the sum of the congestion and flush counts is held to
-    the missing copies exactly.
+    not seen. The specification bounds the wait in cycles with room only
+    and gives no limit on how long room may be withheld, so no bound on the
+    wait can be checked from the stimulus alone.
 41. The lower-group check of `shaped_out` (`dv/top/test_corners.py`) allows
     the line time less the upper bound of the shaped queue, which carries
     the burst and one packet. It would pass a lower group that sent 30,990
     wire bytes in the 8,000 cycles, where it sent 55,368 at both ends.
-42. `reset_in_traffic` of `dv/top/test_top.py` drives its first APB read
-    after `Env.reset` returns, which is one cycle after the first cycle
-    after reset. `reset_alone` and `reset_restores_everything` of
-    `dv/top/test_reset.py` present their access in that first cycle.
