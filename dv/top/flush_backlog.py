@@ -166,9 +166,9 @@ def check_late_copies(env, start):
 async def check_flushed_drops(env, start, mask, allowed=CONGESTION_REASONS, most=None):
     """Every copy offered is delivered, dropped in congestion before the flush or discarded
     by the flush of a port in mask, each drop is counted once, and DROP_FLUSH counts the
-    copies waiting for the flushed ports at the write that did not leave, and at most most
-    copies where the test knows what the flushed queues can hold. Return the congestion
-    drop counts and the number of packets flushed."""
+    copies waiting for the flushed ports at the write that did not leave, never more than
+    most where the test knows what the flushed queues can hold. Return the congestion drop
+    counts and the number of packets flushed."""
     counts = await env.regs.drop_counts()
     before = start.before
     flush = DROP_REASONS["DROP_FLUSH"]
@@ -213,11 +213,11 @@ async def check_flushed_drops(env, start, mask, allowed=CONGESTION_REASONS, most
     low = len(held) - earlier
     high = len(held) - dropped if most is None else min(len(held) - dropped, most)
     if not low <= counts[flush] <= high:
+        room = "" if most is None else f", and the flushed queues hold at most {most}"
         env.scoreboard.error(f"DROP_FLUSH is {counts[flush]}, {len(held)} copies were waiting "
                              f"for the flushed ports and did not leave, {dropped} of them "
                              f"passed over by a later copy of their flow, {earlier} "
-                             f"congestion drops were counted before the flush, and the "
-                             f"flushed queues hold at most {most}")
+                             f"congestion drops were counted before the flush{room}")
     env.log.info(f"flush: {len(start.queued)} copies waiting at the write, {late} left after "
                  f"it, {dropped} known to be dropped, DROP_FLUSH {counts[flush]} against "
                  f"{low} to {high}")
