@@ -304,7 +304,12 @@ those passed over by a later copy of their flow. In `default_alpha_incast`
 it is also held to the packets that the hot queue's bound from the model can
 hold, plus the two selected packets that may have left the queue's count. In
 the flush tests a port with no arrival in a measured window fails its ratio
-check.
+check. In the `make test` cases of this build, run through pytest,
+`default_alpha_incast` flushed 148 packets at 4 ports against bounds of 148
+and 154, and 1,235 at 16 ports against 1,235 and 1,246. Three of the six
+shaping cases at 4 ports and `max_shaper_rates` at 16 ports counted no
+congestion drop and were held exactly, and the other three were held by the
+bounds (known issue 43).
 
 Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` is described below the table):
 
@@ -795,3 +800,13 @@ Weaknesses:
     the line time less the upper bound of the shaped queue, which carries
     the burst and one packet. It would pass a lower group that sent 30,990
     wire bytes in the 8,000 cycles, where it sent 55,368 at both ends.
+43. Where copies were dropped in congestion before the flush,
+    `check_flushed_drops` (`dv/top/flush_backlog.py`) holds `DROP_FLUSH`
+    exactly only through its sum with the congestion counters. Its own upper
+    bound is the waiting copies less those passed over by a later copy of
+    their flow, which seldom applies because the copies behind a dropped
+    copy in its flow are mostly still queued at the write, and the shaping
+    cases give no queue bound. At 4
+    ports `dwrr_line_rate` flushed 715 copies against an upper bound of
+    1,335, `port_shaper_dwrr` 1,056 against 3,132 and `shapers_together` 961
+    against 3,315 (`dv/top/test_shaping.py`).
