@@ -806,7 +806,6 @@ Weaknesses:
     bound is the waiting copies less those passed over by a later copy of
     their flow, which seldom applies because the copies behind a dropped
     copy in its flow are mostly still queued at the write, and the shaping
-    cases give no queue bound. At 4
-    ports `dwrr_line_rate` flushed 715 copies against an upper bound of
-    1,335, `port_shaper_dwrr` 1,056 against 3,132 and `shapers_together` 961
-    against 3,315 (`dv/top/test_shaping.py`).
+    cases give no queue bound. At 4 ports `dwrr_line_rate` flushed 715
+    copies against an upper bound of 1,335, `port_shaper_dwrr` 1,056 against
+    3,132 and `shapers_together` 961 against 3,315 (`dv/top/test_shaping.py`).
