@@ -309,7 +309,7 @@ check. In the `make test` cases of this build, run through pytest,
 and 154, and 1,235 at 16 ports against 1,235 and 1,246. Three of the six
 shaping cases at 4 ports and `max_shaper_rates` at 16 ports counted no
 congestion drop and were held exactly, and the other three were held by the
-bounds (known issue 43).
+bounds (known issue 42).
 
 Proofs (`make formal`, every proof passes; the `tn_qm` proof of `make formal-qm` is described below the table):
 
