@@ -50,21 +50,28 @@ def popcount(value):
     return bin(value).count("1")
 
 
+def read(handle):
+    """int(handle.value), without the cocotb value object when every bit is 0 or 1."""
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except ValueError:
+        return int(handle.value)
+
+
 def lanes(handle, width, ports):
     """The field of each of the given ports on a bus of equal lanes, port 0 in the low bits.
 
     Only those lanes are converted, so an unknown field of another port is never read.
     """
-    value = handle.value
     mask = (1 << width) - 1
     # is_resolvable builds one object per bit, which costs more than a failed conversion
     try:
-        whole = int(value)
+        whole = read(handle)
     except ValueError:
         pass
     else:
         return {port: (whole >> (width * port)) & mask for port in ports}
-    bits = str(value)
+    bits = str(handle.value)
     fields = {}
     for port in ports:
         end = len(bits) - width * port
@@ -88,6 +95,66 @@ class ReadyBus(AxiStreamBus):
     """The egress signals that an AxiStreamSink needs to drive tready."""
 
     _optional_signals = ["tvalid", "tready", "tlast"]
+
+
+class DrivenSignal:
+    """A stream model's handle on a signal that only this model drives.
+
+    A write of the value already driven is left out and a read returns the value driven,
+    which saves most of the models' VPI calls. This holds only while nothing else writes
+    the signal. After setimmediatevalue the value is read from the simulator again.
+    """
+
+    def __init__(self, handle):
+        self.handle = handle
+        self.driven = None
+
+    def __len__(self):
+        return len(self.handle)
+
+    @property
+    def value(self):
+        if self.driven is None:
+            return self.handle.value
+        return self.driven
+
+    @value.setter
+    def value(self, value):
+        if self.driven is None or value != self.driven:
+            self.handle.value = value
+            self.driven = value
+
+    def setimmediatevalue(self, value):
+        self.handle.setimmediatevalue(value)
+        self.driven = None
+
+
+class SampledSignal:
+    """A stream model's handle on a design output, read as an int when every bit is 0 or 1
+    and as the cocotb value otherwise."""
+
+    def __init__(self, handle):
+        self.handle = handle
+
+    def __len__(self):
+        return len(self.handle)
+
+    @property
+    def value(self):
+        try:
+            return int(self.handle._handle.get_signal_val_binstr(), 2)
+        except ValueError:
+            return self.handle.value
+
+
+def model_bus(bus, driven=(), sampled=()):
+    """Hand a stream model its bus with the signals in driven as DrivenSignal and those in
+    sampled as SampledSignal."""
+    for name in driven:
+        setattr(bus, name, DrivenSignal(bus._signals[name]))
+    for name in sampled:
+        setattr(bus, name, SampledSignal(bus._signals[name]))
+    return bus
 
 
 def quiet_logger(bus):
@@ -236,10 +303,12 @@ class Env:
         self.sources = []
         self.sinks = []
         for handle in self.ports:
-            source = AxiStreamSource(quiet_logger(AxiStreamBus.from_prefix(handle, "rx")),
-                                     dut.clk)
-            sink = AxiStreamSink(quiet_logger(ReadyBus.from_prefix(handle, "tx")), dut.clk,
-                                 byte_lanes=1)
+            rx_bus = model_bus(AxiStreamBus.from_prefix(handle, "rx"),
+                               driven=("tdata", "tvalid", "tlast", "tkeep", "tuser"),
+                               sampled=("tready",))
+            tx_bus = model_bus(ReadyBus.from_prefix(handle, "tx"), sampled=("tdata", "tlast"))
+            source = AxiStreamSource(quiet_logger(rx_bus), dut.clk)
+            sink = AxiStreamSink(quiet_logger(tx_bus), dut.clk, byte_lanes=1)
             # held in reset until Env.reset releases them, so nothing is driven before
             source.assert_reset(True)
             sink.assert_reset(True)
@@ -257,6 +326,14 @@ class Env:
 
         cocotb.start_soon(self._meta_driver())
         cocotb.start_soon(self._cycle_loop())
+        cocotb.start_soon(self._wrap_sink_handshakes())
+
+    async def _wrap_sink_handshakes(self):
+        # The edge monitors of a sink take the handles of tvalid and tready when they start,
+        # so those two are wrapped only at the first clock edge, when every monitor has started.
+        await RisingEdge(self.dut.clk)
+        for sink in self.sinks:
+            model_bus(sink.bus, driven=("tready",), sampled=("tvalid",))
 
     # inputs and state
 
@@ -521,7 +598,7 @@ class Env:
             await RisingEdge(dut.clk)
             if self.in_reset:
                 continue
-            ready = int(dut.meta_ready_all.value)
+            ready = read(dut.meta_ready_all)
             for port in range(self.num_ports):
                 handle = self.ports[port]
                 if self.meta_valid[port] and (ready >> port) & 1:
@@ -551,10 +628,10 @@ class Env:
         if user != frame[1]:
             frame[2] = True
         full = (1 << BUS_BYTES) - 1
-        lanes = [(keep >> lane) & 1 for lane in range(BUS_BYTES)]
         if keep == full:
             frame[0] += data.to_bytes(BUS_BYTES, "little")
         else:
+            lanes = [(keep >> lane) & 1 for lane in range(BUS_BYTES)]
             beat = data.to_bytes(BUS_BYTES, "little")
             frame[0] += bytes(beat[lane] for lane in range(BUS_BYTES) if lanes[lane])
             if not last and not frame[3]:
@@ -565,6 +642,7 @@ class Env:
         self.tx_frames[port] = None
         count = popcount(keep)
         if not frame[3] and (count == 0 or keep != (1 << count) - 1):
+            lanes = [(keep >> lane) & 1 for lane in range(BUS_BYTES)]
             self.scoreboard.error(f"egress {port}: last-beat tkeep {lanes} is not "
                                   f"contiguous from byte 0")
         if frame[2]:
@@ -583,26 +661,33 @@ class Env:
         dut = self.dut
         ports = range(self.num_ports)
         keep_mask = (1 << BUS_BYTES) - 1
+        edge = RisingEdge(dut.clk)
+        rst_n = dut.rst_n._handle.get_signal_val_binstr
+        rx_tvalid, rx_tready = dut.rx_tvalid_all, dut.rx_tready_all
+        rx_tlast, rx_tkeep = dut.rx_tlast_all, dut.rx_tkeep_all
+        meta_valid, meta_ready_all = dut.meta_valid_all, dut.meta_ready_all
+        tx_tvalid, tx_tready = dut.tx_tvalid_all, dut.tx_tready_all
+        xoff_all = dut.xoff_all
+        psel, penable, pready = dut.apb_psel, dut.apb_penable, dut.apb_pready
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
             cycle = self.cycle
             in_window = self.window is not None and self.window[0] <= cycle < self.window[1]
 
-            if self.in_reset or dut.rst_n.value == 0:
+            if self.in_reset or rst_n() == "0":
                 # outputs take their reset values at the first edge with reset low, and a
                 # netlist started from X has unknown outputs before it, so they are read after
                 self.reset_cycles += 1
                 if self.reset_cycles > 1:
-                    self._check_reset_outputs(cycle, int(dut.rx_tready_all.value),
-                                              int(dut.meta_ready_all.value))
+                    self._check_reset_outputs(cycle, read(rx_tready), read(meta_ready_all))
                 if not self.in_reset:
                     self._feed(cycle)
                 continue
 
-            rx_valid = int(dut.rx_tvalid_all.value)
-            rx_ready = int(dut.rx_tready_all.value)
-            meta_ready = int(dut.meta_ready_all.value)
+            rx_valid = read(rx_tvalid)
+            rx_ready = read(rx_tready)
+            meta_ready = read(meta_ready_all)
             self.reset_cycles = 0
 
             # a packet started now is presented from the next edge on
@@ -610,8 +695,7 @@ class Env:
 
             # cocotbext-apb reads unknown bits of o_prdata as zero, so a completed read is
             # checked here
-            if (int(dut.apb_psel.value) and int(dut.apb_penable.value)
-                    and int(dut.apb_pready.value)):
+            if read(psel) and read(penable) and read(pready):
                 if int(dut.apb_pwrite.value):
                     self.cover.on_apb_write(int(dut.apb_paddr.value),
                                             int(dut.apb_pwdata.value))
@@ -619,7 +703,7 @@ class Env:
                     raise AssertionError(f"cycle {cycle}: o_prdata is {dut.apb_prdata.value} "
                                          f"in a completed read")
 
-            meta_fire = int(dut.meta_valid_all.value) & meta_ready
+            meta_fire = read(meta_valid) & meta_ready
             if meta_fire and self.first_meta_accept is None:
                 self.first_meta_accept = cycle
 
@@ -629,8 +713,8 @@ class Env:
                 self.last_rx_cycle = cycle
                 if self.first_rx_accept is None:
                     self.first_rx_accept = cycle
-                rx_last = int(dut.rx_tlast_all.value) & rx_fire
-                rx_keep = int(dut.rx_tkeep_all.value) if rx_last else 0
+                rx_last = read(rx_tlast) & rx_fire
+                rx_keep = read(rx_tkeep) if rx_last else 0
                 for port in ports:
                     if not (rx_fire >> port) & 1:
                         continue
@@ -658,8 +742,8 @@ class Env:
                     self.sources[port].pause = False
 
             # egress
-            tx_valid = int(dut.tx_tvalid_all.value)
-            tx_ready = int(dut.tx_tready_all.value)
+            tx_valid = read(tx_tvalid)
+            tx_ready = read(tx_tready)
             tx_fire = tx_valid & tx_ready
             beats = {}
             if tx_valid:
@@ -701,7 +785,7 @@ class Env:
                 self.sinks[port].pause = hold
 
             # xoff edges
-            xoff = int(dut.xoff_all.value)
+            xoff = read(xoff_all)
             changed = xoff ^ self.prev_xoff
             if changed:
                 for bit in range(self.num_ports * self.num_classes):
@@ -948,12 +1032,12 @@ class HandshakeProbe:
         taken = False
         while self.running:
             await FallingEdge(clk)
-            valid = int(self.valid.value) & self.bit
+            valid = read(self.valid) & self.bit
             if valid and not presented:
                 presented = True
                 if self.end is not None:
                     self.gaps.append(self.env.cycle - self.end)
-            if not valid & int(self.ready.value):
+            if not valid & read(self.ready):
                 continue
             self.transfers.append(self.env.cycle)
             if not taken:
