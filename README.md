@@ -160,9 +160,14 @@ cocotbext-apb, and the frames are built with scapy. Line-rate pacing and
 random egress backpressure are applied through the pause of these models.
 The environment's own monitor reads every stream bus once per cycle and
 checks held beats, tvalid inside a packet and the egress frames, so each
-sink is given only tvalid, tready, tlast and tdata as one 64-bit lane. The
-unit testbenches of `tn_ing` and `tn_egr` drive the packed port vectors of
-their units directly.
+sink is given only tvalid, tready, tlast and tdata as one 64-bit lane. Each
+model reaches its signals through a small wrapper. A write of the value that
+the model already drives is left out, and a read of a signal that only the
+model drives returns the value driven, which leaves the waveforms unchanged
+and saves most of the models' VPI calls. The environment reads its buses as
+integers from the simulator's bit strings and builds a cocotb value only for
+a bus with unknown bits. The unit testbenches of `tn_ing` and `tn_egr`
+drive the packed port vectors of their units directly.
 
 ## Measured results
 
@@ -375,7 +380,9 @@ machine shared with other jobs. Inside `make check` it runs beside the
 coverage run (times at the end of this section). Each worker
 copies the RTL into a slot folder of its own, so the models built in one
 slot differ only in the faulted module and ccache compiles little else
-again.
+again. Of row 14, run after row 13 in the same slot (`python3
+dv/mutants/run_mutants.py 13`, then `14`, one job), `tn_adm` compiled 3 of
+its 23 objects again, in 7.9 CPU-seconds against 35.6 for the first build.
 
 | unit | live rows | killed | eqy | miter | waived | retired |
 |---|---|---|---|---|---|---|
@@ -757,4 +764,19 @@ Weaknesses:
     the coverage run took 32 minutes, and this build adds the soak, the
     fully meshed and offered-bytes cases and the cocotbext-axi stream
     models, which cost the top-level tests about 27% more CPU time. On six
-    cores it took 21 minutes 20 seconds.
+    cores it took 21 minutes 20 seconds. Both runs predate the faster reads
+    and writes of the top-level environment (Building and testing). About
+    two thirds of the CPU time of a top-level run is spent in Python
+    (`perf record` of `test_uniform_small[mix-short]`), and the two
+    top-level model builds take 190 and 393 CPU-seconds from an empty
+    compiler cache at 4 and 16 ports. The coverage run builds 50 models,
+    none of them twice, and ccache serves the Verilator runtime to every
+    model after the first. On 17 tests run under the settings of `make
+    coverage COVERAGE_TOGGLE=0` (12 top-level and 5 unit tests, `python3 -m
+    pytest -n 2`, every model built from an empty cache) the faster
+    environment took the CPU time from 716 to 673 seconds. The 12 top-level
+    runs went from 158 to 118 seconds of it, and the unchanged builds took
+    517 and 514 seconds. The same 12 runs, repeated one at a time beside the
+    earlier environment, went from 148 to 118 CPU-seconds. Every test gave
+    the same result, log lines and figures. `make check` was not run again
+    on two cores, so it is not known whether it now meets the half hour.
