@@ -43,7 +43,7 @@ top-level test and leaving reset from X with every control output known.
 |---|---|
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
-| `make synth` at full size | not met on this build: the full-size figures were measured on earlier RTL of nine of the eleven units, and the whole netlist was not timed with OpenSTA (known issue 1) |
+| `make synth` at full size | met on this build, with every unit meeting setup by at least 462 ps and the connection check passing, but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
 | `make pnr`, every partition and split unit routed clean at both corners | not met: ten partitions routed clean on this RTL and three on earlier RTL, the others and every split unit not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` on this RTL, on the netlist assembled from the units (known issue 3) |
 
@@ -460,41 +460,34 @@ tested instance uses with partial writes.
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
 each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
 corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period),
-measured with `make synth` over all 13 units on earlier RTL, and not run
-again on this build. Since then the enable copies of the RAM wrappers are
-reset, `tn_sch` has its drain rule, `tn_egr` has the shifting cell slots,
-the banked admission queue, the release credits, the room for updates and
-the discards that take no line time, `tn_adm` registers its wrap flags and
-pool update count, and `tn_buf_bank` has one data input and a registered
-overflow. Only `tn_arb` and `tn_ing` are unchanged. Of the changed units,
-`tn_egr_rel` was synthesized again at full size on this build (`make
-synth-units` flow with `TN_SIZE=full`, worst +853 ps) and `tn_adm` at the
-small size (`make synth-units UNITS=tn_adm`, worst +800 ps). The full
-tables, the largest structures of each unit and the connection check are
-in `syn/README`.
+measured by one run of `make synth` from start to end over all 13 units on
+the RTL of this build. It took 49 minutes, one unit at a time on two
+threads. Every unit meets setup with at least 462 ps of slack. The full
+tables, the largest structures of each unit and the connection check are in
+`syn/README`.
 
 | unit | cells | flops | macros | worst setup slack (ps) | note |
 |---|---|---|---|---|---|
 | tn_arb | 912 | 58 | 0 | +608 | grant registered, was +304 |
-| tn_wd | 5,738 | 771 | 1 regfile | +1,011 | |
-| tn_fl | 23,405 | 2,704 | 64 regfile | +1,035 | allocation promised a cycle ahead |
-| tn_sch | 132,928 | 10,148 | 0 | +457 | bucket sweep, was 239,045 cells and +324 ps |
-| tn_csr | 216,595 | 39,229 | 1 regfile | +980 | |
-| tn_adm | 615,823 | 25,976 | 0 | +568 | was 629,759 cells and +192 ps before the third timing attempt |
-| tn_mcr | 29,078 | 5,182 | 64 regfile | +1,052 | |
-| tn_qm | 344,928 | 42,119 | 576 regfile | +764 | own logic 179,555 cells, was 366,099; unit was 531,389 cells and -994 ps |
-| tn_egr with 16 `tn_egr_port` | 539,650 | 96,848 | 0 | +901 | |
-| tn_buf | 555,654 | 33,086 | 512 ram, 192 regfile | +559 | was -1,475 ps |
+| tn_wd | 5,737 | 771 | 1 regfile | +1,011 | |
+| tn_fl | 23,395 | 2,704 | 64 regfile | +1,059 | allocation promised a cycle ahead |
+| tn_sch | 137,069 | 10,452 | 0 | +462 | bucket sweep, was 239,045 cells and +324 ps |
+| tn_csr | 216,786 | 39,229 | 1 regfile | +966 | |
+| tn_adm | 624,316 | 26,011 | 0 | +811 | was 629,759 cells and +192 ps before the third timing attempt |
+| tn_mcr | 28,725 | 5,182 | 64 regfile | +1,067 | |
+| tn_qm | 344,883 | 42,119 | 576 regfile | +784 | own logic 179,555 cells, was 366,099; unit was 531,389 cells and -994 ps |
+| tn_egr with 16 `tn_egr_port` | 671,280 | 99,101 | 0 | +909 | |
+| tn_buf | 550,016 | 33,109 | 512 ram, 192 regfile | +579 | was -1,475 ps |
 | tn_ing with 16 `tn_ing_port` | 303,123 | 55,565 | 0 | +945 | |
 
 The whole netlist of `tn_top` was not timed with OpenSTA. Instead each unit
 reports the arrival and required times at its ports, and the connection
 check (`syn/port_budget.py`, the last step of `make synth`) adds them along
-every path through the units with a margin of 300 ps. It passes: of the 103
-connections between units, 102 are timed and every one has at least 828 ps
+every path through the units with a margin of 300 ps. It passes. Of the 105
+connections between units, 104 are timed and every one has at least 834 ps
 to spare, the least on `u_csr.o_sch_cfg` to `u_sch.i_sch_cfg`, and one ends
 at an input that reaches no register (`u_fl.i_bank_free`, read by an
-assertion only). The port figures of `tn_sch` took 80 seconds, where two
+assertion only). The port figures of `tn_sch` took 37 seconds, where two
 earlier methods had not finished in 35 and 25 minutes, because its inputs
 are now timed in groups of 2,000 ports (`syn/README`).
 
@@ -573,7 +566,7 @@ Unbuilt or not run:
 1. The top level is not assembled from the units as blocks, so the logic
    of `tn_top` itself (36 gates) is in no layout, and the whole netlist of
    `tn_top` was not timed with OpenSTA. Timing between units rests on the
-   connection check of `make synth`, which passed on earlier RTL.
+   connection check of `make synth`, which passed on this build.
 2. Layout is not complete (`make pnr`, small size). Routed clean on this
    build: `tn_egr_port`, `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank`,
    `tn_qm_free`, `tn_wd`, `tn_adm_queue`, `tn_adm_pend`, `tn_adm_pool` and
@@ -614,18 +607,20 @@ Unbuilt or not run:
 
 Missed targets and failing checks:
 
-7. Two area budgets are missed after two attempts each (`make synth-units
-   UNITS=<unit> TN_SIZE=full`): `tn_sch` has 132,928 cells against 79,700
-   (was 239,045; 160,129 after the first attempt), most of it the 16-way
-   multiplexers of the bucket sweep, and `tn_adm` has 615,823 against
-   350,000 (was 700,551, then 577,905 after the first attempt and 629,759
-   after the timing fixes). Its per (port, priority group) and per-queue
-   counters still compute every check in every entry, and one lookup per
-   lane was not built. The units add up to about 2.8 million cells at full
-   size, of which `tn_buf` (540,818, mostly the 704 macros), `tn_egr`
-   (539,650), `tn_adm`, `tn_qm` (344,911), `tn_ing` (303,123) and `tn_csr`
-   (216,976) are the largest. The shadow configuration of `tn_csr` (15,915
-   flops) is kept in flops for an atomic commit.
+7. Two area budgets are missed after two attempts each, which were measured
+   with `make synth-units UNITS=<unit> TN_SIZE=full`. The present counts
+   were measured by `make synth` on this build. `tn_sch` has 137,069 cells
+   against 79,700 (was 239,045; 160,129 after the first attempt), most of it
+   the 16-way multiplexers of the bucket sweep, and `tn_adm` has 624,316
+   against 350,000 (was 700,551, then 577,905 after the first attempt and
+   629,759 after the timing fixes). Its per (port, priority group) and
+   per-queue counters still compute every check in every entry, and one
+   lookup per lane was not built. The units add up to about 2.9 million
+   cells at full size, of which `tn_egr` (671,280), `tn_adm`, `tn_buf`
+   (550,016, most of its area in the 704 macros), `tn_qm` (344,883),
+   `tn_ing` (303,123) and `tn_csr` (216,786) are the largest. The shadow
+   configuration of `tn_csr` (15,915 flops) is kept in flops for an atomic
+   commit.
 8. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
    own stimulus check and is marked as a strict expected failure: no probe
    of port 0 is dropped while the pending queue is full (144 flood packets
