@@ -552,10 +552,14 @@ Unbuilt or not run:
    `tn_qm_free`, `tn_wd`, `tn_adm_queue`, `tn_adm_pend`, `tn_adm_pool` and
    `tn_arb`. Routed
    clean on earlier RTL only: `tn_fl`, `tn_ing_port` and `tn_sch`. Not
-   finished: `tn_adm_ing` was stopped at 80% of its first pass of detailed
-   route with 11,545 violations, and `tn_csr_cfg` ended its first pass with
-   5,979 and was then killed when the build machine ran out of memory, so
-   both now run at 30% utilization and were not run again. `tn_buf_bank`
+   finished: `tn_adm_ing` did not converge at 40% utilization (11,545
+   violations at 80% of the first pass of detailed route) or at 30% (16,924
+   after the first pass, 13,494 at half of the second). Its AO22 and AO221
+   cells, most of them its profile select, are now kept out of it
+   (`syn/README`, Routed partitions), and it has not been through detailed
+   route with that change. `tn_csr_cfg` ended its first pass with 5,979 and
+   was then killed when the build machine ran out of memory. It now runs at
+   30% and has not been through detailed route again. `tn_buf_bank`
    and `tn_mcr_grp` were stopped in detailed route on earlier RTL, and
    `tn_ram_1r1w`, `tn_mcr_pend`, `tn_adm_queue_port`, `tn_csr_sch` and
    `tn_csr_cnt` were never laid out. `make pnr` lays out
