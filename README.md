@@ -44,7 +44,7 @@ top-level test and leaving reset from X with every control output known.
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met on this build, with every unit meeting setup by at least 462 ps and the connection check passing, but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
-| `make pnr`, every partition and split unit routed clean at both corners | not met: ten partitions routed clean on this RTL and three on earlier RTL, the others and every split unit not laid out (known issues 1 and 2) |
+| `make pnr`, every partition and split unit routed clean at both corners | not met: 15 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, and six split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` on this RTL, on the netlist assembled from the units (known issue 3) |
 
 ## Features
@@ -491,42 +491,43 @@ assertion only). The port figures of `tn_sch` took 37 seconds, where two
 earlier methods had not finished in 35 and 25 minutes, because its inputs
 are now timed in groups of 2,000 ports (`syn/README`).
 
-Layout (`make pnr`, small size, through detailed route, one partition per
-run with `make pnr PARTITIONS=<partition>`, and the table of
-`syn/pnr_table.py` over those runs). Every partition below is routed with
-no router violation, no unrouted net and no negative slack at either
-corner. On the RTL of this build: `tn_egr_port`, `tn_qm_fifo`, `tn_qm_bank`, `tn_egr_rel`, `tn_adm_pool`, `tn_arb`, `tn_wd`, `tn_adm_pend`, `tn_qm_free`, `tn_adm_queue`.
+Layout (`make pnr`, small size, through detailed route, each run with
+`make pnr PARTITIONS="<partitions>"` in a copy of the repository of its own,
+two to four at a time, and the table of `syn/pnr_table.py` over those runs).
+Every run below is routed with no router violation, no unrouted net and no
+negative slack at either corner, on the RTL of this build. The first seven
+rows were laid out with the supply grid of this build, in which a block of a
+split unit carries its supply pins on M7 (`syn/README`, Split units). The run
+of `tn_ram_1r1w tn_mcr_grp tn_mcr_pend` laid out the three partitions and
+then the split unit `tn_mcr` with its 18 blocks (16 `tn_ram_1r1w`), so that
+every cell of `tn_mcr` is placed and routed in one of these runs.
 
-| partition | cells | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | unrouted nets | wire (um) |
-|---|---|---|---|---|---|---|---|---|
-| tn_egr_port | 32,499 | 4,718 | 32% | +1,039 | +48 | 0 | 0 | 169,833 |
-| tn_qm_fifo | 14,446 | 1,969 | 42% | +1,055 | +52 | 0 | 0 | 64,149 |
-| tn_qm_bank | 11,186 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
-| tn_egr_rel | 26,088 | 3,533 | 41% | +849 | +50 | 0 | 0 | 112,441 |
-| tn_adm_pool | 1,617 | 199 | 42% | +1,176 | +94 | 0 | 0 | 4,430 |
-| tn_arb | 199 | 26 | 48% | +1,444 | +76 | 0 | 0 | 525 |
-| tn_wd | 4,651 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
-| tn_adm_pend | 3,919 | 506 | 43% | +808 | +51 | 0 | 0 | 13,230 |
-| tn_qm_free | 5,496 | 3,079 | 41% | +1,035 | +9 | 0 | 0 | 37,533 |
-| tn_adm_queue | 9,288 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,597 |
+| run | cells | blocks | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | unrouted nets | wire (um) |
+|---|---|---|---|---|---|---|---|---|---|
+| tn_mcr (blocks) | 4,869 | 18 | 65,784 | 25% | +250 | +34 | 0 | 0 | 132,892 |
+| tn_mcr_pend | 11,186 | 0 | 6,032 | 41% | +1,116 | +5 | 0 | 0 | 150,976 |
+| tn_mcr_grp | 7,522 | 0 | 1,028 | 41% | +1,063 | +45 | 0 | 0 | 32,497 |
+| tn_ram_1r1w | 6,803 | 0 | 1,004 | 41% | +980 | +50 | 0 | 0 | 24,996 |
+| tn_egr_port | 32,499 | 0 | 4,718 | 32% | +1,039 | +48 | 0 | 0 | 169,833 |
+| tn_fl | 12,432 | 0 | 4,163 | 32% | +1,035 | +5 | 0 | 0 | 85,155 |
+| tn_sch | 22,309 | 0 | 2,780 | 42% | +381 | +39 | 0 | 0 | 121,141 |
+| tn_wd | 4,651 | 0 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
+| tn_arb | 199 | 0 | 26 | 48% | +1,444 | +76 | 0 | 0 | 525 |
+| tn_egr_rel | 26,088 | 0 | 3,533 | 41% | +849 | +50 | 0 | 0 | 112,441 |
+| tn_qm_fifo | 14,446 | 0 | 1,969 | 42% | +1,055 | +52 | 0 | 0 | 64,149 |
+| tn_qm_bank | 11,186 | 0 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
+| tn_qm_free | 5,496 | 0 | 3,079 | 41% | +1,035 | +9 | 0 | 0 | 37,533 |
+| tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,597 |
+| tn_adm_pend | 3,919 | 0 | 506 | 43% | +808 | +51 | 0 | 0 | 13,230 |
+| tn_adm_pool | 1,617 | 0 | 199 | 42% | +1,176 | +94 | 0 | 0 | 4,430 |
 
-The partitions below were laid out on earlier RTL and not run again on
-this build, and their reports predate the count of unrouted nets: `tn_fl`, `tn_ing_port`, `tn_sch`.
-Among the changes since are the reset of the RAM wrappers' enable copies,
-the drain rule of `tn_sch` and the registered write grant of `tn_fl`.
-
-| partition | cells | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | wire (um) |
-|---|---|---|---|---|---|---|---|
-| tn_fl | 12,304 | 4,158 | 31% | +1,048 | +3 | 0 | 87,000 |
-| tn_ing_port | 16,134 | 2,490 | 42% | +692 | +48 | 0 | 78,290 |
-| tn_sch | 21,887 | 2,722 | 42% | +392 | +38 | 0 | 121,687 |
-
-The units above about 50,000 cells at the small size are split along their
-module boundaries into partitions, listed with their figures in
-`syn/README`. `make pnr` then lays out each split unit with its
-partitions as blocks (the flow's `BLOCKS`, `syn/README`, Split units), but
-no split unit has been laid out yet, and the other partitions are not
-routed on this build (known issue 2).
+`tn_fl`, `tn_sch`, `tn_wd` and `tn_arb` are not blocks of a split unit and
+keep the platform's grid. The last seven rows are blocks laid out with the
+platform's grid before the M7 supply pins were added, so their abstracts
+cannot be used by their units, and they must be laid out again.
+`tn_ing_port` is routed on earlier RTL only (16,134 cells, +692 ps and
++48 ps). The other partitions and the six other split units are not routed
+(known issue 2).
 
 Gate level (Icarus Verilog with the ASAP7 cell models, every flop starting
 at X with reset the only initialization, small size). In one run of `make
@@ -567,27 +568,28 @@ Unbuilt or not run:
    of `tn_top` itself (36 gates) is in no layout, and the whole netlist of
    `tn_top` was not timed with OpenSTA. Timing between units rests on the
    connection check of `make synth`, which passed on this build.
-2. Layout is not complete (`make pnr`, small size). Routed clean on this
-   build: `tn_egr_port`, `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank`,
-   `tn_qm_free`, `tn_wd`, `tn_adm_queue`, `tn_adm_pend`, `tn_adm_pool` and
-   `tn_arb`. Routed
-   clean on earlier RTL only: `tn_fl`, `tn_ing_port` and `tn_sch`. Not
-   finished: `tn_adm_ing` did not converge at 40% utilization (11,545
-   violations at 80% of the first pass of detailed route) or at 30% (16,924
-   after the first pass, 13,494 at half of the second). Its AO22 and AO221
-   cells, most of them its profile select, are now kept out of it
-   (`syn/README`, Routed partitions), and it has not been through detailed
-   route with that change. `tn_csr_cfg` ended its first pass with 5,979 and
-   was then killed when the build machine ran out of memory. It now runs at
-   30% and has not been through detailed route again. `tn_buf_bank`
-   and `tn_mcr_grp` were stopped in detailed route on earlier RTL, and
-   `tn_ram_1r1w`, `tn_mcr_pend`, `tn_adm_queue_port`, `tn_csr_sch` and
-   `tn_csr_cnt` were never laid out. `make pnr` lays out
-   each split unit with its partitions as blocks (`syn/README`, Split
-   units), but no split unit has been laid out, and the unit's power grid
-   does not yet connect its blocks to the supply, because the partitions'
-   supply pins lie under their own M7 obstruction. `make pnr` over the
-   whole list therefore fails.
+2. Layout is not complete (`make pnr`, small size), so `make pnr` over
+   the whole list fails. Of the seven split units only `tn_mcr` is routed.
+   `tn_egr`, `tn_ing`, `tn_csr`, `tn_adm`, `tn_qm` and `tn_buf` have not
+   been laid out with the block grid and block placement of this build,
+   because their blocks first need layouts with M7 supply pins. Of those
+   blocks, `tn_egr_port` has one. `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank`,
+   `tn_qm_free`, `tn_adm_queue`, `tn_adm_pend` and `tn_adm_pool` are routed
+   clean on this RTL with the platform's grid only, whose abstracts a unit
+   cannot supply. `tn_ing_port` is routed on earlier RTL only, `tn_buf_bank`
+   was stopped in detailed route on earlier RTL, and `tn_adm_queue_port`
+   and `tn_csr_sch` have never finished a layout. `tn_csr_cfg` ended its
+   first pass of detailed route with 5,979 violations at 40% and was then
+   killed when the build machine ran out of memory; at 30% it has been
+   through global route with no overflow but not through detailed route.
+   `tn_adm_ing` misses after two attempts: at 40% utilization its first pass
+   still had 11,545 violations at 80% of the pass, and at 30% it ended the
+   first pass with 16,924 and had 13,494 at half of the second. Global route
+   has no overflow, and 4,426 of its 6,863 AO22 and AO221 cells, most of
+   them its profile select, sit in 18% of the core. A third change keeps
+   those cells out of it (`syn/config.mk`), and its detailed route was
+   stopped for memory at 10% of the first pass, so it is untried.
+   Until it routes, `tn_adm` cannot be laid out.
 3. The gate-level requirement is shown at the small size only, on a
    netlist of `tn_top` assembled from its units mapped with their
    hierarchy (`make gate`, `syn/README`). That netlist is not the flat
