@@ -146,7 +146,7 @@ Outside `make check`, each with the reason it was left out:
 | `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 37 CPU-minutes (longest task 592 CPU-s, 41 minutes on three jobs of a shared build machine), more than the two-core limit of `make check` allows beside the other checks |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
-| `make pnr` | the layout partitions at the small size through detailed route, with the table of `syn/pnr_table.py` | flow run |
+| `make pnr` | the layout partitions at the small size through detailed route, then each split unit with its partitions as blocks, with the table of `syn/pnr_table.py` | flow run, about an hour for each partition of 30,000 cells and up to 19 GB for a split unit |
 | `make gate` | a netlist of `tn_top` assembled from its units mapped with their hierarchy, with reset from X (outputs and macro enables) and the `broadcast` smoke test on it, in Icarus Verilog at the small size | flow run, about 50 minutes and 8.2 GB |
 | `make gate-units` | unit tests of the `tn_sch` and `tn_egr_port` netlists in Icarus Verilog, started from X | flow run, and about 25 minutes of netlist simulation |
 
