@@ -44,7 +44,7 @@ top-level test and leaving reset from X with every control output known.
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met on this build, with every unit meeting setup by at least 462 ps and the connection check passing, but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
-| `make pnr`, every partition and split unit routed clean at both corners | not met: 15 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, and six split units are not laid out (known issues 1 and 2) |
+| `make pnr`, every partition and split unit routed clean at both corners | not met: 16 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, and six split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` on this RTL, on the netlist assembled from the units (known issue 3) |
 
 ## Features
@@ -495,9 +495,10 @@ Layout (`make pnr`, small size, through detailed route, each run with
 `make pnr PARTITIONS="<partitions>"` in a copy of the repository of its own,
 two to four at a time, and the table of `syn/pnr_table.py` over those runs).
 Every run below is routed with no router violation, no unrouted net and no
-negative slack at either corner, on the RTL of this build. The first seven
-rows were laid out with the supply grid of this build, in which a block of a
-split unit carries its supply pins on M7 (`syn/README`, Split units). The run
+negative slack at either corner, on the RTL of this build. The first eight
+rows were laid out in the latest runs, with the supply grids of this build,
+in which a block of a split unit carries its supply pins on M7 (`syn/README`,
+Split units). The run
 of `tn_ram_1r1w tn_mcr_grp tn_mcr_pend` laid out the three partitions and
 then the split unit `tn_mcr` with its 18 blocks (16 `tn_ram_1r1w`), so that
 every cell of `tn_mcr` is placed and routed in one of these runs.
@@ -509,6 +510,7 @@ every cell of `tn_mcr` is placed and routed in one of these runs.
 | tn_mcr_grp | 7,522 | 0 | 1,028 | 41% | +1,063 | +45 | 0 | 0 | 32,497 |
 | tn_ram_1r1w | 6,803 | 0 | 1,004 | 41% | +980 | +50 | 0 | 0 | 24,996 |
 | tn_egr_port | 32,499 | 0 | 4,718 | 32% | +1,039 | +48 | 0 | 0 | 169,833 |
+| tn_csr_cnt | 18,079 | 0 | 2,524 | 43% | +1,009 | +47 | 0 | 0 | 106,255 |
 | tn_fl | 12,432 | 0 | 4,163 | 32% | +1,035 | +5 | 0 | 0 | 85,155 |
 | tn_sch | 22,309 | 0 | 2,780 | 42% | +381 | +39 | 0 | 0 | 121,141 |
 | tn_wd | 4,651 | 0 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
@@ -535,7 +537,11 @@ gate` on this RTL the netlist of `tn_top` assembled from its units (951,386
 cells, 135,407 flops, 64 RAM and 120 regfile macros) left reset from X with
 every control output and every macro enable known through 1,000 idle
 cycles, and passed the `broadcast` smoke test. The whole target took 28
-minutes with a peak of 8.3 GB. After the top-level ports moved to
+minutes with a peak of 8.3 GB. It passed again at the end of this build's
+changes to the top-level environment (its faster bus reads and stream model
+wrappers), from a clean copy of the repository, in 20 minutes 52 seconds
+beside `.ci/run` and a partition layout, the two netlist tests taking 10
+minutes 1 second. After the top-level ports moved to
 cocotbext-axi, `make gate` passed again on the same netlist in 12 minutes,
 because the unit netlists were up to date. In `make gate-units`, run before the last
 two changes of egress, the `tn_sch` netlist passed the reset check and all
@@ -544,16 +550,15 @@ two changes of egress, the `tn_sch` netlist passed the reset check and all
 (`syn/README`, Gate level).
 
 `make check` through `.ci/run` on a clean clone with an empty HOME passed on
-this build, on the six cores of the build machine (`bash .ci/run`, so
-`JOBS=6`), in 21 minutes 20 seconds, beside two small partition layouts
-and the layout of `tn_egr` with its blocks. It passed lint, elaboration and
-the 8 proofs, and 249 tests with the six expected failures of known issues
-8, 10, 36 and 37. Every unit met the coverage gate, all 76 counted cover
-points were hit, and all 105 live mutants were killed or proved (900
-seconds wall and 1,021 CPU-seconds on two jobs). The coverage run took 21
-minutes 13 seconds of it. On an earlier build, with fewer tests and the
-testbench's own stream models, `.ci/run` passed in 9 minutes 29 seconds on
-eight idle cores and in 34 minutes 31 seconds on two (`taskset -c 0,1 bash
+this build, on the eight cores of the build machine (`bash .ci/run`, so
+`JOBS=8`), in 14 minutes 50 seconds, beside `make gate` and a partition
+layout. It passed lint, elaboration and the 8 proofs, and 250 tests with
+the six expected failures of known issues 8, 10, 36 and 37, each accepted
+only on its documented shortfall. Every unit met the coverage gate, all 76
+counted cover points were hit, and all 105 live mutants were killed or
+proved (91 killed, 2 proved by eqy and 12 by the miter). On an earlier
+build, with fewer tests and the testbench's own stream models, `.ci/run`
+passed in 34 minutes 31 seconds on two cores (`taskset -c 0,1 bash
 .ci/run`). The two-core run was not repeated on this build (known issue
 38).
 
@@ -572,13 +577,13 @@ Unbuilt or not run:
    the whole list fails. Of the seven split units only `tn_mcr` is routed.
    `tn_egr`, `tn_ing`, `tn_csr`, `tn_adm`, `tn_qm` and `tn_buf` have not
    been laid out with the block grid and block placement of this build,
-   because their blocks first need layouts with M7 supply pins. Of those
-   blocks, `tn_egr_port` has one. `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank`,
+   because their blocks first need layouts with M7 supply pins. `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank`,
    `tn_qm_free`, `tn_adm_queue`, `tn_adm_pend` and `tn_adm_pool` are routed
    clean on this RTL with the platform's grid only, whose abstracts a unit
-   cannot supply. `tn_ing_port` is routed on earlier RTL only, `tn_buf_bank`
-   was stopped in detailed route on earlier RTL, and `tn_adm_queue_port`
-   and `tn_csr_sch` have never finished a layout. `tn_csr_cfg` ended its
+   cannot supply. `tn_egr_port` and `tn_csr_cnt` have one. `tn_ing_port` is
+   routed on earlier RTL only, `tn_buf_bank` was stopped in detailed route on
+   earlier RTL, and `tn_adm_queue_port` and `tn_csr_sch` have never finished
+   a layout. `tn_csr_cfg` ended its
    first pass of detailed route with 5,979 violations at 40% and was then
    killed when the build machine ran out of memory; at 30% it has been
    through global route with no overflow but not through detailed route.
