@@ -24,6 +24,14 @@ if {$count == 0} {
   return
 }
 
+proc rows_height {rows} {
+  set height 0
+  foreach row $rows {
+    set height [expr {$height + [lindex $row 0 2]}]
+  }
+  return $height
+}
+
 proc row_width {row} {
   set width 0
   foreach macro $row {
@@ -39,11 +47,7 @@ for {set columns 1} {$columns <= $count} {incr columns} {
   for {set i 0} {$i < $count} {incr i $columns} {
     lappend rows [lrange $macros $i [expr {$i + $columns - 1}]]
   }
-  set height 0
-  foreach row $rows {
-    set height [expr {$height + [lindex $row 0 2]}]
-  }
-  set gap [expr {($core_height - $height) / ([llength $rows] + 1)}]
+  set gap [expr {($core_height - [rows_height $rows]) / ([llength $rows] + 1)}]
   foreach row $rows {
     set gap [expr {min($gap, ($core_width - [row_width $row]) / ([llength $row] + 1))}]
   }
@@ -57,11 +61,7 @@ if {$best_gap < 2 * max($halo_x, $halo_y)} {
 }
 puts "blocks in [llength $best_rows] rows, narrowest channel [format %.1f $best_gap] um"
 
-set height 0
-foreach row $best_rows {
-  set height [expr {$height + [lindex $row 0 2]}]
-}
-set gap_y [expr {($core_height - $height) / ([llength $best_rows] + 1)}]
+set gap_y [expr {($core_height - [rows_height $best_rows]) / ([llength $best_rows] + 1)}]
 set y [expr {$bottom + $gap_y}]
 foreach row $best_rows {
   set gap_x [expr {($core_width - [row_width $row]) / ([llength $row] + 1)}]

@@ -227,3 +227,20 @@ async def check_flushed_drops(env, start, mask, allowed=CONGESTION_REASONS, most
     discarded = counts[flush]
     counts[flush] = 0
     return counts, discarded
+
+
+async def wait_flush_done(env, port, start, budget, poll, done_cycle=None):
+    """The cycle at which FLUSH_DONE of the port was read, polled once the traffic has ended
+    and for at most budget cycles after it, with an error when it never was."""
+    while env.feeding():
+        await ClockCycles(env.dut.clk, 16)
+    end = env.cycle + budget
+    while done_cycle is None and env.cycle < end:
+        if await env.regs.read("FLUSH_DONE") >> port & 1:
+            done_cycle = env.cycle
+        else:
+            await ClockCycles(env.dut.clk, poll)
+    if done_cycle is None:
+        env.scoreboard.error(f"FLUSH_DONE not set {env.cycle - start} cycles into the flush, "
+                             f"{budget} after the traffic ended")
+    return done_cycle

@@ -15,7 +15,7 @@ sys.path.insert(0, str(HERE))
 from model.tn_model import cells_of  # noqa: E402
 from regs import ERROR_BITS, IRQ_BITS  # noqa: E402
 from test_irq import IRQ_EDGES, expect_irq_after, timed_write  # noqa: E402
-from tn_env import FULL, SMALL, Env, popcount, record_result, top_sources  # noqa: E402
+from tn_env import FULL, Env, popcount, record_result, run_top_test  # noqa: E402
 from traffic import SizeDist  # noqa: E402
 
 IRQ_ERROR = IRQ_BITS["ERROR"]
@@ -480,21 +480,8 @@ CASES = ("err_adm_count", "err_fl", "err_buf_link", "err_qm", "err_mcr", "err_mc
 
 
 def run_errors(monkeypatch, build, testcases, name):
-    import tn_runner
-
-    params = {"small": SMALL, "full": FULL}[build]
-    for param, value in params.items():
-        monkeypatch.setenv(f"TN_{param}", str(value))
-    tn_runner.run(
-        toplevel="tn_tb",
-        sources=top_sources(),
-        test_module="test_errors",
-        build_name=f"top_{build}",
-        parameters=params,
-        testcase=list(testcases),
-        test_dirs=[HERE],
-        test_name=f"test_errors_{build}_{name}",
-    )
+    run_top_test(monkeypatch.setenv, "test_errors", build, list(testcases),
+                 f"test_errors_{build}_{name}")
 
 
 @pytest.mark.parametrize("testcase", CASES)

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
 from flush_backlog import (build_backlog, check_backlog, check_port_ratios, end_flush,
-                           queued_cells, taken_for)
+                           queued_cells, taken_for, wait_flush_done)
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import QCfg
@@ -110,18 +110,7 @@ async def finish_fair(dut):
 
     # the flush stays on until the backlog is gone, so every packet for the victim is
     # discarded or dropped at admission
-    while env.feeding():
-        await ClockCycles(dut.clk, 16)
-    budget = env.cycle + FLUSH_BUDGET
-    done_cycle = None
-    while done_cycle is None and env.cycle < budget:
-        if await env.regs.read("FLUSH_DONE") >> VICTIM & 1:
-            done_cycle = env.cycle
-        else:
-            await ClockCycles(dut.clk, POLL_CYCLES)
-    if done_cycle is None:
-        env.scoreboard.error(f"FLUSH_DONE not set {env.cycle - flush_start} cycles into the "
-                             f"flush, {FLUSH_BUDGET} after the traffic ended")
+    done_cycle = await wait_flush_done(env, VICTIM, flush_start, FLUSH_BUDGET, POLL_CYCLES)
     await env.drain()
 
     rows = check_port_ratios(env, others, steady, delivered, flush_start, flush_start + WINDOW,

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
 from flush_backlog import (build_backlog, check_backlog, check_port_ratios, end_flush,
-                           queued_cells, taken_for)
+                           queued_cells, taken_for, wait_flush_done)
 from model.tn_model import cells_of
 from test_admission import make_env
 from test_overload import check_queue_drops
@@ -234,17 +234,8 @@ async def flush_release(dut):
     env.log.info(f"flush progress (cycles, victim cells): {progress}")
 
     # the rest of the backlog goes once the traffic has stopped
-    while env.feeding():
-        await ClockCycles(dut.clk, 16)
-    budget = env.cycle + FLUSH_BUDGET
-    while done_cycle is None and env.cycle < budget:
-        if await env.regs.read("FLUSH_DONE") >> VICTIM & 1:
-            done_cycle = env.cycle
-        else:
-            await ClockCycles(dut.clk, POLL_CYCLES)
-    if done_cycle is None:
-        env.scoreboard.error(f"FLUSH_DONE not set {env.cycle - flush_start} cycles into the "
-                             f"flush, {FLUSH_BUDGET} after the traffic ended")
+    done_cycle = await wait_flush_done(env, VICTIM, flush_start, FLUSH_BUDGET, POLL_CYCLES,
+                                       done_cycle)
     probe.running = False
 
     # the victim is paused or flushed throughout, so none of its packets leaves

@@ -3,7 +3,6 @@
 import bisect
 import os
 from collections import Counter, defaultdict, namedtuple
-from pathlib import Path
 
 import cocotb
 import pytest
@@ -1251,23 +1250,10 @@ FLUSH_ALL_SEEDS = (1, pytest.param(2, marks=pytest.mark.measure))
 
 
 def run_case(monkeypatch, build, testcase, seed):
-    import tn_runner
-    from tn_env import FULL, SMALL, top_sources
+    from tn_env import run_top_test
 
-    params = {"small": SMALL, "full": FULL}[build]
-    for name, value in params.items():
-        monkeypatch.setenv(f"TN_{name}", str(value))
     monkeypatch.setenv("TN_SOAK_SEED", str(seed))
-    tn_runner.run(
-        toplevel="tn_tb",
-        sources=top_sources(),
-        test_module="test_soak",
-        build_name=f"top_{build}",
-        parameters=params,
-        testcase=testcase,
-        test_dirs=[Path(__file__).resolve().parent],
-        test_name=f"test_{testcase}_seed{seed}",
-    )
+    run_top_test(monkeypatch.setenv, "test_soak", build, testcase, f"test_{testcase}_seed{seed}")
 
 
 @pytest.mark.parametrize("seed", SEEDS)

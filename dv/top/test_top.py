@@ -322,29 +322,9 @@ BUILDS = {"small": SMALL, "full": FULL}
 
 def run_top(testcase, build, label=None):
     sys.path.insert(0, str(HERE.parent))
-    import tn_runner
-    from tn_env import documented_shortfall, top_sources
+    from tn_env import run_top_test
 
-    params = BUILDS[build]
-    for name, value in params.items():
-        os.environ[f"TN_{name}"] = str(value)
-    test_name = f"top_{label or testcase}"
-    try:
-        tn_runner.run(
-            toplevel="tn_tb",
-            sources=top_sources(),
-            test_module="test_top",
-            build_name=f"top_{build}",
-            parameters=params,
-            testcase=testcase,
-            test_dirs=[HERE],
-            test_name=test_name,
-        )
-    except SystemExit as error:
-        shortfall = documented_shortfall(error, f"top_{build}", test_name)
-        if shortfall is None:
-            raise
-        raise ExpectedShortfall(shortfall) from None
+    run_top_test(os.environ.__setitem__, "test_top", build, testcase, f"top_{label or testcase}")
 
 
 @pytest.mark.parametrize("build", BUILDS)

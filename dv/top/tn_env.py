@@ -1118,16 +1118,16 @@ def documented_shortfall(error, build_name, test_name):
     return "; ".join(item.get("message", "") for item in failures)
 
 
-def run_top_module(monkeypatch, module, build, testcase):
-    """Run one cocotb test of a dv/top module on the shared build of its parameter set."""
+def run_top_test(setenv, module, build, testcase, test_name):
+    """Run cocotb tests of a dv/top module on the shared build of its parameter set, and give
+    a run whose every failure raised ExpectedShortfall back to pytest as that exception."""
     from pathlib import Path
 
     import tn_runner
 
-    here = Path(__file__).resolve().parent
     params = {"small": SMALL, "full": FULL}[build]
     for name, value in params.items():
-        monkeypatch.setenv(f"TN_{name}", str(value))
+        setenv(f"TN_{name}", str(value))
     try:
         tn_runner.run(
             toplevel="tn_tb",
@@ -1136,11 +1136,16 @@ def run_top_module(monkeypatch, module, build, testcase):
             build_name=f"top_{build}",
             parameters=params,
             testcase=testcase,
-            test_dirs=[here],
-            test_name=f"{module}_{testcase}",
+            test_dirs=[Path(__file__).resolve().parent],
+            test_name=test_name,
         )
     except SystemExit as error:
-        shortfall = documented_shortfall(error, f"top_{build}", f"{module}_{testcase}")
+        shortfall = documented_shortfall(error, f"top_{build}", test_name)
         if shortfall is None:
             raise
         raise ExpectedShortfall(shortfall) from None
+
+
+def run_top_module(monkeypatch, module, build, testcase):
+    """Run one cocotb test of a dv/top module on the shared build of its parameter set."""
+    run_top_test(monkeypatch.setenv, module, build, testcase, f"{module}_{testcase}")
