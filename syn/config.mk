@@ -125,9 +125,9 @@ endif
 # split units with their partitions as blocks
 ifneq ($(BLOCKS),)
 export MACRO_PLACE_HALO = 10 10
-# At 40% the channels of tn_egr between its five blocks were 20 um, and global route found
-# most of its overflow at the block edges, on the read data and return buses. A quarter of
-# the core in use leaves channels of about 40 um once the blocks are spread out.
+# With its five blocks packed at 40%, tn_egr had 20 um channels and global route needed its
+# extra iterations to remove overflow. A quarter of the core in use leaves channels of about
+# 40 um once the blocks are spread out.
 export CORE_UTILIZATION = 25
 # the macro placer found no balanced split of the flat netlist of tn_egr around its
 # five blocks (MPL-0045), so the blocks are set in rows before it runs

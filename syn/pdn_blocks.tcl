@@ -2,12 +2,7 @@
 # blocks and its own M7 stripes
 source [file join [file dirname [info script]] pdn_grid.tcl]
 
-set blocks [list]
-foreach block [split $::env(BLOCKS)] {
-  if {$block ne ""} {
-    lappend blocks $block
-  }
-}
+set blocks $::env(BLOCKS)
 
 tn_supply
 tn_cell_grid {M8}
