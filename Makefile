@@ -153,7 +153,9 @@ SPLIT_UNITS ?= $(foreach unit,$(SPLIT),$(if $(filter-out $(PARTITIONS),$(BLOCKS_
 PNR_JOBS    ?=
 LAYOUT      := $(BUILD)/units/results/asap7
 PNR_CORES   ?= 2
-layout_flow  = $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=$(PNR_CORES) TN_SIZE=small TN_UNIT=$(1) \
+# the flow's own steps run one at a time, because under make -j it finds no rule for the
+# .sdc files that its floorplan and global route steps write beside their databases
+layout_flow  = $(ORFS) -j1 WORK_HOME=$(CURDIR)/$(BUILD)/units NUM_CORES=$(PNR_CORES) TN_SIZE=small TN_UNIT=$(1) \
                $(if $(filter $(1),$(ALL_BLOCKS)),TN_BLOCK=1)
 blocks_flow  = $(call layout_flow,$(1)) FLOW_VARIANT=blocks BLOCKS="$(BLOCKS_$(1))"
 ROUTE_REPORT = RUN_SCRIPT=$(CURDIR)/syn/report_route.tcl RUN_LOG_NAME_STEM=5_4_layout run
