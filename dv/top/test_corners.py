@@ -6,14 +6,17 @@ from regs import (DROP_NAMES, DROP_REASONS, NUM_DROP_REASONS, WD_CTRL_DROP,
                   WD_CTRL_ENABLE, default_shared_size)
 from model.tn_model import FREE_MARGIN, alpha, min_burst, rate_code, shaped_bytes_bound
 from tn_env import Env, run_top_module
-from traffic import LINE_BYTES_PER_CYCLE, WIRE_OVERHEAD, wire_cycles
+from traffic import BUS_BYTES, LINE_BYTES_PER_CYCLE, WIRE_OVERHEAD, wire_cycles
 
 LAST_CELL_CLASS = 2
 QUEUE_LIMIT = 8
 SHARED_PACKETS = 3
 
-# share of the port's line time left by the shaped queue that the lower group must take
-LOWER_SHARE = 0.9
+SHAPED_SIZE = 1518
+
+# latest decision after a packet's last beat: its last cell granted within 17 cycles and
+# charged within 5 more
+DECISION_LAG = 17 + 5
 
 
 async def wait_for(env, condition, budget, what):
@@ -357,9 +360,29 @@ async def settings_drops(env):
     return expected
 
 
+def lower_busy(packets, last_beat, stop):
+    """First cycle of the lower group's backlog, or None when it ends before stop."""
+    # tready stays high and a packet has no gap, so its first beat is its length in beats
+    # before its last
+    beats = -(-SHAPED_SIZE // BUS_BYTES)
+    ends = [last_beat(pkt) for cls in packets for pkt in packets[cls]]
+    ends = [cycle for cycle in ends if cycle is not None]
+    lower = packets[1]
+    if not ends or lower[0].accept_cycle is None:
+        return None
+    busy = max(min(ends) - beats + 1, lower[0].accept_cycle + DECISION_LAG)
+    reach = busy
+    for pkt in lower:
+        if pkt.accept_cycle is None or pkt.accept_cycle + DECISION_LAG > reach:
+            break
+        reach = stop if last_beat(pkt) is None else last_beat(pkt)
+    return busy if reach >= stop else None
+
+
 async def shaped_out(env):
     """A higher scheduling group held by its maximum shaper lets a lower group through; the
-    shaped queue stays within its rate plus the burst and one packet."""
+    shaped queue stays within its rate plus the burst and one packet, and the lower group
+    takes the rest of the line time."""
     regs = env.regs
     egress = 0
     code = rate_code(2.5e9)
@@ -369,15 +392,21 @@ async def shaped_out(env):
     await regs.commit()
     start = env.cycle + 10
     length = 8000
+    stop = start + length
+    packets = {}
     for port, cls in ((1, 2), (2, 1)):
-        for offset in range(0, length, 200):
-            env.send(env.make_packet(port, egress, 1518, tc=cls, start=start + offset))
-    await ClockCycles(env.dut.clk, length)
+        packets[cls] = [env.make_packet(port, egress, SHAPED_SIZE, tc=cls, start=start + offset)
+                        for offset in range(0, length, 200)]
+        for pkt in packets[cls]:
+            env.send(pkt)
+    await ClockCycles(env.dut.clk, stop - env.cycle + 1)
+
+    def last_beat(pkt):
+        return next((cycle for port, cycle, _ in pkt.delivered if port == egress), None)
 
     def wire_bytes(cls):
-        return sum(pkt.size + WIRE_OVERHEAD for pkt in env.scoreboard.sent.values()
-                   if pkt.tc == cls for port, cycle, _ in pkt.delivered
-                   if port == egress and start <= cycle < start + length)
+        return sum(pkt.size + WIRE_OVERHEAD for pkt in packets[cls]
+                   if last_beat(pkt) is not None and start <= last_beat(pkt) < stop)
 
     wire = wire_bytes(2)
     _, highest = shaped_bytes_bound(code, length, min_burst(code))
@@ -385,14 +414,21 @@ async def shaped_out(env):
         env.scoreboard.error(f"the shaped queue sent {wire} wire bytes in {length} cycles, "
                              f"at most {highest:.0f} allowed")
 
-    # the lower group takes the line time that the shaper leaves
+    # the lower queue holds a packet, or the port sends one, from the later of the port's
+    # first beat and the lower group's first decision to the end of the window
     lower = wire_bytes(1)
-    least = LOWER_SHARE * (LINE_BYTES_PER_CYCLE * length - highest)
-    if lower < least:
-        env.scoreboard.error(f"the lower group sent {lower} wire bytes in {length} cycles "
-                             f"beside the shaped queue, at least {least:.0f} expected")
-    env.log.info(f"shaped queue {wire} wire bytes (at most {highest:.0f}), lower group "
-                 f"{lower} (at least {least:.0f})")
+    busy = lower_busy(packets, last_beat, stop)
+    if busy is None:
+        env.scoreboard.error(f"the lower group was not backlogged to the end of the "
+                             f"{length}-cycle window, so its bound does not apply")
+    else:
+        least = LINE_BYTES_PER_CYCLE * (stop - busy) - wire - (SHAPED_SIZE + WIRE_OVERHEAD)
+        if lower < least:
+            env.scoreboard.error(f"the lower group sent {lower} wire bytes in {length} "
+                                 f"cycles beside the shaped queue, at least {least:.0f} "
+                                 f"expected")
+        env.log.info(f"shaped queue {wire} wire bytes (at most {highest:.0f}), lower group "
+                     f"{lower} (at least {least:.0f}, backlogged from cycle {busy - start})")
     await regs.write("MAX_RATE", 0, port=egress, entry=2)
     await regs.write("GROUP", 0, port=egress, entry=2)
     await regs.commit()
