@@ -794,6 +794,21 @@ Configuration writes go to shadow registers and take effect at a commit,
 which applies every shadow register in one cycle. The commit falls between
 two decisions, so every packet is decided against one consistent set.
 
+The ingress accounting takes a new ingress profile or profile select later
+than the decisions, which use it from the first clock edge after the commit.
+The (port, priority group) pairs load their profiles in turn, one pair per
+cycle, so a pair uses its new profile from edge
+``NUM_PORTS * NUM_CLASSES + 2`` after the commit on at the latest (edge 18
+with 4 ports and 4 classes, edge 130 with 16 ports and 8 classes). From then
+on its charges and frees are split between the parts by the new profile, and
+its XOFF and doom conditions use it. Until then the pair keeps the profile
+index it had before the commit, with the ``lossless``, ``min``,
+``headroom``, ``xon``, ``desc_xoff``, ``desc_xon``, ``pend_xoff`` and
+``pend_xon`` values that profile had. Its XOFF threshold and, in a lossy
+group, its doom threshold are those of the same profile index, and they
+follow the committed ``xoff`` and ``alpha`` from the second edge after the
+commit.
+
 Headroom sizing
 ---------------
 

@@ -6,8 +6,14 @@ module tn_adm_ing_port
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic       [      PORT_W-1:0]                 i_port,
-    input  tn_pg_cfg_t [NUM_PROFILES-1:0]                 i_pg_cfg,
-    input  logic       [ NUM_CLASSES-1:0][ PROFILE_W-1:0] i_pg_profile,
+    input  logic                                          i_load_all,
+    input  logic       [      PORT_W-1:0]                 i_load_port,
+    input  logic       [     CLASS_W-1:0]                 i_load_group,
+    input  logic       [NUM_PROFILES-1:0]                 i_load_profile,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // xoff and alpha arrive through the thresholds of every cycle
+    input  tn_pg_cfg_t                                    i_load_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  tn_charge_t [             1:0]                 i_charge,
     input  tn_charge_t [             1:0]                 i_free,
     input  logic       [NUM_PROFILES-1:0][     COUNT_W:0] i_doom_thr,
@@ -31,18 +37,17 @@ module tn_adm_ing_port
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned LANE_CNT_W = $clog2(NUM_LANES + 1) + 1;
 
-  // selected profile fields, the alpha and xoff terms are kept per profile
+  // profile fields that change only at a commit, held per group
   typedef struct packed {
     logic                  lossless;
     logic [COUNT_W-1:0]    minimum;
-    logic [COUNT_W-1:0]    xoff_thr;
-    logic [COUNT_W:0]      doom_thr;
+    logic [COUNT_W-1:0]    headroom;
     logic [COUNT_W-1:0]    xon;
     logic [COUNT_W-1:0]    desc_xoff;
     logic [COUNT_W-1:0]    desc_xon;
     logic [PEND_CNT_W-1:0] pend_xoff;
     logic [PEND_CNT_W-1:0] pend_xon;
-  } adm_pg_sel_t;
+  } adm_pg_held_t;
 
   // a part's count plus this cycle's charges to it, capped at the lane count
   function automatic logic [LANE_CNT_W-1:0] saturate_lanes(input logic [COUNT_W-1:0] count,
@@ -54,58 +59,62 @@ module tn_adm_ing_port
     return sum > LANE_CNT_W'(NUM_LANES) ? LANE_CNT_W'(NUM_LANES) : sum;
   endfunction
 
-  adm_pg_sel_t [NUM_PROFILES-1:0]                   profile_sel;
-  adm_pg_sel_t [ NUM_CLASSES-1:0]                   pg_sel;
-  logic        [ NUM_CLASSES-1:0][NUM_PROFILES-1:0] profile_hot_r;
+  adm_pg_held_t                                     load_fields;
+  adm_pg_held_t [NUM_CLASSES-1:0]                   held_r;
+  logic         [NUM_CLASSES-1:0][NUM_PROFILES-1:0] profile_hot_r;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] xoff_thr;
+  logic         [NUM_CLASSES-1:0][       COUNT_W:0] doom_thr;
 
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] imin_r;
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] imin_nxt;
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ishr_r;
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ishr_nxt;
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ihdr_r;
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] ihdr_nxt;
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] icells_r;
-  logic        [ NUM_CLASSES-1:0][     COUNT_W-1:0] icells_nxt;
-  logic        [ NUM_CLASSES-1:0][             3:0] ing_wrap;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] imin_r;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] imin_nxt;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] ishr_r;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] ishr_nxt;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] ihdr_r;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] ihdr_nxt;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] icells_r;
+  logic         [NUM_CLASSES-1:0][     COUNT_W-1:0] icells_nxt;
+  logic         [NUM_CLASSES-1:0][             3:0] ing_wrap;
   logic                                             wrap_r;
-  logic        [ NUM_CLASSES-1:0]                   xoff_r;
-  logic        [ NUM_CLASSES-1:0]                   xoff_nxt;
-  logic        [ NUM_CLASSES-1:0]                   doom_r;
-  logic        [ NUM_CLASSES-1:0]                   doom_nxt;
+  logic         [NUM_CLASSES-1:0]                   xoff_r;
+  logic         [NUM_CLASSES-1:0]                   xoff_nxt;
+  logic         [NUM_CLASSES-1:0]                   doom_r;
+  logic         [NUM_CLASSES-1:0]                   doom_nxt;
 
   // lanes of the moves into and out of the shared and headroom parts
-  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] charge_shared_hit;
-  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] charge_headroom_hit;
-  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] free_shared_hit;
-  logic        [ NUM_CLASSES-1:0][   NUM_LANES-1:0] free_headroom_hit;
+  logic         [NUM_CLASSES-1:0][   NUM_LANES-1:0] charge_shared_hit;
+  logic         [NUM_CLASSES-1:0][   NUM_LANES-1:0] charge_headroom_hit;
+  logic         [NUM_CLASSES-1:0][   NUM_LANES-1:0] free_shared_hit;
+  logic         [NUM_CLASSES-1:0][   NUM_LANES-1:0] free_headroom_hit;
 
-  // The profile select is registered here one-hot and the profiles in the parent, so the
-  // select and its fanout stay out of the counter paths and every field is an and-or of eight
-  // terms. A commit therefore reaches these counters one cycle late.
+  // profile of each group, written by the sweep of the parent
+  always_comb begin
+    load_fields.lossless  = i_load_cfg.lossless;
+    load_fields.minimum   = i_load_cfg.min;
+    load_fields.headroom  = i_load_cfg.headroom;
+    load_fields.xon       = i_load_cfg.xon;
+    load_fields.desc_xoff = i_load_cfg.desc_xoff;
+    load_fields.desc_xon  = i_load_cfg.desc_xon;
+    load_fields.pend_xoff = i_load_cfg.pend_xoff;
+    load_fields.pend_xon  = i_load_cfg.pend_xon;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < NUM_CLASSES; g++) begin
-      for (int i = 0; i < NUM_PROFILES; i++) begin
-        profile_hot_r[g][i] <= i_pg_profile[g] == PROFILE_W'(i);
+      if (i_load_all || (i_load_port == i_port && i_load_group == CLASS_W'(g))) begin
+        held_r[g]        <= load_fields;
+        profile_hot_r[g] <= i_load_profile;
       end
     end
   end
 
+  // thresholds that follow the free count, taken by the held profile index
   always_comb begin
-    for (int i = 0; i < NUM_PROFILES; i++) begin
-      profile_sel[i].lossless  = i_pg_cfg[i].lossless;
-      profile_sel[i].minimum   = i_pg_cfg[i].min;
-      profile_sel[i].xoff_thr  = i_xoff_thr[i];
-      profile_sel[i].doom_thr  = i_doom_thr[i];
-      profile_sel[i].xon       = i_pg_cfg[i].xon;
-      profile_sel[i].desc_xoff = i_pg_cfg[i].desc_xoff;
-      profile_sel[i].desc_xon  = i_pg_cfg[i].desc_xon;
-      profile_sel[i].pend_xoff = i_pg_cfg[i].pend_xoff;
-      profile_sel[i].pend_xon  = i_pg_cfg[i].pend_xon;
-    end
     for (int g = 0; g < NUM_CLASSES; g++) begin
-      pg_sel[g] = '0;
+      xoff_thr[g] = '0;
+      doom_thr[g] = '0;
       for (int i = 0; i < NUM_PROFILES; i++) begin
-        pg_sel[g] |= profile_sel[i] & {$bits(adm_pg_sel_t) {profile_hot_r[g][i]}};
+        xoff_thr[g] |= i_xoff_thr[i] & {COUNT_W{profile_hot_r[g][i]}};
+        doom_thr[g] |= i_doom_thr[i] & {(COUNT_W + 1) {profile_hot_r[g][i]}};
       end
     end
   end
@@ -138,7 +147,7 @@ module tn_adm_ing_port
       frees = LANE_CNT_W'($countones(free_hit));
 
       // charges
-      room = $signed((COUNT_W + 2)'(pg_sel[g].minimum)) - $signed((COUNT_W + 2)'(imin_r[g]));
+      room = $signed((COUNT_W + 2)'(held_r[g].minimum)) - $signed((COUNT_W + 2)'(imin_r[g]));
       if (room >= $signed((COUNT_W + 2)'(charges))) begin
         to_min = charges;
       end else if (room > 0) begin
@@ -146,7 +155,7 @@ module tn_adm_ing_port
       end else begin
         to_min = '0;
       end
-      if (pg_sel[g].lossless && xoff_r[g]) begin
+      if (held_r[g].lossless && xoff_r[g]) begin
         to_headroom = charges - to_min;
         to_shared   = '0;
       end else begin
@@ -199,25 +208,28 @@ module tn_adm_ing_port
   end
 
   // xoff and doom
-  // The doom threshold of a profile is its headroom when it is lossless and its alpha term
-  // otherwise, and it is compared with the part that the profile fills.
+  // A lossless group compares its headroom part with its held headroom, a lossy one its
+  // shared part with the alpha term of its profile. Both stay low in the cycle in which every
+  // group takes the idle record, because a reset of one cycle leaves no known field before it.
   always_comb begin
     for (int g = 0; g < NUM_CLASSES; g++) begin
-      adm_pg_sel_t cfg;
+      adm_pg_held_t cfg;
       logic above_min;
       logic set_xoff;
       logic clear_xoff;
       logic [COUNT_W-1:0] doom_count;
-      cfg = pg_sel[g];
+      logic [COUNT_W:0] doom_limit;
+      cfg = held_r[g];
       above_min = imin_r[g] >= cfg.minimum;
-      set_xoff = (above_min && ishr_r[g] >= cfg.xoff_thr)
+      set_xoff = (above_min && ishr_r[g] >= xoff_thr[g])
                || i_desc[g] >= cfg.desc_xoff || i_pend[g] >= cfg.pend_xoff;
       clear_xoff = ishr_r[g] < cfg.xon && ihdr_r[g] == '0
                  && i_desc[g] < cfg.desc_xon && i_pend[g] < cfg.pend_xon;
-      xoff_nxt[g] = cfg.lossless && (set_xoff || (xoff_r[g] && !clear_xoff));
+      xoff_nxt[g] = !i_load_all && cfg.lossless && (set_xoff || (xoff_r[g] && !clear_xoff));
       doom_count = cfg.lossless ? ihdr_r[g] : ishr_r[g];
-      doom_nxt[g] = (cfg.lossless ? xoff_r[g] : above_min)
-          && (COUNT_W + 1)'(doom_count) >= cfg.doom_thr;
+      doom_limit = cfg.lossless ? (COUNT_W + 1)'(cfg.headroom) : doom_thr[g];
+      doom_nxt[g] = !i_load_all && (cfg.lossless ? xoff_r[g] : above_min)
+          && (COUNT_W + 1)'(doom_count) >= doom_limit;
     end
   end
 
@@ -250,10 +262,15 @@ module tn_adm_ing_port
   for (genvar g = 0; g < NUM_CLASSES; g++) begin : g_group_check
     a_min_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_wrapped)
-      imin_nxt[g] <= imin_r[g] || imin_nxt[g] <= pg_sel[g].minimum);
+      imin_nxt[g] <= imin_r[g] || imin_nxt[g] <= held_r[g].minimum);
 
     a_parts_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_wrapped)
       icells_r[g] == imin_r[g] + ishr_r[g] + ihdr_r[g]);
+
+    a_profile_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_load_all) $onehot0(
+        profile_hot_r[g]
+    ));
   end
 endmodule

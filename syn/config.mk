@@ -107,15 +107,6 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
-# the profile select of tn_adm_ing maps to 4,630 AO22x1 and 2,237 AO221x1, a fifth of its
-# cells, and 30% did not lower its first-pass count (16,924, most of them M2 end-of-line
-# keep-outs). Every input of AO221 and two of AO22 are short M1 stubs on neighbouring columns
-# that only three M2 tracks reach, so abc builds the and-or from AOI22x1 and AND4x1 here.
-# The platform sets DONT_USE_CELLS after this file is read, hence the override.
-ifeq ($(TN_UNIT),tn_adm_ing)
-override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* AO22x*_ASAP7* AO221x*_ASAP7*
-endif
-
 # a block of a split unit brings its supply up to M7, where the unit's M8 grid reaches it
 TN_BLOCK ?=
 ifeq ($(TN_BLOCK),1)

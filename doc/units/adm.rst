@@ -25,9 +25,11 @@ module                 contents
 ``tn_adm_dec``         decision stage: packet checks 5 and 6, queue checks, marks
                        and the lane 1 resolution
 ``tn_adm_ing_port``    one per port: ingress counters (Imin, Ishr, Ihdr and their
-                       sum per group), the one-hot profile select, XOFF and doom
+                       sum per group), the profile fields held per group, XOFF
+                       and doom
 ``tn_adm_ing``         S, H, the free shared count, the alpha, XOFF and doom
-                       thresholds per profile, and the port blocks
+                       thresholds per profile, the profile sweep and the port
+                       blocks
 ``tn_adm_pend``        pending-entry counters Pused, Ppg per (port, group) and Pcnt
                        per (port, class)
 ``tn_adm_alpha``       alpha shifter, a 16-way mux used for every alpha term
@@ -177,25 +179,47 @@ the pending queue.
 Profiles
 --------
 
-The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. In
-``tn_adm_ing`` the alpha term, the XOFF threshold ``min(xoff, alpha * FSc)``
-and the doom threshold (headroom of a lossless profile, alpha term of a lossy
-one) are held once per profile. The XOFF threshold never passes ``xoff``, and
-the doom threshold of a lossy profile is held at ``2^COUNT_W`` when its alpha
-term passes the count range, so both fit ``COUNT_W + 1`` bits and every group
-compare is as wide as the counts. The profiles are registered once in
-``tn_adm_ing`` and the profile select once per (port, group) in one-hot form,
-so the select input and its fanout end at flops. Each port block then takes
-every field (lossless, min, xon, the XOFF and doom thresholds and the
-descriptor and pending thresholds) as an and-or of the eight registered
-profiles, which keeps one copy of every profile instead of one per
-(port, group). The ingress counters, XOFF and doom therefore take a
-commit one cycle after the decisions do. XOFF and doom follow a new profile
-one cycle later, and the charges and frees of the commit cycle are split
-between the parts of their counter by the old profile. The egress profile of
-queue *q* is ``i_q_cfg[i_q_profile[q]]``. Each ``tn_adm_queue_port`` selects
-it per lane in the config stage from the queues of its port, with the packet's
-class as the select, and registers it.
+The ingress profile of (*p*, *g*) is ``i_pg_cfg[i_pg_profile[p][g]]``. The
+decisions read it in the config stage. The ingress accounting holds it per
+(port, group) instead, because a select of every field from the eight
+profiles in every (port, group) did not route at the small size and took a
+large part of the cell budget at full size.
+
+Each group of a port block holds the fields that change only at a commit
+(``lossless``, ``min``, ``headroom``, ``xon``, ``desc_xoff``, ``desc_xon``,
+``pend_xoff`` and ``pend_xon``) and its profile index in one-hot form. A
+sweep in ``tn_adm_ing`` visits one (port, group) per cycle, in the order of
+the ``o_xoff`` bits, starting at (0, 0) in the first cycle after reset. In
+the cycle of the visit it reads the group's index from ``i_pg_profile`` and
+that profile's fields from ``i_pg_cfg``, so a group never pairs an old index
+with a new profile. The record is registered and sent with the group's
+address to every port block, and the addressed group writes it at the end of
+the next cycle. A record read in cycle *r* is therefore in use from cycle
+*r+2*, and a commit reaches a group between two and
+``NUM_PORTS * NUM_CLASSES + 1`` cycles after the decisions take it.
+
+Only the two thresholds that move with the free count are selected in every
+cycle, the XOFF threshold ``min(xoff, alpha * FSc)`` and the doom threshold
+of a lossy group (its alpha term). ``tn_adm_ing`` computes and registers them
+once per profile, and each group takes its own by the held index as an
+and-or of eight terms. The XOFF threshold never passes ``xoff``, and the
+lossy doom threshold is held at ``2^COUNT_W`` when the alpha term passes the
+count range, so both fit ``COUNT_W + 1`` bits and every group compare is as
+wide as the counts. A lossless group compares its headroom part with its
+held ``headroom``. Until the sweep reaches it, a group keeps its old index
+and old fields, and the two thresholds of that index follow the committed
+``alpha`` and ``xoff`` one cycle after the decisions.
+
+Every group takes an idle record (lossy, ``min`` at ``0xFFFF``, no profile
+selected) in the first cycle after reset, and XOFF and doom are held low in
+that cycle, so no field is unknown even after a reset of one cycle. The sweep
+has written every group ``NUM_PORTS * NUM_CLASSES + 1`` cycles after reset,
+long before the free lists are built (``NUM_CELLS / 16`` cycles), and no
+charge or free can arrive before that.
+
+The egress profile of queue *q* is ``i_q_cfg[i_q_profile[q]]``. Each
+``tn_adm_queue_port`` selects it per lane in the config stage from the queues
+of its port, with the packet's class as the select, and registers it.
 
 Counter timing
 --------------
@@ -210,7 +234,10 @@ dequeues and releases.
 input in cycle *t*              visible in cycle
 =============================== =================================================
 commit of ``i_pg_cfg`` or       *t* in the config stage of a packet, *t+1* in the
-``i_pg_profile``                ingress split of charges, XOFF and doom
+``i_pg_profile``                XOFF and lossy doom thresholds of each profile,
+                                and in one cycle from *t+2* to *t* +
+                                ``NUM_PORTS * NUM_CLASSES + 1`` in the ingress
+                                split of charges, XOFF and doom of a group
 ``i_charge``, ``i_free``        *t+2* on ``o_ing_cells``, *t+3* on
                                 ``o_shared_used`` and ``o_headroom_used``
 ``i_deq``                       *t+2* on ``o_q_cells``, ``o_q_desc``,
@@ -279,6 +306,8 @@ Assertions
 * Pused stays within ``PEND_DEPTH``.
 * Imin is never raised above the group minimum, and the ingress parts add up
   to the ingress cell count, until the first accounting error.
+* No charge or free arrives before the sweep has written every group since
+  reset, and the held profile index of a group is one-hot or zero.
 * No descriptor arrives after ``o_pkt_ready`` was low.
 * Entries sent while a receiver's ready is low stay within ``PKT_SKID``.
 * Every output lane carries the packet that arrived exactly five cycles
@@ -324,6 +353,12 @@ test                        what it covers
                             (port, group) between lossless, lossy and the reset
                             setting, at every offset of its charges, frees and
                             packets
+``test_commit_bound``       a switch of every group to a profile with a lower
+                            XOFF threshold raises each ``o_xoff`` bit after the
+                            commit and within the bound plus the XOFF limit,
+                            and for the group reached last a commit that
+                            clears ``lossless`` moves a charge split at the
+                            bound into the shared part
 ``test_count_error``        a dequeue of an empty queue written into ``deq_r``
                             for one cycle: ``o_error`` high in the second cycle
                             after it only, Qd, Dpg and Dused held at zero, and
@@ -335,6 +370,8 @@ Known limitations
 
 * A decision ignores dequeues and pending-entry releases of the last two
   cycles before it, as described above.
+* A commit reaches the ingress accounting, XOFF and doom of a group up to a
+  whole sweep after the decisions, as described under `Profiles`_.
 * At full size (``make synth-units UNITS=tn_adm TN_SIZE=full``) the RTL
   before the pool room registers had 577,905 cells and a worst path of
   +100 ps, from the copy masks of the output stage through the pool sum into
@@ -346,12 +383,14 @@ Known limitations
   the error flag. The wrap flags are now registered in each block, which ends
   such a path at the block's own flag, and the full size was not run after
   that change. At the small size (``make synth-units UNITS=tn_adm``) the
-  present RTL has 82,578 cells and 6,050 flops, and its worst path (+800 ps)
-  runs from ``i_pg_cfg`` into the XOFF thresholds, with +976 ps from register
-  to register.
-* The cell count is not within the budget of 350,000. At full size
-  ``tn_adm_ing_port`` takes 19,974 cells and ``tn_adm_queue_port`` 14,706,
-  each sixteen times, because every (port, group) entry computes the charge
-  split and every check for both lanes. The queue compares against the
-  updates of the slack cycle cost about 2,200 cells per queue block over the
-  compares against the pending copies alone.
+  RTL before the profile sweep had 82,578 cells and 6,050 flops, and its
+  worst path (+800 ps) ran from ``i_pg_cfg`` into the XOFF thresholds, with
+  +976 ps from register to register. The RTL with the profile sweep has not
+  been synthesized.
+* The cell count is not within the budget of 350,000. Before the profile
+  sweep, at full size ``tn_adm_ing_port`` took 19,974 cells and
+  ``tn_adm_queue_port`` 14,706, each sixteen times, because every (port,
+  group) entry computed the charge split and a select of every profile field,
+  and every queue entry every check for both lanes. The queue compares against
+  the updates of the slack cycle cost about 2,200 cells per queue block over
+  the compares against the pending copies alone.

@@ -53,6 +53,28 @@ class PgCfg:
 
 
 @dataclass
+class HeldPg:
+    """Profile fields that a (port, group) holds between two visits of the profile sweep."""
+    profile: int = None
+    lossless: int = 0
+    min: int = 0xFFFF
+    headroom: int = 0
+    xon: int = 0
+    desc_xoff: int = 0
+    desc_xon: int = 0
+    pend_xoff: int = 0
+    pend_xon: int = 0
+
+
+def held_of(cfg, port, group):
+    profile = cfg.pg_profile[port][group]
+    pg = cfg.pg[profile]
+    return HeldPg(profile=profile, lossless=pg.lossless, min=pg.min, headroom=pg.headroom,
+                  xon=pg.xon, desc_xoff=pg.desc_xoff, desc_xon=pg.desc_xon,
+                  pend_xoff=pg.pend_xoff, pend_xon=pg.pend_xon)
+
+
+@dataclass
 class QCfg:
     lossless: int = 0
     min: int = 0
@@ -152,8 +174,12 @@ class AdmModel:
         self.pg_xthr = [0] * NUM_PROFILES
         self.pkt_ready = 0
         self.port_busy = 0
-        # ingress accounting takes each commit one cycle after the decisions do
-        self.ing_cfg = None
+        # The ingress accounting holds a profile per (port, group), written by a sweep that
+        # visits one (port, group) per cycle in the order of the o_xoff bits, from (0, 0) in the
+        # first cycle after reset. The record read in cycle n is used from cycle n + 2.
+        self.held = {k: HeldPg() for k in pgs}
+        self.sweep = 0
+        self.load = None
         self.cycle = 0
         # decision-time views of the counters
         self.view_qc = [0] * self.queues
@@ -171,12 +197,12 @@ class AdmModel:
     def qid(self, port, tc):
         return port * self.classes + tc
 
-    def _ingress(self, charges, frees, cfg):
+    def _ingress(self, charges, frees):
         imin, ishr, ihdr = dict(self.imin), dict(self.ishr), dict(self.ihdr)
         shared = headroom = 0
         for port, group in charges:
             k = (port, group)
-            pg = cfg.pg_of(port, group)
+            pg = self.held[k]
             if imin[k] < pg.min:
                 imin[k] += 1
             elif pg.lossless and self.xoff[k]:
@@ -331,8 +357,7 @@ class AdmModel:
             pcnt[(port, tc)] -= 1
         assert pused <= PEND_DEPTH and min(ppg.values()) >= 0 and min(pcnt.values()) >= 0
 
-        ing_cfg = self.ing_cfg or cfg
-        imin, ishr, ihdr, moves = self._ingress(prev["charges"], prev["frees"], ing_cfg)
+        imin, ishr, ihdr, moves = self._ingress(prev["charges"], prev["frees"])
 
         # free counts, thresholds, xoff and doom from this cycle's registers
         fsc = max(0, cfg.glb.shared_size - self.shared - FREE_MARGIN)
@@ -341,10 +366,12 @@ class AdmModel:
         pg_xthr = [min(cfg.pg[i].xoff, pg_alpha[i]) for i in range(NUM_PROFILES)]
         xoff, doom = {}, {}
         for k in self.imin:
-            profile = ing_cfg.pg_profile[k[0]][k[1]]
-            pg = ing_cfg.pg[profile]
+            pg = self.held[k]
+            # the idle record before the first visit selects no profile
+            xthr = 0 if pg.profile is None else self.pg_xthr[pg.profile]
+            doom_thr = 0 if pg.profile is None else self.pg_alpha[pg.profile]
             above_min = self.imin[k] >= pg.min
-            set_xoff = ((above_min and self.ishr[k] >= self.pg_xthr[profile])
+            set_xoff = ((above_min and self.ishr[k] >= xthr)
                         or self.dpg[k] >= pg.desc_xoff or self.ppg[k] >= pg.pend_xoff)
             clear = (self.ishr[k] < pg.xon and self.ihdr[k] == 0 and self.dpg[k] < pg.desc_xon
                      and self.ppg[k] < pg.pend_xon)
@@ -352,7 +379,7 @@ class AdmModel:
             if pg.lossless:
                 doom[k] = int(bool(self.xoff[k]) and self.ihdr[k] >= pg.headroom)
             else:
-                doom[k] = int(above_min and self.ishr[k] >= self.pg_alpha[profile])
+                doom[k] = int(above_min and self.ishr[k] >= doom_thr)
 
         # ports with a copy between the flush check and the output
         busy = 0
@@ -372,7 +399,12 @@ class AdmModel:
         self.xoff, self.doom = xoff, doom
         self.pkt_ready = int(bool(enq_ready and rel_ready and not hold))
         self.port_busy = busy
-        self.ing_cfg = cfg
+        if self.load is not None:
+            key, held = self.load
+            self.held[key] = held
+        port, group = divmod(self.sweep, self.classes)
+        self.load = ((port, group), held_of(cfg, port, group))
+        self.sweep = (self.sweep + 1) % (self.ports * self.classes)
         self.last_decisions = decisions
         self.decisions = decisions
         self.history.pop(n - 4, None)

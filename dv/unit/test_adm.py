@@ -73,6 +73,9 @@ class Bench:
         self.groups = int(os.environ["TN_ADM_GROUPS"])
         self.queues = self.ports * self.classes
         self.desc_cap = self.cells - self.queues
+        # the specification's bound, in cycles after the decisions, on a commit reaching the
+        # ingress accounting, XOFF and doom of every (port, group)
+        self.commit_bound = self.ports * self.classes + 1
         self.model = AdmModel(self.ports, self.cells, self.classes, self.groups)
         self.cfg = default_cfg(self.ports, self.classes)
         self.flush = 0
@@ -101,7 +104,6 @@ class Bench:
         dut.i_enq_ready.value = 1
         dut.i_rel_ready.value = 1
         self.drive_cfg()
-        self.model.ing_cfg = self.cfg
         await ClockCycles(dut.i_clk, 3)
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -281,6 +283,10 @@ class Bench:
         for _ in range(cycles):
             await self.cycle()
 
+    async def settle(self):
+        """Idle until the last commit has reached the ingress accounting of every group."""
+        await self.idle(self.commit_bound)
+
     async def drain(self):
         """Finish every pending entry, dequeue every admitted copy and free every charged cell."""
         await self.idle(DECISION_LATENCY + 2)
@@ -319,9 +325,13 @@ def lossy_cfg(bench, shared_size=16, q_min=0, codes=(0, 0, 0)):
 
 
 async def start(dut, budget=8000, per_desc=0):
-    """Reset with a cycle budget of budget plus per_desc cycles for every descriptor."""
+    """Reset with a cycle budget of budget plus per_desc cycles for every descriptor.
+
+    Nothing is charged or freed until every group holds its profile, as the initialization
+    sweep of the free lists guarantees at the top level."""
     bench = Bench(dut)
     await bench.reset(budget + per_desc * bench.desc_cap)
+    await bench.settle()
     return bench
 
 
@@ -426,7 +436,7 @@ async def test_xoff_hysteresis(dut):
     cfg.pg[group] = PgCfg(lossless=1, min=4, headroom=6, xoff=20, xon=10, alpha=10,
                           desc_xoff=0xFFFF, desc_xon=0xFFFF)
     bench.commit(cfg)
-    await bench.idle(4)
+    await bench.settle()
     key = (1, group)
     m = bench.model
     latencies = []
@@ -469,7 +479,7 @@ async def test_xoff_held_by_headroom(dut):
     cfg.pg[group] = PgCfg(lossless=1, min=0, headroom=50, xoff=1000, xon=10, alpha=10,
                           desc_xoff=4, desc_xon=2)
     bench.commit(cfg)
-    await bench.idle(4)
+    await bench.settle()
     key = (2, group)
     m = bench.model
     for _ in range(2):
@@ -503,7 +513,7 @@ async def test_xoff_latency_alpha(dut):
     cfg.pg[group] = PgCfg(lossless=1, min=0, headroom=100, xoff=0xFFFF, xon=1, alpha=7,
                           desc_xoff=0xFFFF, desc_xon=0xFFFF)
     bench.commit(cfg)
-    await bench.idle(4)
+    await bench.settle()
     key = (0, group)
     m = bench.model
     while m.ishr[key] < 64 - m.ishr[key]:
@@ -524,7 +534,7 @@ async def test_lossy_doom(dut):
     cfg = lossy_cfg(bench, shared_size=FREE_MARGIN + 200)
     cfg.pg[1] = PgCfg(min=5, alpha=5)
     bench.commit(cfg)
-    await bench.idle(4)
+    await bench.settle()
     key = (bench.ports - 1, 1)
     m = bench.model
     for _ in range(60):
@@ -550,7 +560,7 @@ async def test_descriptors(dut):
     cfg.q[1] = QCfg(lossless=1, min=0, desc_min=0, desc_alpha=0)
     cfg.pg[2] = PgCfg(lossless=1, min=0xFFFF, xoff=0xFFFF, xon=1, desc_xoff=12, desc_xon=6)
     bench.commit(cfg)
-    await bench.idle(4)
+    await bench.settle()
     limit = 4 + alpha(0, bench.desc_cap - FREE_MARGIN)
     before = len(bench.decided)
     for _ in range(limit // 2 + 4):
@@ -823,7 +833,7 @@ async def test_pend_xoff(dut):
     cfg.pg[group] = PgCfg(lossless=1, min=0xFFFF, xoff=0xFFFF, xon=0xFFFF, pend_xoff=4,
                           pend_xon=2)
     bench.commit(cfg)
-    await bench.idle(3)
+    await bench.settle()
     key = (1, group)
     m = bench.model
     for i in range(4):
@@ -904,7 +914,7 @@ async def test_profiles(dut):
     cfg.pg_profile[2][group] = 4
     cfg.pg_profile[3][group] = 7
     bench.commit(cfg)
-    await bench.idle(3)
+    await bench.settle()
 
     # egress: each queue stops at its own minimum
     for dest, limit in ((0, 3), (1, 8)):
@@ -980,7 +990,7 @@ async def test_idle_lane(dut):
 async def test_commit_collision(dut):
     """Commits that switch the ingress profile of a busy (port, group) land on every offset of
     its charges, frees and packets. The ingress counters, XOFF and doom take the new profile
-    one cycle after the decisions do."""
+    when the profile sweep reaches the group, up to the bound after the decisions do."""
     bench = await start(dut)
     group = 1 % bench.classes
     key = (1, group)
@@ -1010,6 +1020,74 @@ async def test_commit_collision(dut):
         await bench.cycle(charges=charges, frees=frees, pkts=pkts)
     reasons = {d.reason for d in bench.decided}
     assert {DROP_INGRESS, DROP_HEADROOM} <= reasons, f"reasons {reasons}"
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_commit_bound(dut):
+    """A commit reaches every (port, group) within the specification's bound. Switching every
+    group to a profile with a lower XOFF threshold raises each o_xoff bit after the commit and
+    within the bound plus the XOFF limit. For the group that rises last, a commit that clears
+    lossless leaves a charge split before the commit in the headroom part and moves a charge
+    split at the bound into the shared part."""
+    bench = await start(dut)
+    m = bench.model
+    groups = [(p, g) for p in range(bench.ports) for g in range(bench.classes)]
+    bound = bench.commit_bound
+    cfg = lossy_cfg(bench, shared_size=4000)
+    cfg.pg[1] = PgCfg(lossless=1, min=0, xoff=0xFFFF, xon=0xFFFF, alpha=10)
+    cfg.pg[2] = PgCfg(lossless=1, min=0, xoff=1, xon=0xFFFF, alpha=10)
+    cfg.pg[3] = PgCfg(lossless=1, min=0, xoff=0, xon=0, alpha=10)
+    cfg.pg_profile = [[1] * bench.classes for _ in range(bench.ports)]
+    bench.commit(cfg)
+    await bench.settle()
+
+    # one shared cell per group, below the threshold of profile 1 and at that of profile 2
+    for k in range(0, len(groups), 2):
+        await bench.cycle(charges=groups[k:k + 2])
+    await bench.idle(4)
+    assert value(dut.o_xoff) == 0, "xoff before the switch"
+    cfg.pg_profile = [[2] * bench.classes for _ in range(bench.ports)]
+    bench.commit(cfg)
+    # outputs are read before the inputs of their cycle are driven
+    commit = m.cycle
+    rise = {}
+    while m.cycle <= commit + bound + XOFF_LIMIT:
+        xoff = value(dut.o_xoff)
+        for i, key in enumerate(groups):
+            if (xoff >> i) & 1:
+                rise.setdefault(key, m.cycle)
+        await bench.cycle()
+    late = [key for key in groups if key not in rise]
+    assert not late, f"xoff not raised within {bound} + {XOFF_LIMIT} cycles of the commit: {late}"
+    assert min(rise.values()) > commit, "xoff raised before the commit"
+    last = max(groups, key=lambda key: rise[key])
+    dut._log.info("xoff after the profile switch: %d to %d cycles, last %s",
+                  min(rise.values()) - commit, rise[last] - commit, last)
+
+    # The groups are visited in turn, one per cycle, so a commit a whole number of passes later
+    # reaches the same group last again.
+    cfg.pg_profile[last[0]][last[1]] = 3
+    bench.commit(cfg)
+    await bench.settle()
+    assert (value(dut.o_xoff) >> groups.index(last)) & 1, "profile 3 without xoff"
+    passes = -(-(m.cycle + 2 - commit) // len(groups))
+    again = commit + passes * len(groups)
+    await bench.idle(again - 2 - m.cycle)
+    # split in the cycle before the commit
+    await bench.cycle(charges=[last])
+    await bench.cycle()
+    cfg.pg[3].lossless = 0
+    bench.commit(cfg)
+    assert m.cycle == again
+    await bench.idle(bound - 1)
+    headroom, shared = value(dut.o_headroom_used), value(dut.o_shared_used)
+    assert (headroom, shared) == (1, len(groups)), f"before the commit: H {headroom} S {shared}"
+    # split at the bound after the commit
+    await bench.cycle(charges=[last])
+    await bench.idle(6)
+    headroom, shared = value(dut.o_headroom_used), value(dut.o_shared_used)
+    assert (headroom, shared) == (1, len(groups) + 1), f"at the bound: H {headroom} S {shared}"
     await bench.drain()
 
 

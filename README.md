@@ -143,7 +143,7 @@ Outside `make check`, each with the reason it was left out:
 | target | what it runs | why it is outside `make check` |
 |---|---|---|
 | `make measure` | the fixed-size uniform sweeps at 4 and 16 ports and the random mix over the full 20,000-cycle window (`make test` runs the mix over 8,000 cycles at both ends), and the same sizes in the fully meshed pattern at 16 ports; `max_shaper_rates`, `min_guarantee` and `shaper_commit` of `dv/top/test_shaping.py` at full length (`make test` runs them at 0.4 of it); the 16-port repeats of testcases that `make test` runs at 4 ports (`test_exact_admission`, `bus_rate_permutation`, `free_and_charge`, five of the six error bits and the reference-count half of `ERR_MCR`, five multicast cases, two pending-queue cases, `reset_restores_everything`, `reset_alone`), five `tn_sch` shaper measurements at 16 ports and the second seed of the soak that flushes every port | measurement-length runs and 16-port repeats, so that `make check` stays near the half hour that the requirements aim at |
-| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | about 37 CPU-minutes (longest task 592 CPU-s, 41 minutes on three jobs of a shared build machine), more than the two-core limit of `make check` allows beside the other checks |
+| `make formal-qm` | the `tn_qm` conservation proof, 15 tasks | 23 CPU-minutes in the last run (longest task 378 CPU-s, 14 minutes on two jobs of a shared build machine) and 37 in the one before, more than the two-core limit of `make check` allows beside the other checks |
 | `make synth` | each unit mapped on its own at full size and timed at the slow corner, with the area breakdown and the connection check (`syn/README`) | flow run |
 | `make synth-units` | the same at the small size, or at full size with `TN_SIZE=full` | flow run |
 | `make pnr` | the layout partitions at the small size through detailed route, then each split unit with its partitions as blocks, with the table of `syn/pnr_table.py` | flow run, about an hour for each partition of 30,000 cells and up to 19 GB for a split unit |
@@ -345,26 +345,27 @@ assumed group is proven by another task. `design` proves the unit's own
 assertions and `a_slots_conserved` from the groups of the same cycle, so the
 other tasks assume the unit's assertions one cycle back and do not assume the
 count. A task that fails, stays undecided or runs past its limit of one hour
-fails the target. Every task passed in one run of `make formal-qm JOBS=3`,
-which took 41 minutes on a build machine shared with other jobs:
+fails the target. Every task passed in one run of `make formal-qm JOBS=2` on
+the RTL of this build, which took 13 minutes 49 seconds and 1,383 CPU-seconds
+beside two layout runs on a machine of eight cores:
 
 | task | invariants | CPU s |
 |---|---|---|
-| `free` | pointers, levels and cache counts of the free list stripes agree | 34 |
-| `banks` | bank write queues keep room for the rows past the take stage, their ring pointers agree with their counts, `o_error` stays low | 39 |
-| `heads` | a queue that is not empty has exactly one head state (cached, refetch, pick, read, RAM or return), which carries the link of the head slot | 253 |
-| `design` | the unit's own assertions and `a_slots_conserved` | 40 |
-| `input` | input queue entries per queue and lane, held, backlog and descriptor counts, the skid rule | 187 |
-| `writes_lanes` | write lanes carry the link of their slot, and only the tail of a queue has no pool write | 166 |
-| `writes_queues` | a pending pool write lies inside its bank write queue, whose sequence numbers agree with its count | 58 |
-| `writes_pool` | the pool entry of a written slot holds its link | 58 |
-| `writes_entries` | no later write of a slot waits behind its own, and the latest carries its link | 592 |
-| `writes_rows` | a pending write sits at the row of its slot | 62 |
-| `shadow_free` | free list entries are free slots, each free slot is listed once, each allocated slot is in one append lane, `a_slots_conserved` | 114 |
-| `shadow_ends` | head and tail are the slots at the first and last place of the queue | 87 |
-| `shadow_links` | every member lies within the length of its queue, and no two share a place | 168 |
-| `shadow_members` | the map names a member at every place from head to tail | 159 |
-| `shadow_chain` | the link of every member but the tail is the member at the next place | 219 |
+| `free` | pointers, levels and cache counts of the free list stripes agree | 22 |
+| `banks` | bank write queues keep room for the rows past the take stage, their ring pointers agree with their counts, `o_error` stays low | 23 |
+| `heads` | a queue that is not empty has exactly one head state (cached, refetch, pick, read, RAM or return), which carries the link of the head slot | 137 |
+| `design` | the unit's own assertions and `a_slots_conserved` | 24 |
+| `input` | input queue entries per queue and lane, held, backlog and descriptor counts, the skid rule | 113 |
+| `writes_lanes` | write lanes carry the link of their slot, and only the tail of a queue has no pool write | 85 |
+| `writes_queues` | a pending pool write lies inside its bank write queue, whose sequence numbers agree with its count | 39 |
+| `writes_pool` | the pool entry of a written slot holds its link | 36 |
+| `writes_entries` | no later write of a slot waits behind its own, and the latest carries its link | 378 |
+| `writes_rows` | a pending write sits at the row of its slot | 42 |
+| `shadow_free` | free list entries are free slots, each free slot is listed once, each allocated slot is in one append lane, `a_slots_conserved` | 67 |
+| `shadow_ends` | head and tail are the slots at the first and last place of the queue | 49 |
+| `shadow_links` | every member lies within the length of its queue, and no two share a place | 113 |
+| `shadow_members` | the map names a member at every place from head to tail | 91 |
+| `shadow_chain` | the link of every member but the tail is the member at the next place | 164 |
 
 The count assertion `a_slots_conserved` also runs in every `tn_qm` unit test.
 
@@ -710,10 +711,14 @@ Weaknesses:
 20. A double free is detected in hardware only when its bank would overflow
     (`ERR_FL`). Any other double free is caught only in simulation, by the
     ownership checker bound into every test that contains `tn_fl`.
-21. The ingress accounting, XOFF and doom see a commit one cycle after the
-    decisions do, and a shaper turned on or off by a commit is seen by the
-    scheduler one cycle late, because the profile select and the shaper-on
-    bits are registered for timing.
+21. The ingress accounting, XOFF and doom take a new ingress profile or
+    profile select up to `NUM_PORTS * NUM_CLASSES + 1` cycles after the
+    decisions do (129 cycles at full size), because each (port, group) holds
+    its profile fields and a sweep rewrites one (port, group) per cycle.
+    Until then a group keeps its old profile index, whose XOFF and lossy doom
+    thresholds already follow the committed `alpha` and `xoff`. A shaper
+    turned on or off by a commit is seen by the scheduler one cycle late,
+    because the shaper-on bits are registered for timing.
 22. A queue or port with a shaper on can be selected at most once every
     four cycles, which is above line rate for 64-byte packets but leaves no
     margin at the bus rate. Shaper accuracy assumes a burst of at least one
@@ -824,10 +829,18 @@ Weaknesses:
     not seen. The specification bounds the wait in cycles with room only
     and gives no limit on how long room may be withheld, so no bound on the
     wait can be checked from the stimulus alone.
-40. The lower-group check of `shaped_out` (`dv/top/test_corners.py`) allows
-    the line time less the upper bound of the shaped queue, which carries
-    the burst and one packet. It would pass a lower group that sent 30,990
-    wire bytes in the 8,000 cycles, where it sent 55,368 at both ends.
+40. The lower-group check of `shaped_out` (`dv/top/test_corners.py`) requires
+    line rate from the start of the lower group's backlog to the end of the
+    window, less the wire bytes that the shaped queue was seen to send and
+    one packet cut by the end of the window. The backlog is taken to start at
+    the later of the port's first beat and 22 cycles after the last beat of
+    the lower group's first packet, because the specification gives no
+    latency from a decision to the first beat. A fault that delays the
+    port's first packet is therefore not seen by this check. The port runs
+    at the bus rate in this test, above the line rate that the bound
+    assumes, so the lower group sent 55,368 wire bytes against a bound of
+    49,481 at both ends, and a fault that costs it less than about 800
+    cycles of line time passes.
 41. The soak checks ECN marks through bounds on the queue's cells at each
     decision, because the testbench cannot see that count. The bounds take a
     decision to follow its packet's last beat by at most 22 cycles (the write
