@@ -339,7 +339,23 @@ Room is withheld from every port at once, and only while more than 28
 chains of dropped packets and finished multicast packets wait for a release
 walker. While room is withheld, no chain joins them except drops already in
 flight from admission and multicast packets whose last record was already
-taken, so room comes back as the walkers take the waiting chains.
+taken, so room comes back as the walkers take the waiting chains. Room is
+withheld for at most 7,867 + 576 x ``NUM_PORTS`` cycles in a row (17,083 at
+16 ports). This allows for every walker holding a chain of a 9,216-byte
+packet, the two discarded packets that every port may have waiting for the
+release path, and release freeing one cell in every 4 cycles (see
+`Release`_). One such run can fall before each cycle with room in which a
+record waits and before the cycle in which it is taken, so a record waits at
+most ``NUM_PORTS`` x (7,868 + 576 x ``NUM_PORTS``) - 1 cycles counting every
+cycle (273,343 at 16 ports).
+
+A port that holds no record never waits for room. While room is withheld,
+a port whose next packet waits behind its records sends nothing, so a port
+that sends multicast copies or discards packets can then fall below the line
+rate given above. Under the conditions of the flush rate (see
+`Egress port flush`_) the other ports send unicast packets, which end with
+no record, so withheld room holds back only the flushed port, and only while
+release is busy with its chains.
 
 Cells and buffer
 ----------------

@@ -309,4 +309,33 @@ module tn_egr_rel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(egr_count_r) + 32'(i_egr_rel[0].valid) + 32'(i_egr_rel[1].valid) <= EGR_DEPTH);
 
+  // longest run without room
+  // Room comes back once the walkers finish UPD_SLACK chains. Until then they push at most
+  // ADM_PUSHES cells of admission chains and every discarded chain, since no record is taken,
+  // and tn_egr frees a cell in every REL_PERIOD cycles (LNK_LATENCY as in tn_buf).
+  localparam int unsigned REL_PERIOD = 4;
+  localparam int unsigned LNK_LATENCY = 5;
+  localparam int unsigned ADM_PUSHES = 2 * ADM_CHAINS * (MAX_PKT_CELLS - 1)
+      + (UPD_SLACK - 1) * MAX_PKT_CELLS;
+  localparam int unsigned EGR_PUSHES = (EGR_CREDITS * NUM_PORTS + 2 * EGR_CHAINS) * MAX_PKT_CELLS;
+  localparam int unsigned FREE_HELD = 2 * FREE_DEPTH + 4;
+  localparam int unsigned WITHHELD_BOUND = REL_PERIOD * (ADM_PUSHES + EGR_PUSHES + FREE_HELD)
+      + LNK_LATENCY + 6;
+  localparam int unsigned WITHHELD_W = $clog2(WITHHELD_BOUND + 2);
+
+  logic [WITHHELD_W-1:0] withheld_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withheld_run_r <= '0;
+    end else if (room_r) begin
+      withheld_run_r <= '0;
+    end else if (32'(withheld_run_r) <= WITHHELD_BOUND) begin
+      withheld_run_r <= withheld_run_r + 1'b1;
+    end
+  end
+
+  a_withheld_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(withheld_run_r) <= WITHHELD_BOUND);
+
 endmodule

@@ -192,7 +192,9 @@ loses. A record therefore waits at most ``NUM_PORTS`` - 1 cycles with room
 (15 at 16 ports) before it is taken (``a_fin_wait``, from a wait counter per
 port that counts the cycles with room). A port holds one record at a time,
 and at most three of its contexts can owe one, so a finished copy reaches
-the record outputs within 3 x ``NUM_PORTS`` cycles with room.
+the record outputs within 3 x ``NUM_PORTS`` cycles with room. How long room
+can be withheld, and with it the wait counted in every cycle, is given under
+Withheld room.
 
 A discarded chain has its entry reserved by the release credit taken when
 its discard began (see Flush), so it never waits for room. An update takes
@@ -391,7 +393,75 @@ chains ahead of it adds at most 7 cycles, because a walker that holds a
 chain frees at least one cell per *L* + 2 cycles and each ready cell finds a
 lane within ``REL_PERIOD`` cycles. Discarded chains count among the other
 chains only for the steps they take, at most one in 8 per lane while
-admission's chains wait.
+admission's walkers ask for the same kind of step.
+
+Withheld room
+~~~~~~~~~~~~~
+
+Room for updates is low while the queue term of the update room fails, that
+is while the queue and the answers owed, less ``rel_skid_r``, exceed 42
+(64 less 4 uncounted picks and 18 chains of ``i_rel``). While
+``o_rel_ready`` is low, a chain from ``i_rel`` raises both the queue and
+``rel_skid_r``, and an answer with ``last`` set moves an entry from the
+answers owed to the queue. The difference therefore rises only with updates
+and falls with every load and every answer without ``last``. Room is
+computed for the counts of the next cycle and misses the picks of two
+cycles, so the difference never passes 42 + ``UPD_SLACK`` = 46, and a run
+without room ends after at most ``UPD_SLACK`` = 4 loads. The queue depth,
+the ready limit and ``PKT_SKID`` do not enter the bound, and a deeper queue
+would not shorten a run. The owed limit never withholds room,
+because tn_mcr answers in 3 cycles, so at most 6 answers are owed against
+the 12 that room allows.
+
+A load needs an idle admission walker. While room is withheld the queue
+holds more than 28 chains, so all 16 admission walkers hold a chain, each of
+at most 72 cells (``MAX_PKT_CELLS``, a 9,216-byte packet and also the part
+of an oversized packet that is written). Before 4 of them have finished,
+they push at most 16 x 71 + 3 x 72 cells. No record is taken while room is
+withheld, so no discarded chain joins the engine, and the discard walkers
+push at most the chains that the release credits allow and the 8 chains
+they hold. The one-in-8 share of ``EGR_PERIOD`` does not bound these
+pushes, because a discarded chain's last cell is pushed whenever no
+admission walker holds a last cell, and it can take the free FIFO place that
+an admission link read waits for. Every push needs a place in a free FIFO,
+and the two FIFOs may hold 32 cells when the run begins. tn_egr frees a
+release cell in every ``REL_PERIOD`` = 4 cycles in which one is ready, which
+is the release rate of the specification under any read load. With eight
+busy walkers per lane, link-only reads granted within one cycle (the cell
+read path of the microarchitecture) and *L* = 5, the engine keeps that rate
+from its first link round trip on.
+
+=============== ===============================================================
+term            cells or cycles
+=============== ===============================================================
+admission cells 2 x ``ADM_CHAINS`` x (``MAX_PKT_CELLS`` - 1) plus
+                (``UPD_SLACK`` - 1) x ``MAX_PKT_CELLS``, 1,352
+discarded cells (``EGR_CREDITS`` x ``NUM_PORTS`` + 2 x ``EGR_CHAINS``) x
+                ``MAX_PKT_CELLS`` = 144 x ``NUM_PORTS`` + 576
+free FIFO cells 2 x ``FREE_DEPTH`` held when the run begins, and 4 pushes of
+                its last two cycles, 36 in all
+cycles per cell ``REL_PERIOD`` = 4
+fixed cycles    *L* + 6 = 11, for the first link round trip, the last push,
+                the load and the room register
+=============== ===============================================================
+
+A run without room therefore lasts at most 4 x (1,352 + 144 x
+``NUM_PORTS`` + 576 + 36) + 11 = 7,867 + 576 x ``NUM_PORTS`` cycles, which is
+10,171 at 4 ports and 17,083 at 16 ports (``WITHHELD_BOUND`` of
+``tn_egr_rel``). A record waits at most ``NUM_PORTS`` - 1 cycles with room,
+and one run can fall before each of them and before the cycle in which it
+is taken. It therefore waits at most ``NUM_PORTS`` x (7,868 + 576 x
+``NUM_PORTS``) - 1 cycles counting every cycle, 40,687 at 4 ports and
+273,343 at 16 ports. This second bound is loose, because the walkers that
+end one long run are most of the way through their chains in the next, but
+it needs no count across runs.
+
+While room is withheld, a port whose next packet waits behind its record
+sends nothing, so a port that sends multicast copies or discards packets
+can fall below line rate for the length of a run. Under the conditions of the
+flush rate only the flushed port holds records, and the chains that withhold
+room are its own, so its discards keep the pace at which release frees its
+cells.
 
 Detected errors
 ---------------
@@ -445,6 +515,9 @@ Assertions
 * A finished-copy record waits at most ``NUM_PORTS`` - 1 cycles with room
   (``a_fin_wait``, from a wait counter per port that counts the cycles with
   room).
+* Room for updates is never withheld for more than 7,867 + 576 x
+  ``NUM_PORTS`` cycles in a row (``a_withheld_run``, from a saturating count
+  of the cycles without room).
 * A port never holds more than two release credits, and every discarded
   chain it names has at least one cell.
 * While a lane's discarded chains are due, no admission walker of the lane
@@ -521,8 +594,8 @@ classes.
    * - ``record_rotation``
      - ports 0, ``NUM_PORTS`` / 2 and ``NUM_PORTS`` - 1 flushed with 64-byte
        packets, broadcast copies on every port
-     - pass, longest record wait 10 cycles with room (bound 15), 2 cycles at
-       4 ports, room never withheld
+     - pass, longest record wait 9 cycles with room and in all (bound 15),
+       1 cycle at 4 ports, room never withheld
    * - ``orphan_returns``
      - a read return for a port with no read out, a link return for a cell
        no walker holds, an answer with none owed, among normal traffic
@@ -540,19 +613,21 @@ to 12 cells hold the walkers and link reads are granted half the time. The
 test checks that every chain that enters the admission queue is loaded into
 a walker in order, that room is withheld only behind more than 28 queued
 chains (or more than 12 answers owed), and that no record waits more than
-``NUM_PORTS`` - 1 cycles with room. The queue count, the answers owed and
+``NUM_PORTS`` - 1 cycles with room. It also holds the runs without room and
+every record's wait counted in every cycle, from the record registers of the
+ports, to the bounds of Withheld room. The queue count, the answers owed and
 ``o_rel_ready`` are held to the testbench's own counts in every cycle. The
 figures below are from ``python3 -m pytest dv/unit/test_egr_flood.py`` (part
 of ``make test``), with the queue peak taken from the testbench's count.
 
-============ ================ ============== ============== ============
+============ ================ ============== ============== ==============
 size         chains loaded    queue peak     room withheld  record wait
-============ ================ ============== ============== ============
-4 ports      640              62             68 cycles,     2 cycles
-                                             24 in a row
-16 ports     1,360            62             361 cycles,    9 cycles
-                                             24 in a row
-============ ================ ============== ============== ============
+============ ================ ============== ============== ==============
+4 ports      640              62             68 cycles,     2 cycles with
+                                             24 in a row    room, 25 in all
+16 ports     1,360            62             361 cycles,    9 cycles with
+                                             24 in a row    room, 42 in all
+============ ================ ============== ============== ==============
 
 Before room was bounded by the queue's fill, the same test overflowed the
 queue (``a_queue_room``) after 180 cycles at 4 ports and 54 at 16 ports.
@@ -641,8 +716,10 @@ Known limitations
 
 * While answers with ``last`` set fill the admission queue faster than the
   walkers load it, every port's records wait for room, and with them the
-  next packet of each port that holds one. ``answer_flood`` measured up to
-  24 cycles in a row without room.
+  next packet of each port that holds one. Room can be withheld for up to
+  17,083 cycles in a row at 16 ports (see Withheld room), and a port whose
+  next packet waits behind its records sends nothing meanwhile.
+  ``answer_flood`` measured up to 24 cycles in a row.
 * The first packets after a port has been idle wait for their reads together,
   so a two-cell packet right behind a short first packet can start a few
   cycles late.

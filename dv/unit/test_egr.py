@@ -547,33 +547,75 @@ class Env:
         assert not errors, "\n".join(errors[:20])
 
 
+def withheld_bound(num_ports):
+    """Cycles in a row without room for records, by the specification's record rules."""
+    return 7867 + 576 * num_ports
+
+
+def record_bound(num_ports):
+    """Cycles a record waits counting every cycle, by the specification's record rules."""
+    return num_ports * (7868 + 576 * num_ports) - 1
+
+
 class RecordWaits:
     """Waits of the finished-copy records, counted in the cycles in which the release engine
-    has room, and the cycles in which room is withheld. Withheld room is justified by the
-    testbench's own counts of queued chains and answers owed."""
+    has room and in every cycle, and the cycles in which room is withheld. Withheld room is
+    justified by the testbench's own counts of queued chains and answers owed."""
 
     def __init__(self, dut, num_ports):
         self.dut = dut
         self.waits = [0] * num_ports
+        self.all_waits = [0] * num_ports
         self.longest = 0
+        self.longest_all = 0
+        self.held_withheld = 0
         self.withheld = 0
         self.withheld_run = 0
         self.withheld_longest = 0
         self.errors = []
 
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(text)
+
+    def held(self):
+        """Ports whose record register holds a record, from the outputs of the port modules."""
+        dut = self.dut
+        held = 0
+        for name, fields in (("port_disc", DROP_FIELDS), ("port_rel", REL_FIELDS),
+                             ("port_upd", REF_UPD_FIELDS)):
+            value = getattr(dut, name).value
+            w = width(fields)
+            for p in range(len(self.waits)):
+                held |= field(value, (p + 1) * w - 1, 1) << p
+        return held
+
     def sample(self, cycle, queue, owed):
         dut = self.dut
-        if not int(dut.egr_room.value):
+        room = int(dut.egr_room.value)
+        held = self.held()
+        ready = int(dut.fin_ready.value)
+        ack = int(dut.fin_ack.value)
+        if ready != (held if room else 0):
+            self.error(f"cycle {cycle}: fin_ready {ready:#x} with records held on {held:#x} "
+                       f"and room {room}")
+        for p in range(len(self.waits)):
+            if held >> p & 1 and not ack >> p & 1:
+                self.all_waits[p] += 1
+                self.longest_all = max(self.longest_all, self.all_waits[p])
+            else:
+                self.all_waits[p] = 0
+
+        if not room:
+            self.held_withheld += bin(held).count("1")
             self.withheld += 1
             self.withheld_run += 1
             self.withheld_longest = max(self.withheld_longest, self.withheld_run)
-            if queue <= READY_LIMIT and owed <= OWED_ROOM and len(self.errors) < 20:
-                self.errors.append(f"cycle {cycle}: room withheld with {queue} chains queued "
-                                   f"and {owed} answers owed")
+            if queue <= READY_LIMIT and owed <= OWED_ROOM:
+                self.error(f"cycle {cycle}: room withheld with {queue} chains queued and "
+                           f"{owed} answers owed")
             return
         self.withheld_run = 0
-        ready = int(dut.fin_ready.value)
-        ack = int(dut.fin_ack.value)
         for p in range(len(self.waits)):
             if ready >> p & 1 and not ack >> p & 1:
                 self.waits[p] += 1
@@ -983,7 +1025,8 @@ async def flush_long_chains(dut):
 @cocotb.test()
 async def record_rotation(dut):
     """The lowest, a middle and the highest port discard single-cell packets together, and
-    every port's records wait at most NUM_PORTS - 1 cycles with room."""
+    every port's records wait at most NUM_PORTS - 1 cycles with room and no longer in all than
+    the specification's bound."""
     env = await start(dut, 24, 61000)
     n = env.num_ports
     flushed = (0, n // 2, n - 1)
@@ -1008,10 +1051,13 @@ async def record_rotation(dut):
     env.check()
     assert not order.expected, f"{len(order.expected)} chains never loaded"
     done = {p: len([d for d in env.discards if d["qid"] // env.num_classes == p]) for p in flushed}
-    dut._log.info("longest record wait %d cycles, room withheld in %d cycles, discards %s",
-                  records.longest, records.withheld, done)
+    dut._log.info("longest record wait %d cycles with room and %d in all, room withheld in %d "
+                  "cycles, discards %s", records.longest, records.longest_all, records.withheld,
+                  done)
     assert not records.errors, "\n".join(records.errors)
     assert records.longest <= n - 1, f"a record waited {records.longest} cycles"
+    assert records.longest_all <= record_bound(n), (
+        f"a record waited {records.longest_all} cycles in all")
 
 
 @cocotb.test()

@@ -5,7 +5,8 @@ import pytest
 from cocotb.triggers import FallingEdge
 
 import tn_runner
-from test_egr import PARAMS, READY_LIMIT, AdmissionOrder, RecordWaits, start
+from test_egr import (PARAMS, READY_LIMIT, AdmissionOrder, RecordWaits, record_bound, start,
+                      withheld_bound)
 
 
 @cocotb.test()
@@ -15,7 +16,8 @@ async def answer_flood(dut):
     updates holds back the answers with last set, so the admission queue holds every chain.
     The queue count, the answers owed and o_rel_ready follow the testbench's own counts in
     every cycle, room is withheld only behind more than READY_LIMIT queued chains, and no
-    record waits more than NUM_PORTS - 1 cycles with room."""
+    record waits more than NUM_PORTS - 1 cycles with room. Neither the runs of cycles without
+    room nor the wait of any record counted in every cycle exceeds the specification's bound."""
     env = await start(dut, 29, 31000)
     env.lnk_grant_prob = 0.5
     n = env.num_ports
@@ -53,14 +55,20 @@ async def answer_flood(dut):
     env.check_updates()
     dut._log.info("%d cycles compared, %d chains in the admission queue at most", compared,
                   order.fill_peak)
-    dut._log.info("%d chains loaded in order, room withheld in %d cycles (%d in a row), "
-                  "longest record wait %d cycles with room", order.loaded, records.withheld,
-                  records.withheld_longest, records.longest)
+    dut._log.info("%d chains loaded in order, room withheld in %d cycles (%d in a row, bound "
+                  "%d), longest record wait %d cycles with room and %d in all (bound %d)",
+                  order.loaded, records.withheld, records.withheld_longest, withheld_bound(n),
+                  records.longest, records.longest_all, record_bound(n))
     assert not mismatches, "\n".join(mismatches)
     assert not order.expected, f"{len(order.expected)} chains never loaded"
     assert not records.errors, "\n".join(records.errors)
     assert records.longest <= n - 1, f"a record waited {records.longest} cycles with room"
+    assert records.withheld_longest <= withheld_bound(n), (
+        f"room withheld for {records.withheld_longest} cycles in a row")
+    assert records.longest_all <= record_bound(n), (
+        f"a record waited {records.longest_all} cycles in all")
     assert records.withheld > 0, "room was never withheld, so the flood did not reach the limit"
+    assert records.held_withheld > 0, "no record was held while room was withheld"
 
 
 @pytest.mark.parametrize("size", sorted(PARAMS))

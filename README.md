@@ -768,14 +768,25 @@ Weaknesses:
     every slice of `tn_adm_pool`, in every `tn_adm_queue_port` and in
     `tn_adm_queue` for the descriptor count. Each count is taken from
     registers kept beside its user for timing, so the adders are repeated.
-35. Records of finished copies now wait at most `NUM_PORTS` - 1 cycles in
-    which the release engine has room, instead of counting every cycle.
-    Room is withheld only while answers with `last` set have filled the
-    admission queue past 28 chains, and then every port's records wait, and
-    with them the next packet of each port that holds one. `answer_flood`
-    of `dv/unit/test_egr_flood.py` measured up to 24 cycles in a row without
-    room. Before this rule the queue could overflow and lose a chain of
-    cells.
+35. Records of finished copies wait at most `NUM_PORTS` - 1 cycles in
+    which the release engine has room. Room is withheld only while answers
+    with `last` set have filled the admission queue past 28 chains, and then
+    every port's records wait, and with them the next packet of each port
+    that holds one. The specification bounds a run without room at 7,867 +
+    576 x `NUM_PORTS` cycles (17,083 at 16 ports, 10,171 at 4), which
+    `a_withheld_run` of `tn_egr_rel` holds in every test, and a record's
+    wait counting every cycle at `NUM_PORTS` x (7,868 + 576 x
+    `NUM_PORTS`) - 1 cycles (273,343 at 16 ports, 40,687 at 4). The run
+    bound allows for every release walker holding a chain of a 9,216-byte
+    packet and release freeing one cell in every 4 cycles. A port that sends
+    multicast copies or discards packets can therefore stay below line rate
+    for that long, which the specification now states as an exception to
+    its line-rate rule. The length of a run does not depend on the depth of
+    the admission queue, so a deeper queue would not shorten it.
+    `answer_flood` of `dv/unit/test_egr_flood.py` measured up to 24 cycles
+    in a row without room and a record wait of 42 cycles counting every
+    cycle at 16 ports. Before the room rule the queue could overflow and
+    lose a chain of cells.
 36. The uniform figure of the requirements, 99.5% of offered bytes delivered
     over 20,000 cycles, is not met at 16 ports at any size. Delivered over
     offered bytes ranges from 0.8459 (9,216 bytes) to 0.9878 (64 bytes), and
@@ -823,12 +834,15 @@ Weaknesses:
     earlier environment, went from 148 to 118 CPU-seconds. Every test gave
     the same result, log lines and figures. `make check` was not run again
     on two cores, so it is not known whether it now meets the half hour.
-39. `finish_fair` (`dv/top/test_finish_fair.py`) counts the wait of a
-    finished-copy record only in cycles in which `egr_room` of `tn_egr`
-    shows room, so a record that waits while room is wrongly withheld is
-    not seen. The specification bounds the wait in cycles with room only
-    and gives no limit on how long room may be withheld, so no bound on the
-    wait can be checked from the stimulus alone.
+39. `finish_fair` (`dv/top/test_finish_fair.py`) sees a finished-copy
+    record only through `fin_ready` of `tn_egr`, which shows no record while
+    room is withheld, so a record that reaches its port during a run without
+    room is counted from the first cycle with room after it. The
+    specification now bounds both a run without room and a record's wait
+    counting every cycle (known issue 35). `a_withheld_run` holds the first
+    bound in every test, and `answer_flood` (`dv/unit/test_egr_flood.py`)
+    checks both from the record registers of the ports, which the top-level
+    tests do not read.
 40. The lower-group check of `shaped_out` (`dv/top/test_corners.py`) requires
     line rate from the start of the lower group's backlog to the end of the
     window, less the wire bytes that the shaped queue was seen to send and
