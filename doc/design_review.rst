@@ -891,6 +891,26 @@ reading of the last changes. Figures name the make target that measured them.
        random mix of ``dv/top/test_top.py`` are unchanged at 4 ports and
        16 fewer of 920,496 at 16 ports, where the window edges fall
        differently.
+   * - 64
+     - A flood of answers with ``last`` set keeps the admission queue of
+       ``tn_egr_rel`` past its room limit while the release walkers hold long
+       chains. Room for updates is then withheld from every port at once,
+       and the specification gave no limit on how long, so a port holding a
+       record could wait without bound. ``answer_flood`` saw 24 cycles in a
+       row, and chains of 72 cells kept room withheld for over 500 cycles.
+     - medium
+     - The specification bounds a run without room at 7,867 + 576 x
+       ``NUM_PORTS`` cycles and a record's wait, counted in every cycle, at
+       ``NUM_PORTS`` x (7,868 + 576 x ``NUM_PORTS``) - 1. Both follow from
+       the walkers that must finish four chains, the discarded chains that
+       the release credits allow, and one free in every 4 cycles. A deeper
+       queue would not shorten a run, so the queue is unchanged, and the
+       specification states that a port holding records can fall below line
+       rate while room is withheld.
+     - assertion ``a_withheld_run`` in every test;
+       ``dv/unit/test_egr_flood.py`` (``answer_flood``, both sizes, withheld
+       runs and every record's wait in every cycle); ``dv/unit/test_egr.py``
+       (``record_rotation``)
 
 Layout review
 -------------
@@ -966,3 +986,28 @@ These faults were found while the partitions were laid out with
        the front.
      - ``dv/unit/test_egr.py`` (``discard_between_packets``, both sizes);
        ``dv/top/test_watchdog_isolation.py`` (both cases, both sizes)
+   * - 65
+     - Detailed route of ``tn_adm_ing`` failed twice at the small size
+       (11,545 violations at 80% of the first pass at 40% utilization, 13,494
+       at half of the second pass at 30%), and at full size ``tn_adm`` had
+       624,316 cells against its budget of 350,000, of which 308,336 were
+       the sixteen ``tn_adm_ing_port`` blocks. Every (port, priority group)
+       built nine profile fields, about 114 bits, as an and-or over all eight
+       profiles, and the eight profiles were wired to every port block
+       (4,630 AO22 and 2,237 AO221 cells at the small size).
+     - high
+     - Each (port, priority group) holds the profile fields that change only
+       at a commit, and its one-hot profile index, in flops beside its
+       counters. A sweep in ``tn_adm_ing`` reads the index and the profile of
+       one pair per cycle in the same cycle and broadcasts them as one
+       registered record to the port blocks. Only the XOFF threshold and the
+       lossy doom threshold, which follow the free count, are still selected
+       per pair every cycle. A commit reaches the ingress accounting, XOFF
+       and doom of every pair at most ``NUM_PORTS * NUM_CLASSES + 1`` cycles
+       after the decisions, as the specification now states (Configuration
+       changes). At the small size synthesis gives 31,880 cells with 2,531
+       AO22 and AO221 cells, against 34,924 and 6,863.
+     - ``dv/unit/test_adm.py`` (``test_commit_bound``,
+       ``test_commit_collision``, both sizes); ``make pnr
+       PARTITIONS=tn_adm_ing``; ``make synth-units UNITS=tn_adm
+       TN_SIZE=full``
