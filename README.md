@@ -620,19 +620,21 @@ Unbuilt or not run:
 Missed targets and failing checks:
 
 7. Two area budgets are missed after two attempts each, which were measured
-   with `make synth-units UNITS=<unit> TN_SIZE=full`. The present counts
-   were measured by `make synth` on this build. `tn_sch` has 137,069 cells
-   against 79,700 (was 239,045; 160,129 after the first attempt), most of it
-   the 16-way multiplexers of the bucket sweep, and `tn_adm` has 624,316
-   against 350,000 (was 700,551, then 577,905 after the first attempt and
-   629,759 after the timing fixes). Its per (port, priority group) and
-   per-queue counters still compute every check in every entry, and one
-   lookup per lane was not built. The units add up to about 2.9 million
-   cells at full size, of which `tn_egr` (671,280), `tn_adm`, `tn_buf`
-   (550,016, most of its area in the 704 macros), `tn_qm` (344,883),
-   `tn_ing` (303,123) and `tn_csr` (216,786) are the largest. The shadow
-   configuration of `tn_csr` (15,915 flops) is kept in flops for an atomic
-   commit.
+   with `make synth-units UNITS=<unit> TN_SIZE=full`. The count of `tn_sch`
+   was measured by `make synth`, that of `tn_adm` as given below. `tn_sch`
+   has 137,069 cells against 79,700 (was 239,045; 160,129 after the first
+   attempt), most of it the 16-way multiplexers of the bucket sweep, and
+   `tn_adm` has 571,073 against 350,000 (was 700,551, then 577,905 after the
+   first attempt, 629,759 after the timing fixes and 624,316 before its
+   ingress profile fields were held per (port, priority group), measured on
+   this build by `make synth-units UNITS=tn_adm TN_SIZE=full` with +823 ps
+   of setup slack at 425 MHz). Its per (port, priority group) and per-queue
+   counters still compute every check in every entry, and the held profile
+   fields add 13,184 flops. The units add up to about 2.9 million cells at
+   full size, of which `tn_egr` (671,280), `tn_adm`, `tn_buf` (550,016, most
+   of its area in the 704 macros), `tn_qm` (344,883), `tn_ing` (303,123) and
+   `tn_csr` (216,786) are the largest. The shadow configuration of `tn_csr`
+   (15,915 flops) is kept in flops for an atomic commit.
 8. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
    own stimulus check and is marked as a strict expected failure: no probe
    of port 0 is dropped while the pending queue is full (144 flood packets
