@@ -2,7 +2,8 @@
 
 from types import SimpleNamespace
 
-from cocotb.triggers import ClockCycles
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import traffic
 from model.tn_model import cells_of
@@ -244,3 +245,113 @@ async def wait_flush_done(env, port, start, budget, poll, done_cycle=None):
         env.scoreboard.error(f"FLUSH_DONE not set {env.cycle - start} cycles into the flush, "
                              f"{budget} after the traffic ended")
     return done_cycle
+
+
+def withheld_bound(num_ports):
+    """The specification's longest run of cycles in which room for records is withheld."""
+    return 7867 + 576 * num_ports
+
+
+def record_wait_bound(num_ports):
+    """The specification's longest wait of a record counting every cycle, a withheld run
+    before each of its cycles with room."""
+    return num_ports * (withheld_bound(num_ports) + 1) - 1
+
+
+class RecordProbe:
+    """Waits of the finished-copy records of tn_egr, from their requests and grants, and the
+    runs of consecutive cycles in which the release engine withholds room from them.
+
+    fin_ready shows no record while room is withheld. No record is taken then either, so a
+    record that was waiting when room fell is counted on through the run. One that reached
+    its port during the run is counted from the first cycle with room after it.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.egr = env.dut.u_top.u_egr
+        self.records = 0
+        self.longest = 0
+        self.longest_at = None
+        self.longest_with_room = 0
+        self.record_cycles = 0
+        self.withheld_runs = 0
+        self.longest_withheld = 0
+        self.longest_withheld_at = None
+        self.run_length = 0
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    def _close_run(self, cycle):
+        if self.run_length:
+            self.withheld_runs += 1
+            if self.run_length > self.longest_withheld:
+                self.longest_withheld = self.run_length
+                self.longest_withheld_at = cycle - self.run_length
+        self.run_length = 0
+
+    async def _run(self):
+        num_ports = self.env.num_ports
+        waits = [0] * num_ports
+        room_waits = [0] * num_ports
+        cycle = 0
+        while self.running:
+            await FallingEdge(self.env.dut.clk)
+            cycle = self.env.cycle
+            if not int(self.egr.egr_room.value):
+                self.run_length += 1
+                for port in range(num_ports):
+                    if waits[port]:
+                        self._count(waits, port, cycle)
+                continue
+
+            self._close_run(cycle)
+            ready = int(self.egr.fin_ready.value)
+            ack = int(self.egr.fin_ack.value)
+            self.record_cycles += bin(ready).count("1")
+            self.records += bin(ready & ack).count("1")
+            for port in range(num_ports):
+                if ready >> port & 1 and not ack >> port & 1:
+                    self._count(waits, port, cycle)
+                    room_waits[port] += 1
+                    self.longest_with_room = max(self.longest_with_room, room_waits[port])
+                else:
+                    waits[port] = 0
+                    room_waits[port] = 0
+        self._close_run(cycle + 1)
+
+    def _count(self, waits, port, cycle):
+        waits[port] += 1
+        if waits[port] > self.longest:
+            self.longest = waits[port]
+            self.longest_at = (port, cycle - waits[port] + 1)
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+    def check(self, need_withheld):
+        """Every wait and withheld run against the specification's bounds. A run that saw no
+        record fails, and so does one with no withheld run where the stimulus must cause it."""
+        error = self.env.scoreboard.error
+        num_ports = self.env.num_ports
+        if not self.records:
+            error("no finished-copy record was taken while the probe ran")
+        if need_withheld and not self.withheld_runs:
+            error("room for finished-copy records was never withheld")
+        if self.longest > record_wait_bound(num_ports):
+            port, cycle = self.longest_at
+            error(f"a finished-copy record of port {port} waited {self.longest} cycles from "
+                  f"cycle {cycle}, bound {record_wait_bound(num_ports)}")
+        if self.longest_withheld > withheld_bound(num_ports):
+            error(f"room was withheld for {self.longest_withheld} cycles in a row from cycle "
+                  f"{self.longest_withheld_at}, bound {withheld_bound(num_ports)}")
+
+    def summary(self):
+        num_ports = self.env.num_ports
+        return {"records": self.records, "longest_record_wait": self.longest,
+                "record_wait_bound": record_wait_bound(num_ports),
+                "longest_record_wait_with_room": self.longest_with_room,
+                "record_cycles": self.record_cycles, "withheld_runs": self.withheld_runs,
+                "longest_withheld": self.longest_withheld,
+                "withheld_bound": withheld_bound(num_ports)}

@@ -1,10 +1,10 @@
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 import traffic
-from flush_backlog import (build_backlog, check_backlog, check_port_ratios, end_flush,
-                           queued_cells, taken_for, wait_flush_done)
+from flush_backlog import (RecordProbe, build_backlog, check_backlog, check_port_ratios,
+                           end_flush, queued_cells, taken_for, wait_flush_done)
 from test_admission import make_env, program
 from tn_env import record_result, run_top_module
 from model.tn_model import QCfg
@@ -28,35 +28,6 @@ DECISION_MARGIN = 100
 # the rest of the backlog goes after the traffic, within this many cycles
 FLUSH_BUDGET = 60000
 POLL_CYCLES = 200
-
-
-class RecordProbe:
-    """Longest wait of a finished-copy record in tn_egr, counted from its requests and grants
-    in the cycles in which the release engine shows room."""
-
-    def __init__(self, env):
-        self.env = env
-        self.egr = env.dut.u_top.u_egr
-        self.longest = 0
-        self.record_cycles = 0
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        waits = [0] * self.env.num_ports
-        while self.running:
-            await FallingEdge(self.env.dut.clk)
-            if not int(self.egr.egr_room.value):
-                continue
-            ready = int(self.egr.fin_ready.value)
-            ack = int(self.egr.fin_ack.value)
-            self.record_cycles += bin(ready).count("1")
-            for port in range(self.env.num_ports):
-                if ready >> port & 1 and not ack >> port & 1:
-                    waits[port] += 1
-                    self.longest = max(self.longest, waits[port])
-                else:
-                    waits[port] = 0
 
 
 @cocotb.test()
@@ -125,27 +96,29 @@ async def finish_fair(dut):
     if count != len(victim_packets):
         env.scoreboard.error(f"DROP_FLUSH is {count}, {len(victim_packets)} packets were sent "
                              f"to the victim")
-    probe.running = False
+    await probe.stop()
     await env.check_drops()
     await env.check_idle_counters()
 
+    # record waits in cycles with room, then in all cycles
     bound = num_ports - 1
     if not probe.record_cycles:
         env.scoreboard.error("no finished-copy record was seen in a cycle with room")
-    if probe.longest > bound:
-        env.scoreboard.error(f"a finished-copy record waited {probe.longest} cycles, "
-                             f"bound {bound}")
+    if probe.longest_with_room > bound:
+        env.scoreboard.error(f"a finished-copy record waited {probe.longest_with_room} cycles "
+                             f"with room, bound {bound}")
+    probe.check(need_withheld=False)
     worst = min(rows.values())
     flush_cycles = None if done_cycle is None else done_cycle - flush_start
     env.log.info(f"backlog {held} cells, {queued - left} discarded in the window, slowest other "
-                 f"port {worst:.4f} of the ideal, longest record wait {probe.longest} cycles "
-                 f"(bound {bound}), {probe.record_cycles} record cycles with room, "
-                 f"DROP_FLUSH {count}, flush done {flush_cycles} cycles after it began")
+                 f"port {worst:.4f} of the ideal, longest record wait "
+                 f"{probe.longest_with_room} cycles with room (bound {bound}), "
+                 f"DROP_FLUSH {count}, flush done {flush_cycles} cycles after it began, "
+                 f"{probe.summary()}")
     record_result(f"finish_fair_{num_ports}ports", {
         "backlog_cells": held, "window_cycles": WINDOW, "flushed_packets": count,
         "discarded_in_window": queued - left,
-        "per_port": rows, "worst_egress_ratio": worst, "longest_record_wait": probe.longest,
-        "record_cycles": probe.record_cycles,
+        "per_port": rows, "worst_egress_ratio": worst, **probe.summary(),
         "flush_cycles": flush_cycles})
     env.assert_clean()
 

@@ -9,6 +9,7 @@ import pytest
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import traffic
+from flush_backlog import RecordProbe
 from model.tn_model import (
     PAUSE_BOUND,
     PEND_DEPTH,
@@ -1067,6 +1068,7 @@ async def run_soak(dut, flush_all):
     await configure(env, plan)
     await write_groups(env, plan)
     await env.regs.write("IRQ_STATUS", 0xFF)
+    probe = RecordProbe(env) if flush_all else None
 
     num_ports = plan.num_ports
     length = ROUNDS * ROUND_LENGTH[num_ports]
@@ -1089,6 +1091,8 @@ async def run_soak(dut, flush_all):
         env.scoreboard.error(f"descriptors or pending entries still in use {DRAIN_BUDGET} "
                              f"cycles after the traffic ended")
     await env.drain(quiet=2000, budget=DRAIN_BUDGET)
+    if probe:
+        await probe.stop()
     counts, queue_drops, queue_marks = await read_counters(env, plan)
     ledger = Ledger(plan)
     for pkt in traffic_gen.packets:
@@ -1102,6 +1106,9 @@ async def run_soak(dut, flush_all):
     check_flush_leaks(env, plan, traffic_gen.packets)
     derived.update(check_marks(env, plan, ledger, traffic_gen.packets))
     require(env, plan, facts, counts, ledger)
+    if probe:
+        probe.check(need_withheld=False)
+        derived.update(probe.summary())
 
     # idle after the drain
     await env.check_idle_counters()
@@ -1149,6 +1156,7 @@ async def flush_all_backlog(dut):
     env.watchdog(300000)
     env.bus_rate_ports = set(range(env.num_ports))
     await env.start()
+    probe = RecordProbe(env)
     regs = env.regs
     num_ports, num_classes = env.num_ports, env.num_classes
     for port in range(num_ports):
@@ -1203,6 +1211,10 @@ async def flush_all_backlog(dut):
         for cls in range(num_classes):
             env.set_pause(port, cls, 0)
     await env.drain(quiet=2000, budget=DRAIN_BUDGET)
+    await probe.stop()
+
+    # at 16 ports the flushed and errored chains outrun the walkers, so room is withheld
+    probe.check(need_withheld=num_ports >= 16)
 
     # Every class of every port was paused before the first packet arrived, so no copy could
     # be selected before the flush, and every copy queued is flushed at admission or from its
@@ -1235,10 +1247,11 @@ async def flush_all_backlog(dut):
     env.log.info(f"flush of every port with {queued} copies queued, done "
                  f"{(done - began) if done else None} cycles after the write; {len(pairs)} "
                  f"two-copy packets and {len(chains)} errored chains, "
-                 f"{sum(queued_copies.values())} copies flushed")
+                 f"{sum(queued_copies.values())} copies flushed, {probe.summary()}")
     record_result(f"flush_all_backlog_{num_ports}ports", {
         "queued": queued, "flush_cycles": (done - began) if done else None,
-        "pairs": len(pairs), "chains": len(chains), "flushed": sum(queued_copies.values())})
+        "pairs": len(pairs), "chains": len(chains), "flushed": sum(queued_copies.values()),
+        **probe.summary()})
     env.assert_clean()
 
 
