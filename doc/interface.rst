@@ -323,7 +323,9 @@ While packets are queued for a port that is not paused and ``i_tx_tready``
 is high, the port sends at no less than 25GbE line rate, counting 20 bytes of
 preamble and gap per packet. The rate holds for packets of at least 64 bytes,
 the smallest Ethernet frame. Shorter packets are forwarded but can leave
-below line rate.
+below line rate. A port whose next packet waits behind its own records
+can also leave below line rate while release room is withheld, as given
+below.
 
 A copy that is discarded, and every copy of a multicast packet, ends with a
 record (a discard event, the rest of its chain or a reference update) that
