@@ -184,22 +184,20 @@ gap per packet), uniform destinations, 20,000-cycle window after a
 bytes over those of an ideal output-queued switch fed the same arrivals, and
 `uniform` requires at least 0.995 of it. Every offered byte left after the
 drain in every run (`dv/top/test_top.py`). The fixed sizes and the
-20,000-cycle mix were run by `make measure` on earlier RTL (39 runs, 62
-minutes on two cores of a loaded machine, all passed), and the whole target
-was not run again on this build. The 16-port uniform runs at 64, 129,
-1,518 and 9,216 bytes were repeated one at a time before the last two
-changes of egress, with the same figures. `make test` runs the
-random mix over an 8,000-cycle window at both ends.
+20,000-cycle mix were run by `make measure JOBS=3` on the RTL of this build
+(60 runs in 10 minutes 27 seconds beside layout runs on a machine of eight
+cores, 51 passed and 9 expected failures, those of known issues 36 and 37).
+`make test` runs the random mix over an 8,000-cycle window at both ends.
 
 | packet size (bytes) | 4 ports, 4,096 cells | 16 ports, 32,768 cells |
 |---|---|---|
-| 64 | 0.9997 | 1.0000 |
+| 64 | 0.9998 | 1.0000 |
 | 65 | 1.0000 | 0.9999 |
-| 128 | 1.0000 | 1.0000 |
-| 129 | 1.0000 | 0.9999 |
-| 256 | 0.9998 | 1.0001 |
+| 128 | 1.0001 | 1.0001 |
+| 129 | 1.0001 | 1.0000 |
+| 256 | 0.9999 | 1.0001 |
 | 1,518 | 0.9996 | 0.9999 |
-| 9,216 | 0.9998 | 0.9995 |
+| 9,216 | 0.9998 | 0.9994 |
 | random mix | 0.9999 | 0.9991 |
 
 The requirement counts delivered bytes against offered bytes. Offered bytes
@@ -289,12 +287,12 @@ switch falls short by the same amount (known issue 37).
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
 | pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
 | rules of the specification first tested in this build: a multicast packet dropped by the ingress limit, two admissions into the last free cell, `o_rx_tready` under uniform traffic, a metadata word held long before its packet, a free and a charge to one group in one cycle, release behind other chains, the record hold-back of egress, a flush held by `i_tx_tready` low | as the model or the bound the specification states | pass at 4 ports; at 16 ports the cases added to `make test` and `free_and_charge` (`make measure`) passed in runs of their own; every cell of two 72-cell chains free 468 cycles after the last copy against a bound of 1,036 at 4 ports, of eight chains 544 against 4,096 at 16; the longest gap between a port's packets 10 cycles alone and 23 beside the other ports' discard records at 16 ports, where 48 more are allowed; `o_rx_tready` never low beyond the write grant latency at both ends | `make test`, `dv/top/test_spec_cases.py`, `dv/top/test_spec_egress.py` |
-| every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 ports and for `ERR_FL` at 16 ports; the other cases at 16 ports are in `make measure`; the reference-count half of `ERR_MCR` (`err_mcr_ref`) passed at both ends in runs of its own, its packet keeping its cells until reset and a later packet of the group replicated and freed without an error | `make test`, `dv/top/test_errors.py` |
+| every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 ports and for `ERR_FL` at 16 ports; the other cases passed at 16 ports in `make measure` on this build; the reference-count half of `ERR_MCR` (`err_mcr_ref`) passed at both ends in runs of its own, its packet keeping its cells until reset and a later packet of the group replicated and freed without an error | `make test`, `dv/top/test_errors.py` |
 | interrupt status, mask and clear of `FLUSH_DONE`, `HEADROOM_DROP` and `INIT_DONE` | as the register description says | `o_irq` follows each status change after 2 edges, and a flush write after 7, at both ends | `make test`, `dv/top/test_irq.py` |
 | random soak over every feature: unicast of every class and multicast of every group size up to broadcast on the lossless and strict-priority classes, every priority group, lossy and lossless profiles, congestion drops and ECN marks, random pause and shapers, and in each of three rounds a flush of one port with shared multicast copies queued, a watchdog storm that drains a paused queue and a burst of short packets, then a drain, seeds 1 to 4 | every copy leaves once in flow order with its bytes or is counted once under a reason that can apply to it, lossless copies are lost only to a flush or storm that ended after they were taken, nothing leaves a flushed port after `FLUSH_DONE` and no copy decided during a flush or storm leaves, storm entry and end fall inside the watchdog windows of the programmed prescale, time limit and recovery, every ECN mark and every unmarked ECN-capable copy agrees with bounds on its queue's cells at the decision, `PEND_WATERMARK` is at least every `PEND_USED` read and at most 1,024, and after the drain `FREE_COUNT` is `NUM_CELLS`, `PEND_USED` and every count are zero, no error bit is set and no assertion fires | with these checks, seeds 1 to 4 pass at 4 ports (`python3 -m pytest -q -n 2 dv/top/test_soak.py -k small`) and seed 1 passes at 16 ports (`-k "test_soak_full and 1"`), not yet in a run of `make check`. Seeds 2 to 4 at 16 ports passed before the storm, flush, mark and watermark checks were added and were not run again. At 4 ports 2,937 to 3,122 packets (5,220 to 5,976 copies) in 90,000 cycles, at 16 ports 6,996 packets (40,448 copies) in 60,000 cycles. Storm entry came 96 to 800 cycles after its window opened and 253 to 1,288 cycles before the latest cycle that the test's backlog reads allow, and the storm ended 88 to 184 cycles after its recovery window opened and 34 to 178 cycles before it closed. Every one of the 1,934 to 2,140 ECN-capable copies that left in a 4-port run (14,080 at 16 ports) was held to both mark bounds, and in every run a bound came within 2 cells of its threshold. `PEND_WATERMARK` read 3 or 4 at 4 ports and 258 at 16 ports. Every drop reason but `DROP_HEADROOM` was counted at 16 ports, and every one but `DROP_HEADROOM` and `DROP_PENDING_FULL` at 4 ports, where the ports cannot offer copies faster than the pending queue passes them on. The multicast classes never drop at their queues, so a lost multicast packet is known to be dropped whole or copy by copy. Only a packet that lost every copy at the flushed port or the stormed queue is held to the counters by bounds. Each case took 77 to 107 s at 4 ports, two at a time on a shared machine, and 223 s at 16 ports | `make test`, `dv/top/test_soak.py` (`soak`) |
-| every port flushed at once: the soak with a flush of every port in each round (seeds 1 and 2, the second in `make measure`), and a directed case with 40 two-copy packets queued per port while errored 9,216-byte packets arrive at the bus rate on every port | in the soak the checks of the row above, and in the directed case no copy leaves, `DROP_FLUSH` and every `Q_DROP_COUNT` equal the copies that the test queued, `DROP_ERROR` counts the errored packets, and no assertion fires. In both, no record waits and no run without room lasts past the specification's bounds, and the directed case at 16 ports withholds room at least once | with these checks the soak passes for seeds 1 and 2 at 4 ports and the directed case at 4 ports, with 160 copies of 80 packets flushed (`python3 -m pytest -q -n 2 dv/top/test_soak.py -k small`). At 16 ports the soak passes for seed 1, with up to 619 copies queued when a flush began, and the directed case passes with 640 copies of 320 packets flushed (`-k "test_soak_flush_all_full and 1 or test_flush_all_backlog and full"`). Seed 2 at 16 ports passed before these checks were added, with up to 915 copies queued, and was not run again. Before the release engine withheld room for updates it tripped `a_queue_room` at 16 ports 465 cycles after the flush write, with 640 copies queued, and it passed after that fix without a change to its stimulus (9 minutes for both ends, `python3 -m pytest dv/top/test_soak.py -k flush_all_backlog`). With the record checks, seed 1 and the directed case pass at both ends. The longest record wait counting every cycle was 1 cycle in both at 4 ports (bound 40,687) and 10 in the soak at 16 ports, none of which withheld room, and 526 in the directed case at 16 ports (bound 273,343), where room was withheld twice for up to 516 cycles in a row (bound 17,083) | `make test`, `dv/top/test_soak.py` (`soak_flush_all`, `flush_all_backlog`) |
+| every port flushed at once: the soak with a flush of every port in each round (seeds 1 and 2, the second in `make measure`), and a directed case with 40 two-copy packets queued per port while errored 9,216-byte packets arrive at the bus rate on every port | in the soak the checks of the row above, and in the directed case no copy leaves, `DROP_FLUSH` and every `Q_DROP_COUNT` equal the copies that the test queued, `DROP_ERROR` counts the errored packets, and no assertion fires. In both, no record waits and no run without room lasts past the specification's bounds, and the directed case at 16 ports withholds room at least once | with these checks the soak passes for seeds 1 and 2 at 4 ports and the directed case at 4 ports, with 160 copies of 80 packets flushed (`python3 -m pytest -q -n 2 dv/top/test_soak.py -k small`). At 16 ports the soak passes for seed 1, with up to 619 copies queued when a flush began, and the directed case passes with 640 copies of 320 packets flushed (`-k "test_soak_flush_all_full and 1 or test_flush_all_backlog and full"`). Seed 2 passed at both ends in `make measure` on this build with every check, its longest record wait counting every cycle 1 cycle at 4 ports and 10 at 16 ports, with room never withheld. Before the release engine withheld room for updates it tripped `a_queue_room` at 16 ports 465 cycles after the flush write, with 640 copies queued, and it passed after that fix without a change to its stimulus (9 minutes for both ends, `python3 -m pytest dv/top/test_soak.py -k flush_all_backlog`). With the record checks, seed 1 and the directed case pass at both ends. The longest record wait counting every cycle was 1 cycle in both at 4 ports (bound 40,687) and 10 in the soak at 16 ports, none of which withheld room, and 526 in the directed case at 16 ports (bound 273,343), where room was withheld twice for up to 516 cycles in a row (bound 17,083) | `make test`, `dv/top/test_soak.py` (`soak_flush_all`, `flush_all_backlog`) |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
-| reset of an idle block (`reset_alone`) and in mid-traffic (`reset_restores_everything`), each with an APB access presented in the first cycle after reset | the access answered with its wait states, no ingress beat or word taken while `STATUS` shows the sweep, every register at its reset value, clean traffic after | passes at 4 ports; the 16-port cases are in `make measure` and were not run on this build | `make test`, `dv/top/test_reset.py` |
+| reset of an idle block (`reset_alone`) and in mid-traffic (`reset_restores_everything`), each with an APB access presented in the first cycle after reset | the access answered with its wait states, no ingress beat or word taken while `STATUS` shows the sweep, every register at its reset value, clean traffic after | passes at 4 ports in `make test` and at 16 ports in `make measure` on this build | `make test`, `dv/top/test_reset.py` |
 
 The shaping tests and `default_alpha_incast` flush their backlogs at the end
 (`dv/top/flush_backlog.py`). The copies still waiting for a flushed port
