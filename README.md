@@ -45,7 +45,7 @@ top-level test and leaving reset from X with every control output known.
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met on this build, with every unit meeting setup by at least 462 ps and the connection check passing, but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
 | `make pnr`, every partition and split unit routed clean at both corners | not met: 16 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, and six split units are not laid out (known issues 1 and 2) |
-| netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by `make gate` on this RTL, last run with the top-level environment of this build, on the netlist assembled from the units (known issue 3) |
+| netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
 
@@ -532,17 +532,14 @@ cannot be used by their units, and they must be laid out again.
 
 Gate level (Icarus Verilog with the ASAP7 cell models, every flop starting
 at X with reset the only initialization, small size). In one run of `make
-gate` on this RTL the netlist of `tn_top` assembled from its units (951,386
-cells, 135,407 flops, 64 RAM and 120 regfile macros) left reset from X with
+gate` from start to end on the RTL of this build, in a clean copy of the
+repository, the netlist of `tn_top` assembled from its units (949,362
+cells, 136,175 flops, 64 RAM and 120 regfile macros) left reset from X with
 every control output and every macro enable known through 1,000 idle
-cycles, and passed the `broadcast` smoke test. The whole target took 28
-minutes with a peak of 8.3 GB. It passed again at the end of this build's
-changes to the top-level environment (its faster bus reads and stream model
-wrappers), from a clean copy of the repository, in 20 minutes 52 seconds
-beside `.ci/run` and a partition layout, the two netlist tests taking 10
-minutes 1 second. After the top-level ports moved to
-cocotbext-axi, `make gate` passed again on the same netlist in 12 minutes,
-because the unit netlists were up to date. In `make gate-units`, run before the last
+cycles, and passed the `broadcast` smoke test through the top-level
+environment with no wrapper. The whole target took 25 minutes 58 seconds
+with a peak of 8.2 GB, beside a layout run and the two-core `make check`.
+In `make gate-units`, run before the last
 two changes of egress, the `tn_sch` netlist passed the reset check and all
 13 of its testcases, and the `tn_egr_port` netlist the reset check and all
 17 of its testcases. No control state was found that reset leaves unknown
