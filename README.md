@@ -494,7 +494,7 @@ Layout (`make pnr`, small size, through detailed route, each run with
 `make pnr PARTITIONS="<partitions>"` in a copy of the repository of its own,
 two to four at a time, and the table of `syn/pnr_table.py` over those runs).
 Every run below is routed with no router violation, no unrouted net and no
-negative slack at either corner, on the RTL of this build. The first eight
+negative slack at either corner, on the RTL of this build. The first eleven
 rows were laid out in the latest runs, with the supply grids of this build,
 in which a block of a split unit carries its supply pins on M7 (`syn/README`,
 Split units). The run
@@ -512,6 +512,9 @@ every cell of `tn_mcr` is placed and routed in one of these runs.
 | tn_csr_cnt | 18,079 | 0 | 2,524 | 43% | +1,009 | +47 | 0 | 0 | 106,255 |
 | tn_fl | 12,432 | 0 | 4,163 | 32% | +1,035 | +5 | 0 | 0 | 85,155 |
 | tn_sch | 22,309 | 0 | 2,780 | 42% | +381 | +39 | 0 | 0 | 121,141 |
+| tn_ing_port | 16,134 | 0 | 2,490 | 42% | +692 | +48 | 0 | 0 | 78,281 |
+| tn_csr_cfg | 21,921 | 0 | 3,132 | 32% | +991 | +56 | 0 | 0 | 141,434 |
+| tn_adm_ing | 32,100 | 0 | 4,233 | 31% | +827 | +48 | 0 | 0 | 179,668 |
 | tn_wd | 4,651 | 0 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
 | tn_arb | 199 | 0 | 26 | 48% | +1,444 | +76 | 0 | 0 | 525 |
 | tn_egr_rel | 26,088 | 0 | 3,533 | 41% | +849 | +50 | 0 | 0 | 112,441 |
@@ -526,8 +529,7 @@ every cell of `tn_mcr` is placed and routed in one of these runs.
 keep the platform's grid. The last seven rows are blocks laid out with the
 platform's grid before the M7 supply pins were added, so their abstracts
 cannot be used by their units, and they must be laid out again.
-`tn_ing_port` is routed on earlier RTL only (16,134 cells, +692 ps and
-+48 ps). The other partitions and the six other split units are not routed
+The other partitions and the six other split units are not routed
 (known issue 2).
 
 Gate level (Icarus Verilog with the ASAP7 cell models, every flop starting
