@@ -557,8 +557,9 @@ counted cover points were hit, and all 105 live mutants were killed or
 proved (91 killed, 2 proved by eqy and 12 by the miter). On an earlier
 build, with fewer tests and the testbench's own stream models, `.ci/run`
 passed in 34 minutes 31 seconds on two cores (`taskset -c 0,1 bash
-.ci/run`). The two-core run was not repeated on this build (known issue
-38).
+.ci/run`). On the RTL of this build `taskset -c 0,1 make check JOBS=2`
+passed in 44 minutes 30 seconds, with the same test, coverage, proof and
+mutant results (known issue 38).
 
 ## Known issues
 
@@ -813,26 +814,19 @@ Weaknesses:
     figures in the reason, under the same strict mark as known issue 36. No
     other destination rule was tried for the mix.
 38. `make check` is above the half hour that the requirements aim at on two
-    cores. It took 34 minutes 31 seconds there on an earlier build, of which
-    the coverage run took 32 minutes, and this build adds the soak, the
+    cores. On the RTL of this build, `taskset -c 0,1 make check JOBS=2` in a
+    clean copy of the repository passed in 44 minutes 30 seconds (82 CPU-
+    minutes of user time), with every other job of the machine kept off its
+    two cores. Its coverage run took 44 minutes 23 seconds for 250 tests and
+    6 expected failures, and the lint, elaboration, proof and mutant chain
+    ran beside it on one job. On an earlier build, before the soak, the
     fully meshed and offered-bytes cases and the cocotbext-axi stream
-    models, which cost the top-level tests about 27% more CPU time. On six
-    cores it took 21 minutes 20 seconds. Both runs predate the faster reads
-    and writes of the top-level environment (Building and testing). About
-    two thirds of the CPU time of a top-level run is spent in Python
-    (`perf record` of `test_uniform_small[mix-short]`), and the two
-    top-level model builds take 190 and 393 CPU-seconds from an empty
-    compiler cache at 4 and 16 ports. The coverage run builds 50 models,
-    none of them twice, and ccache serves the Verilator runtime to every
-    model after the first. On 17 tests run under the settings of `make
-    coverage COVERAGE_TOGGLE=0` (12 top-level and 5 unit tests, `python3 -m
-    pytest -n 2`, every model built from an empty cache) the faster
-    environment took the CPU time from 716 to 673 seconds. The 12 top-level
-    runs went from 158 to 118 seconds of it, and the unchanged builds took
-    517 and 514 seconds. The same 12 runs, repeated one at a time beside the
-    earlier environment, went from 148 to 118 CPU-seconds. Every test gave
-    the same result, log lines and figures. `make check` was not run again
-    on two cores, so it is not known whether it now meets the half hour.
+    models, it took 34 minutes 31 seconds. About two thirds of the CPU time
+    of a top-level run is spent in Python (`perf record` of
+    `test_uniform_small[mix-short]`), and the two top-level model builds
+    take 190 and 393 CPU-seconds from an empty compiler cache at 4 and 16
+    ports. The coverage run builds 50 models, none of them twice, and ccache
+    serves the Verilator runtime to every model after the first.
 39. `finish_fair` (`dv/top/test_finish_fair.py`) sees a finished-copy
     record only through `fin_ready` of `tn_egr`, which shows no record while
     room is withheld, so a record that reaches its port during a run without
