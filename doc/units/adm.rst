@@ -210,7 +210,7 @@ held ``headroom``. Until the sweep reaches it, a group keeps its old index
 and old fields, and the two thresholds of that index follow the committed
 ``alpha`` and ``xoff`` one cycle after the decisions.
 
-Every group takes an idle record (lossy, ``min`` at ``0xFFFF``, no profile
+Every group takes an idle record (lossy, ``min`` all ones, no profile
 selected) in the first cycle after reset, and XOFF and doom are held low in
 that cycle, so no field is unknown even after a reset of one cycle. The sweep
 has written every group ``NUM_PORTS * NUM_CLASSES + 1`` cycles after reset,
