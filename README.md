@@ -267,31 +267,31 @@ switch falls short by the same amount (known issue 37).
 |---|---|---|---|
 | four ports incast onto one, lossy and lossless classes, 16 ports | other ports at least 99% of offered, lossless loses nothing | passes; the test checks at least 0.99 of the ideal output-queued switch on every other port, not of the offered load, and no lossless drop | `make test`, `dv/top/test_admission.py` (`test_hot_spot_incast`) |
 | 16-port lossy overload, 1,518-byte frames, 80% to port 0 | other ports at least 99% of offered | passes at both parameter ends; the test requires 0.99 of offered on every other port | `make test`, `dv/top/test_overload.py` (`test_lossy_overload`) |
-| default-alpha incast, 4 and 16 ports | other ports at least 99% of offered | worst other port 1.0000 of offered at both ends, hot queue watermark 14,832 cells against a bound of 14,931 at 16 ports and 1,800 against 1,827 at 4; the hot port's backlog is flushed at the end and every discarded packet is counted | `make test`, `dv/top/test_profiles.py` (`test_default_alpha_incast`) |
+| default-alpha incast, 4 and 16 ports | other ports at least 99% of offered | worst other port 1.0000 of offered at both ends, hot queue watermark 14,832 cells against a bound of 14,931 at 16 ports and 1,800 against 1,827 at 4; the hot port's backlog is flushed at the end and every discarded packet is counted. Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_profiles.py` (`test_default_alpha_incast`) |
 | multicast mixed with unicast, Bernoulli arrivals, copy sets per output, constant fanout, broadcast | every admitted copy leaves once, in order per flow, counters as the model | passes at both parameter ends | `make test`, `dv/top/test_mcast.py` (`mcast_random`) |
 | requirements' corner cases (paused and unpaused copies, group rewrite with copies pending, error flag after cells written, two admissions into the last free cell, flush beside shared copies) | as the model | passes at both parameter ends | `make test`, `dv/top/test_corners.py` |
-| lossless incast of 129-byte frames, back to back at line rate, headroom at the formula (351 cells) | no drop | no drop, 231, 231 and 230 frames from three senders | `make test`, `dv/top/test_admission.py` (`test_lossless_incast_129`) |
-| lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells at both ends; at most 342 used, so 350 does not drop either, and the first drop comes at 339 (see known issues) | `make test`, `dv/top/test_headroom.py` |
+| lossless incast of 129-byte frames, back to back at line rate, headroom at the formula (351 cells) | no drop | no drop, 231, 231 and 230 frames from three senders. Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_admission.py` (`test_lossless_incast_129`) |
+| lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells at both ends; at most 342 used, so 350 does not drop either, and the first drop comes at 339 (see known issues). Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_headroom.py` |
 | DWRR byte shares, backlogged queues, weights up to 1:16 across eight queues, 64 to 1,518 bytes, every 256 KB window | error at most 0.02 | worst 0.0173 over both sizes | `make test`, `dv/unit/test_sch.py` (`dwrr_shares`) |
-| maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | at most 0.02% (queue maximum shaper at 1%, 16 ports) | `make test`, `dv/unit/test_sch.py`, `dv/top/test_shaping.py` |
-| watchdog storm entry and restore, queues visited one per cycle | inside the window the specification gives | 4 ports: entry at 2,011 cycles (window 1,903 to 2,034), restore at 470 (403 to 534), forward entry at 511 (453 to 534); 16 ports: entry at 2,091 (1,903 to 2,258), restore at 614 (403 to 758), forward entry at 559 (453 to 758) | `make test`, `dv/top/test_watchdog.py` |
+| maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | at most 0.12% in `dv/top/test_shaping.py` (a queue maximum shaper at 10% under a port shaper at 60%, and a port shaper at 50%, both at 4 ports), and at most 0.02% for the maximum shapers alone at both ends (1% shaper). Measured by `make check` (coverage run) on this build | `make test`, `dv/unit/test_sch.py`, `dv/top/test_shaping.py` |
+| watchdog storm entry and restore, queues visited one per cycle | inside the window the specification gives | 4 ports: entry at 2,011 cycles (window 1,903 to 2,034), restore at 470 (403 to 534), forward entry at 511 (453 to 534); 16 ports: entry at 2,091 (1,903 to 2,258), restore at 614 (403 to 758), forward entry at 559 (453 to 758). Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_watchdog.py` |
 | XOFF after the counter update | at most 8 cycles | passes (the tests require 8 cycles) | `make test`, `dv/unit/test_adm.py` (`test_xoff_latency_alpha`, `test_xoff_hysteresis`) |
-| XOFF seen from the ports, every port completing cells at once | at most 30 cycles after the beat (specification, XOFF) | worst 20 cycles as sampled at 16 ports, 8 at 4 ports | `make test`, `dv/top/test_contention.py` |
+| XOFF seen from the ports, every port completing cells at once | at most 30 cycles after the beat (specification, XOFF) | worst 20 cycles as sampled at 16 ports, 8 at 4 ports. Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_contention.py` |
 | packets of a class that start after its pause | at most 2 | at most 2 at every offset of a 64-byte stream | `make test`, `dv/unit/test_sch.py`, `dv/top/test_admission.py` (`test_pause_offsets`) |
 | egress gap, every port reading one bank | no gap inside a packet | no gap | `make test`, `dv/unit/test_egr.py` (`same_bank_reads`), `dv/top/test_egress_gap.py` |
-| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bounds with room and counting every cycle, every packet for the flushed port discarded or dropped at admission | slowest other port 0.9983, longest record wait 1 cycle with room (bound 15) over 5,151 record cycles with room and 1 cycle counting every cycle (bound 273,343) over 5,149 records, room never withheld, `FLUSH_DONE` 11,410 cycles after the write and all 5,278 packets sent to the flushed port counted as `DROP_FLUSH` | `make test`, `dv/top/test_finish_fair.py` |
-| flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush), with P and C counted from the packets sent to the port, and every queued packet counted once as `DROP_FLUSH` | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 4,687 cycles (bound 19,944), slowest other port 0.9972 | `make test`, `dv/top/test_flush.py` |
-| flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9955, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 0.9996, never low | `make test`, `dv/top/test_flush_release.py` |
-| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every packet sent into the queue counted once | passes at both ends: the other classes of the port 0.9995 to 1.0001 at 4 ports and 0.9999 to 1.0000 at 16, every other port 0.9998 or more, 1 and 2 packets discarded in the 1,945- and 6,950-cycle windows, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`, the numbers the test sent into the queue. A class or port that receives no packet in a measured window fails the test. Each class is measured over windows whose ends are spread over one turn of the classes. Over the one window that opens with the storm (`watchdog_isolation_single_window`) the other classes read 1.0000 to 1.0005 at 4 ports and 0.9987 to 1.0000 at 16, and port 0 reads 0.9998 of the ideal switch at 16 ports. Before drained packets were discarded without stopping the port, that case read 0.9796 and 0.9823 for two classes at 16 ports | `make test`, `dv/top/test_watchdog_isolation.py` |
+| flush of one port, two ports receiving broadcast copies, 64-byte packets at line rate on every port, 16 ports | other ports at least 99% of the ideal switch, no record past its bounds with room and counting every cycle, every packet for the flushed port discarded or dropped at admission | slowest other port 0.9983, longest record wait 1 cycle with room (bound 15) over 5,151 record cycles with room and 1 cycle counting every cycle (bound 273,343) over 5,149 records, room never withheld, `FLUSH_DONE` 11,410 cycles after the write and all 5,278 packets sent to the flushed port counted as `DROP_FLUSH`. Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_finish_fair.py` |
+| flush of one port with a backlog of 64- and 1,518-byte packets while the others run at line rate | other ports at least 99% of the ideal switch, `FLUSH_DONE` within max(16 P, 4 C) + 2,000 cycles (specification, Egress port flush), with P and C counted from the packets sent to the port, and every queued packet counted once as `DROP_FLUSH` | 4 ports: 547 packets in 2,058 cells flushed in 2,647 cycles (bound 10,752), slowest other port 0.9959; 16 ports: 1,113 packets in 4,486 cells in 4,687 cycles (bound 19,944), slowest other port 0.9972. Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_flush.py` |
+| flush of a port holding 9,216-byte packets (9,432 cells at 16 ports) while every port runs at line rate and two overloaded ports drop at admission | other ports at least 99% of the ideal switch, `o_pkt_ready` high in every cycle, no ingress stall beyond the write grant latency | 16 ports: slowest measured port 0.9958, `o_pkt_ready` never low, no ingress stall, 0.44 cells per cycle dropped at admission; 4 ports: 1.0001, never low. Measured by `make check` (coverage run) on this build | `make test`, `dv/top/test_flush_release.py` |
+| watchdog drop of a queue holding 9,216-byte packets (48 at 4 ports, 64 at 16) while every port receives 129-byte packets at line rate from the next port | every other class of the port and every other port at least 99% of the ideal switch, every packet sent into the queue counted once | passes at both ends: the other classes of the port 0.9995 to 1.0001 at 4 ports and 0.9999 at 16, every other port 0.9998 or more, 1 and 2 packets discarded in the 1,945- and 6,950-cycle windows, 48 and 64 packets counted in `DROP_COUNT` and `Q_DROP_COUNT`, the numbers the test sent into the queue. A class or port that receives no packet in a measured window fails the test. Each class is measured over windows whose ends are spread over one turn of the classes. Over the one window that opens with the storm (`watchdog_isolation_single_window`) the other classes read 1.0000 to 1.0005 at 4 ports and 0.9987 to 1.0000 at 16, and port 0 reads 0.9998 of the ideal switch at 16 ports. These figures were measured by `make check` (coverage run) on this build. Before drained packets were discarded without stopping the port, that case read 0.9796 and 0.9823 for two classes at 16 ports | `make test`, `dv/top/test_watchdog_isolation.py` |
 | release share under one-beat packets at the bus rate on every port | release never starved | 1.51 inline and 0.48 release frees per cycle, assertion `a_rel_share` | `make test`, `dv/unit/test_egr.py` (`release_share`) |
 | time from a shared packet's last copy to its last cell freed | at most the specification's 3 x NUM_PORTS + 7 x cells + 16 cycles | passes (the test requires the bound) | `make test`, `dv/top/test_mcast.py` (`mcast_sixteen_copies`) |
-| pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
+| pending queue full: diverted lossy unicast, lossless unicast and multicast with the reserve too small, and the reserve guarding lossless traffic | drops as the specification's decision rules say, `PENDING_FULL` set only for lossless | 5 lossy drops counted as the model at 4 ports; 636 of 1,945 lossless packets dropped at 16 ports against 637 from the model, with 10 unicast and 4 multicast probes dropped; at 4 ports 144 of 2,425 against 137 but no probe dropped, an expected failure (see known issues); no lossless loss with the reserve. The drop figures were confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_pending_full.py` (the 16-port lossy and reserve cases in `make measure`) |
 | rules of the specification first tested in this build: a multicast packet dropped by the ingress limit, two admissions into the last free cell, `o_rx_tready` under uniform traffic, a metadata word held long before its packet, a free and a charge to one group in one cycle, release behind other chains, the record hold-back of egress, a flush held by `i_tx_tready` low | as the model or the bound the specification states | pass at 4 ports; at 16 ports the cases added to `make test` and `free_and_charge` (`make measure`) passed in runs of their own; every cell of two 72-cell chains free 468 cycles after the last copy against a bound of 1,036 at 4 ports, of eight chains 544 against 4,096 at 16; the longest gap between a port's packets 10 cycles alone and 23 beside the other ports' discard records at 16 ports, where 48 more are allowed; `o_rx_tready` never low beyond the write grant latency at both ends | `make test`, `dv/top/test_spec_cases.py`, `dv/top/test_spec_egress.py` |
 | every error bit at the top level, with `IRQ_STATUS`, mask, W1C and `o_irq` | set and cleared as the register description says | passes for all six bits at 4 ports and for `ERR_FL` at 16 ports; the other cases passed at 16 ports in `make measure` on this build; the reference-count half of `ERR_MCR` (`err_mcr_ref`) passed at both ends in runs of its own, its packet keeping its cells until reset and a later packet of the group replicated and freed without an error | `make test`, `dv/top/test_errors.py` |
-| interrupt status, mask and clear of `FLUSH_DONE`, `HEADROOM_DROP` and `INIT_DONE` | as the register description says | `o_irq` follows each status change after 2 edges, and a flush write after 7, at both ends | `make test`, `dv/top/test_irq.py` |
-| random soak over every feature: unicast of every class and multicast of every group size up to broadcast on the lossless and strict-priority classes, every priority group, lossy and lossless profiles, congestion drops and ECN marks, random pause and shapers, and in each of three rounds a flush of one port with shared multicast copies queued, a watchdog storm that drains a paused queue and a burst of short packets, then a drain, seeds 1 to 4 | every copy leaves once in flow order with its bytes or is counted once under a reason that can apply to it, lossless copies are lost only to a flush or storm that ended after they were taken, nothing leaves a flushed port after `FLUSH_DONE` and no copy decided during a flush or storm leaves, storm entry and end fall inside the watchdog windows of the programmed prescale, time limit and recovery, every ECN mark and every unmarked ECN-capable copy agrees with bounds on its queue's cells at the decision, `PEND_WATERMARK` is at least every `PEND_USED` read and at most 1,024, and after the drain `FREE_COUNT` is `NUM_CELLS`, `PEND_USED` and every count are zero, no error bit is set and no assertion fires | with these checks, seeds 1 to 4 pass at 4 ports (`python3 -m pytest -q -n 2 dv/top/test_soak.py -k small`) and seed 1 passes at 16 ports (`-k "test_soak_full and 1"`), not yet in a run of `make check`. Seeds 2 to 4 at 16 ports passed before the storm, flush, mark and watermark checks were added and were not run again. At 4 ports 2,937 to 3,122 packets (5,220 to 5,976 copies) in 90,000 cycles, at 16 ports 6,996 packets (40,448 copies) in 60,000 cycles. Storm entry came 96 to 800 cycles after its window opened and 253 to 1,288 cycles before the latest cycle that the test's backlog reads allow, and the storm ended 88 to 184 cycles after its recovery window opened and 34 to 178 cycles before it closed. Every one of the 1,934 to 2,140 ECN-capable copies that left in a 4-port run (14,080 at 16 ports) was held to both mark bounds, and in every run a bound came within 2 cells of its threshold. `PEND_WATERMARK` read 3 or 4 at 4 ports and 258 at 16 ports. Every drop reason but `DROP_HEADROOM` was counted at 16 ports, and every one but `DROP_HEADROOM` and `DROP_PENDING_FULL` at 4 ports, where the ports cannot offer copies faster than the pending queue passes them on. The multicast classes never drop at their queues, so a lost multicast packet is known to be dropped whole or copy by copy. Only a packet that lost every copy at the flushed port or the stormed queue is held to the counters by bounds. Each case took 77 to 107 s at 4 ports, two at a time on a shared machine, and 223 s at 16 ports | `make test`, `dv/top/test_soak.py` (`soak`) |
-| every port flushed at once: the soak with a flush of every port in each round (seeds 1 and 2, the second in `make measure`), and a directed case with 40 two-copy packets queued per port while errored 9,216-byte packets arrive at the bus rate on every port | in the soak the checks of the row above, and in the directed case no copy leaves, `DROP_FLUSH` and every `Q_DROP_COUNT` equal the copies that the test queued, `DROP_ERROR` counts the errored packets, and no assertion fires. In both, no record waits and no run without room lasts past the specification's bounds, and the directed case at 16 ports withholds room at least once | with these checks the soak passes for seeds 1 and 2 at 4 ports and the directed case at 4 ports, with 160 copies of 80 packets flushed (`python3 -m pytest -q -n 2 dv/top/test_soak.py -k small`). At 16 ports the soak passes for seed 1, with up to 619 copies queued when a flush began, and the directed case passes with 640 copies of 320 packets flushed (`-k "test_soak_flush_all_full and 1 or test_flush_all_backlog and full"`). Seed 2 passed at both ends in `make measure` on this build with every check, its longest record wait counting every cycle 1 cycle at 4 ports and 10 at 16 ports, with room never withheld. Before the release engine withheld room for updates it tripped `a_queue_room` at 16 ports 465 cycles after the flush write, with 640 copies queued, and it passed after that fix without a change to its stimulus (9 minutes for both ends, `python3 -m pytest dv/top/test_soak.py -k flush_all_backlog`). With the record checks, seed 1 and the directed case pass at both ends. The longest record wait counting every cycle was 1 cycle in both at 4 ports (bound 40,687) and 10 in the soak at 16 ports, none of which withheld room, and 526 in the directed case at 16 ports (bound 273,343), where room was withheld twice for up to 516 cycles in a row (bound 17,083) | `make test`, `dv/top/test_soak.py` (`soak_flush_all`, `flush_all_backlog`) |
-| initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576) | `make test`, `dv/top/test_reset.py` |
+| interrupt status, mask and clear of `FLUSH_DONE`, `HEADROOM_DROP` and `INIT_DONE` | as the register description says | `o_irq` follows each status change after 2 edges, and a flush write after 7, at both ends. Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_irq.py` |
+| random soak over every feature: unicast of every class and multicast of every group size up to broadcast on the lossless and strict-priority classes, every priority group, lossy and lossless profiles, congestion drops and ECN marks, random pause and shapers, and in each of three rounds a flush of one port with shared multicast copies queued, a watchdog storm that drains a paused queue and a burst of short packets, then a drain, seeds 1 to 4 | every copy leaves once in flow order with its bytes or is counted once under a reason that can apply to it, lossless copies are lost only to a flush or storm that ended after they were taken, nothing leaves a flushed port after `FLUSH_DONE` and no copy decided during a flush or storm leaves, storm entry and end fall inside the watchdog windows of the programmed prescale, time limit and recovery, every ECN mark and every unmarked ECN-capable copy agrees with bounds on its queue's cells at the decision, `PEND_WATERMARK` is at least every `PEND_USED` read and at most 1,024, and after the drain `FREE_COUNT` is `NUM_CELLS`, `PEND_USED` and every count are zero, no error bit is set and no assertion fires | with these checks, seeds 1 to 4 pass at both ends in `make check` (coverage run) on this build, which measured the figures below. At 4 ports 2,937 to 3,122 packets (5,220 to 5,976 copies) in 90,000 cycles, at 16 ports 6,954 to 7,439 packets (38,776 to 44,796 copies) in 60,000 cycles. Storm entry came 96 to 800 cycles after its window opened and 231 to 1,288 cycles before the latest cycle that the test's backlog reads allow, and the storm ended 88 to 184 cycles after its recovery window opened and 34 to 178 cycles before it closed. Every ECN-capable copy that left was checked against the mark bounds, 1,934 to 2,140 in a 4-port run and 14,080 to 15,311 at 16 ports. Each was held to both bounds apart from 15 to 23 copies in each of seeds 2 to 4 at 16 ports, decided during a flush or storm, for which the test has no lower bound. In every run a bound came within 2 cells of its threshold. `PEND_WATERMARK` read 3 or 4 at 4 ports and 258 to 265 at 16 ports. Every drop reason but `DROP_HEADROOM` was counted in each 16-port run apart from seed 2, which counted no `DROP_DESC_POOL`, and every one but `DROP_HEADROOM` and `DROP_PENDING_FULL` at 4 ports, where the ports cannot offer copies faster than the pending queue passes them on. The multicast classes never drop at their queues, so a lost multicast packet is known to be dropped whole or copy by copy. Only a packet that lost every copy at the flushed port or the stormed queue is held to the counters by bounds. Each case took at most 60 s at 4 ports and 124 to 167 s at 16 ports in that run, two at a time | `make test`, `dv/top/test_soak.py` (`soak`) |
+| every port flushed at once: the soak with a flush of every port in each round (seeds 1 and 2, the second in `make measure`), and a directed case with 40 two-copy packets queued per port while errored 9,216-byte packets arrive at the bus rate on every port | in the soak the checks of the row above, and in the directed case no copy leaves, `DROP_FLUSH` and every `Q_DROP_COUNT` equal the copies that the test queued, `DROP_ERROR` counts the errored packets, and no assertion fires. In both, no record waits and no run without room lasts past the specification's bounds, and the directed case at 16 ports withholds room at least once | with these checks the soak passes for seeds 1 and 2 at 4 ports and the directed case at 4 ports, with 160 copies of 80 packets flushed (`python3 -m pytest -q -n 2 dv/top/test_soak.py -k small`). At 16 ports the soak passes for seed 1, with up to 619 copies queued when a flush began, and the directed case passes with 640 copies of 320 packets flushed (`-k "test_soak_flush_all_full and 1 or test_flush_all_backlog and full"`). Seed 2 passed at both ends in `make measure` on this build with every check, its longest record wait counting every cycle 1 cycle at 4 ports and 10 at 16 ports, with room never withheld. Before the release engine withheld room for updates it tripped `a_queue_room` at 16 ports 465 cycles after the flush write, with 640 copies queued, and it passed after that fix without a change to its stimulus (9 minutes for both ends, `python3 -m pytest dv/top/test_soak.py -k flush_all_backlog`). With the record checks, seed 1 and the directed case pass at both ends, and `make check` (coverage run) on this build confirmed their figures in this row. The longest record wait counting every cycle was 1 cycle in both at 4 ports (bound 40,687) and 10 in the soak at 16 ports, none of which withheld room, and 526 in the directed case at 16 ports (bound 273,343), where room was withheld twice for up to 516 cycles in a row (bound 17,083) | `make test`, `dv/top/test_soak.py` (`soak_flush_all`, `flush_all_backlog`) |
+| initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576). Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_reset.py` |
 | reset of an idle block (`reset_alone`) and in mid-traffic (`reset_restores_everything`), each with an APB access presented in the first cycle after reset | the access answered with its wait states, no ingress beat or word taken while `STATUS` shows the sweep, every register at its reset value, clean traffic after | passes at 4 ports in `make test` and at 16 ports in `make measure` on this build | `make test`, `dv/top/test_reset.py` |
 
 The shaping tests and `default_alpha_incast` flush their backlogs at the end
