@@ -43,7 +43,7 @@ top-level test and leaving reset from X with every control output known.
 |---|---|
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
-| `make synth` at full size | met on this build, with every unit meeting setup by at least 462 ps and the connection check passing, but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
+| `make synth` at full size | met, with every unit meeting setup by at least 462 ps and the connection check passing in the last `make synth`, and `tn_adm` meeting it by 823 ps after its last change (`make synth-units UNITS=tn_adm TN_SIZE=full`), but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
 | `make pnr`, every partition and split unit routed clean at both corners | not met: 16 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, and six split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
