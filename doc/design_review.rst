@@ -992,7 +992,7 @@ These faults were found while the partitions were laid out with
        at half of the second pass at 30%), and at full size ``tn_adm`` had
        624,316 cells against its budget of 350,000, of which 308,336 were
        the sixteen ``tn_adm_ing_port`` blocks. Every (port, priority group)
-       built nine profile fields, about 114 bits, as an and-or over all eight
+       built nine profile fields, 120 bits at full size, as an and-or over all eight
        profiles, and the eight profiles were wired to every port block
        (4,630 AO22 and 2,237 AO221 cells at the small size).
      - high

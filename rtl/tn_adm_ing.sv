@@ -115,7 +115,7 @@ module tn_adm_ing
   end
 
   // The index and the profile are read in the same cycle, so a group never pairs an old index
-  // with a new profile. The thresholds that follow the free count are not held.
+  // with new held fields. The thresholds that follow the free count are not held.
   always_comb begin
     sweep_profile = i_pg_profile[sweep_port_r][sweep_group_r];
     sweep_cfg = i_pg_cfg[sweep_profile];
@@ -239,8 +239,8 @@ module tn_adm_ing
     );
   end
 
-  // The doom threshold here is that of a lossy group, the headroom of a lossless one is held
-  // per group. An alpha term past the count range is held just above it, where no count
+  // The doom threshold here is that of a lossy group. A lossless group holds its headroom.
+  // An alpha term past the count range is held just above it, where no count
   // reaches it.
   always_comb begin
     for (int i = 0; i < NUM_PROFILES; i++) begin

@@ -385,11 +385,13 @@ Known limitations
   that change. At the small size (``make synth-units UNITS=tn_adm``) the
   RTL before the profile sweep had 82,578 cells and 6,050 flops, and its
   worst path (+800 ps) ran from ``i_pg_cfg`` into the XOFF thresholds, with
-  +976 ps from register to register. The RTL with the profile sweep has not
-  been synthesized.
+  +976 ps from register to register. With the profile sweep ``tn_adm`` has
+  571,073 cells and 38,321 flops at full size and +823 ps at the WC corner
+  (``make synth-units UNITS=tn_adm TN_SIZE=full``), and ``tn_adm_ing`` has
+  31,880 cells at the small size.
 * The cell count is not within the budget of 350,000. Before the profile
-  sweep, at full size ``tn_adm_ing_port`` took 19,974 cells and
-  ``tn_adm_queue_port`` 14,706, each sixteen times, because every (port,
+  sweep, at full size ``tn_adm_ing_port`` took 19,974 cells (15,900 after
+  it) and ``tn_adm_queue_port`` 14,706, each sixteen times, because every (port,
   group) entry computed the charge split and a select of every profile field,
   and every queue entry every check for both lanes. The queue compares against
   the updates of the slack cycle cost about 2,200 cells per queue block over

@@ -627,11 +627,12 @@ Missed targets and failing checks:
    this build by `make synth-units UNITS=tn_adm TN_SIZE=full` with +823 ps
    of setup slack at 425 MHz). Its per (port, priority group) and per-queue
    counters still compute every check in every entry, and the held profile
-   fields add 13,184 flops. The units add up to about 2.9 million cells at
-   full size, of which `tn_egr` (671,280), `tn_adm`, `tn_buf` (550,016, most
-   of its area in the 704 macros), `tn_qm` (344,883), `tn_ing` (303,123) and
-   `tn_csr` (216,786) are the largest. The shadow configuration of `tn_csr`
-   (15,915 flops) is kept in flops for an atomic commit.
+   fields are 13,184 flops (the unit's flops rose from 26,011 to 38,321).
+   The units add up to about 2.9 million cells at full size, of which
+   `tn_egr` (671,280), `tn_adm`, `tn_buf` (550,016, most of its area in the
+   704 macros), `tn_qm` (344,883), `tn_ing` (303,123) and `tn_csr` (216,786)
+   are the largest. The shadow configuration of `tn_csr` (15,915 flops) is
+   kept in flops for an atomic commit.
 8. At 4 ports the lossless case of `dv/top/test_pending_full.py` fails its
    own stimulus check and is marked as a strict expected failure: no probe
    of port 0 is dropped while the pending queue is full (144 flood packets
@@ -785,7 +786,10 @@ Weaknesses:
     `answer_flood` of `dv/unit/test_egr_flood.py` measured up to 24 cycles
     in a row without room and a record wait of 42 cycles counting every
     cycle at 16 ports. Before the room rule the queue could overflow and
-    lose a chain of cells.
+    lose a chain of cells. The bound assumes that link-only reads are
+    granted within one cycle, and `a_withheld_run` takes the release period
+    of 4 cycles and the link latency of 5 from constants of `tn_egr_rel`
+    that repeat those of `tn_egr` and `tn_buf`.
 36. The uniform figure of the requirements, 99.5% of offered bytes delivered
     over 20,000 cycles, is not met at 16 ports at any size. Delivered over
     offered bytes ranges from 0.8459 (9,216 bytes) to 0.9878 (64 bytes), and
@@ -872,3 +876,13 @@ Weaknesses:
     cases give no queue bound. At 4 ports `dwrr_line_rate` flushed 715
     copies against an upper bound of 1,335, `port_shaper_dwrr` 1,056 against
     3,132 and `shapers_together` 961 against 3,315 (`dv/top/test_shaping.py`).
+43. The held ingress profile fields of `tn_adm_ing_port` are checked only
+    through their effects, by `test_commit_bound` and the other cases of
+    `dv/unit/test_adm.py` against the cycle model and by the top-level
+    tests. No assertion compares a held field with the profile it was
+    swept from, `a_profile_hot` holds by construction, and no mutant row
+    lies on the sweep, because the rows were drawn before it was written.
+44. The withheld-room bound is exercised only by `flush_all_backlog` at 16
+    ports among the top-level tests and by `answer_flood` in the unit tests.
+    The other cases that check it never withhold room, so there the check
+    of a run's length cannot fail.
