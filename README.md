@@ -44,7 +44,7 @@ top-level test and leaving reset from X with every control output known.
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met, with every unit meeting setup by at least 462 ps and the connection check passing in the last `make synth`, and `tn_adm` meeting it by 823 ps after its last change (`make synth-units UNITS=tn_adm TN_SIZE=full`), but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
-| `make pnr`, every partition and split unit routed clean at both corners | not met: 16 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, and six split units are not laid out (known issues 1 and 2) |
+| `make pnr`, every partition and split unit routed clean at both corners | not met: 21 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, 5 of those with the platform's grid only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
@@ -494,7 +494,7 @@ Layout (`make pnr`, small size, through detailed route, each run with
 `make pnr PARTITIONS="<partitions>"` in a copy of the repository of its own,
 two to four at a time, and the table of `syn/pnr_table.py` over those runs).
 Every run below is routed with no router violation, no unrouted net and no
-negative slack at either corner, on the RTL of this build. The first eleven
+negative slack at either corner, on the RTL of this build. The first fifteen
 rows were laid out in the latest runs, with the supply grids of this build,
 in which a block of a split unit carries its supply pins on M7 (`syn/README`,
 Split units). The run
@@ -515,6 +515,10 @@ every cell of `tn_mcr` is placed and routed in one of these runs.
 | tn_ing_port | 16,134 | 0 | 2,490 | 42% | +692 | +48 | 0 | 0 | 78,281 |
 | tn_csr_cfg | 21,921 | 0 | 3,132 | 32% | +991 | +56 | 0 | 0 | 141,434 |
 | tn_adm_ing | 32,100 | 0 | 4,233 | 31% | +827 | +48 | 0 | 0 | 179,668 |
+| tn_csr_sch | 15,689 | 0 | 2,366 | 43% | +978 | +56 | 0 | 0 | 120,127 |
+| tn_adm_queue_port | 9,100 | 0 | 1,040 | 43% | +533 | +53 | 0 | 0 | 33,195 |
+| tn_adm_pend | 3,919 | 0 | 506 | 43% | +808 | +51 | 0 | 0 | 13,215 |
+| tn_adm_pool | 1,617 | 0 | 199 | 42% | +1,176 | +94 | 0 | 0 | 4,430 |
 | tn_wd | 4,651 | 0 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
 | tn_arb | 199 | 0 | 26 | 48% | +1,444 | +76 | 0 | 0 | 525 |
 | tn_egr_rel | 26,088 | 0 | 3,533 | 41% | +849 | +50 | 0 | 0 | 112,441 |
@@ -522,11 +526,9 @@ every cell of `tn_mcr` is placed and routed in one of these runs.
 | tn_qm_bank | 11,186 | 0 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
 | tn_qm_free | 5,496 | 0 | 3,079 | 41% | +1,035 | +9 | 0 | 0 | 37,533 |
 | tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,597 |
-| tn_adm_pend | 3,919 | 0 | 506 | 43% | +808 | +51 | 0 | 0 | 13,230 |
-| tn_adm_pool | 1,617 | 0 | 199 | 42% | +1,176 | +94 | 0 | 0 | 4,430 |
 
 `tn_fl`, `tn_sch`, `tn_wd` and `tn_arb` are not blocks of a split unit and
-keep the platform's grid. The last seven rows are blocks laid out with the
+keep the platform's grid. The last five rows are blocks laid out with the
 platform's grid before the M7 supply pins were added, so their abstracts
 cannot be used by their units, and they must be laid out again.
 The other partitions and the six other split units are not routed
