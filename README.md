@@ -44,7 +44,7 @@ top-level test and leaving reset from X with every control output known.
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met, with every unit meeting setup by at least 462 ps and the connection check passing in the last `make synth`, and `tn_adm` meeting it by 823 ps after its last change (`make synth-units UNITS=tn_adm TN_SIZE=full`), but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
-| `make pnr`, every partition and split unit routed clean at both corners | not met: 21 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, 5 of those with the platform's grid only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
+| `make pnr`, every partition and split unit routed clean at both corners | not met: 21 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, 4 of those with the platform's grid only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
@@ -494,7 +494,7 @@ Layout (`make pnr`, small size, through detailed route, each run with
 `make pnr PARTITIONS="<partitions>"` in a copy of the repository of its own,
 two to four at a time, and the table of `syn/pnr_table.py` over those runs).
 Every run below is routed with no router violation, no unrouted net and no
-negative slack at either corner, on the RTL of this build. The first fifteen
+negative slack at either corner, on the RTL of this build. The first sixteen
 rows were laid out in the latest runs, with the supply grids of this build,
 in which a block of a split unit carries its supply pins on M7 (`syn/README`,
 Split units). The run
@@ -519,20 +519,20 @@ every cell of `tn_mcr` is placed and routed in one of these runs.
 | tn_adm_queue_port | 9,100 | 0 | 1,040 | 43% | +533 | +53 | 0 | 0 | 33,195 |
 | tn_adm_pend | 3,919 | 0 | 506 | 43% | +808 | +51 | 0 | 0 | 13,215 |
 | tn_adm_pool | 1,617 | 0 | 199 | 42% | +1,176 | +94 | 0 | 0 | 4,430 |
+| tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,613 |
 | tn_wd | 4,651 | 0 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
 | tn_arb | 199 | 0 | 26 | 48% | +1,444 | +76 | 0 | 0 | 525 |
 | tn_egr_rel | 26,088 | 0 | 3,533 | 41% | +849 | +50 | 0 | 0 | 112,441 |
 | tn_qm_fifo | 14,446 | 0 | 1,969 | 42% | +1,055 | +52 | 0 | 0 | 64,149 |
 | tn_qm_bank | 11,186 | 0 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
 | tn_qm_free | 5,496 | 0 | 3,079 | 41% | +1,035 | +9 | 0 | 0 | 37,533 |
-| tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,597 |
 
 `tn_fl`, `tn_sch`, `tn_wd` and `tn_arb` are not blocks of a split unit and
-keep the platform's grid. The last five rows are blocks laid out with the
+keep the platform's grid. The last four rows are blocks laid out with the
 platform's grid before the M7 supply pins were added, so their abstracts
 cannot be used by their units, and they must be laid out again.
-The other partitions and the six other split units are not routed
-(known issue 2).
+`tn_buf_bank` and the six other split units are not routed, and `tn_ing`
+was stopped in detailed route (known issue 2).
 
 Gate level (Icarus Verilog with the ASAP7 cell models, every flop starting
 at X with reset the only initialization, small size). In one run of `make
@@ -573,28 +573,26 @@ Unbuilt or not run:
    of `tn_top` itself (36 gates) is in no layout, and the whole netlist of
    `tn_top` was not timed with OpenSTA. Timing between units rests on the
    connection check of `make synth`, which passed on this build.
-2. Layout is not complete (`make pnr`, small size), so `make pnr` over
-   the whole list fails. Of the seven split units only `tn_mcr` is routed.
-   `tn_egr`, `tn_ing`, `tn_csr`, `tn_adm`, `tn_qm` and `tn_buf` have not
-   been laid out with the block grid and block placement of this build,
-   because their blocks first need layouts with M7 supply pins. `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank`,
-   `tn_qm_free`, `tn_adm_queue`, `tn_adm_pend` and `tn_adm_pool` are routed
-   clean on this RTL with the platform's grid only, whose abstracts a unit
-   cannot supply. `tn_egr_port` and `tn_csr_cnt` have one. `tn_ing_port` is
-   routed on earlier RTL only, `tn_buf_bank` was stopped in detailed route on
-   earlier RTL, and `tn_adm_queue_port` and `tn_csr_sch` have never finished
-   a layout. `tn_csr_cfg` ended its
-   first pass of detailed route with 5,979 violations at 40% and was then
-   killed when the build machine ran out of memory; at 30% it has been
-   through global route with no overflow but not through detailed route.
-   `tn_adm_ing` misses after two attempts: at 40% utilization its first pass
-   still had 11,545 violations at 80% of the pass, and at 30% it ended the
-   first pass with 16,924 and had 13,494 at half of the second. Global route
-   has no overflow, and 4,426 of its 6,863 AO22 and AO221 cells, most of
-   them its profile select, sit in 18% of the core. A third change keeps
-   those cells out of it (`syn/config.mk`), and its detailed route was
-   stopped for memory at 10% of the first pass, so it is untried.
-   Until it routes, `tn_adm` cannot be laid out.
+2. Layout is not complete (`make pnr`, small size), so `make pnr` over the
+   whole list fails. Of the seven split units only `tn_mcr` is routed.
+   `tn_ing` was taken through global route with no overflow and +522 ps, and
+   its detailed route was stopped twice to leave memory to other runs
+   (`syn/README`, Split unit runs). `tn_egr`, `tn_csr`, `tn_adm`, `tn_qm`
+   and `tn_buf` have not been laid out as split units. Routed clean on this
+   RTL with the M7 supply pins that their units need are `tn_ram_1r1w`,
+   `tn_mcr_grp`, `tn_mcr_pend`, `tn_egr_port`, `tn_ing_port`, every
+   partition of `tn_csr` (`tn_csr_cfg`, `tn_csr_cnt`, `tn_csr_sch`) and
+   every partition of `tn_adm` (`tn_adm_ing`, `tn_adm_queue_port`,
+   `tn_adm_queue`, `tn_adm_pend`, `tn_adm_pool`), so `tn_csr` and `tn_adm`
+   can be laid out next. `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank` and
+   `tn_qm_free` are routed clean on this RTL with the platform's grid only,
+   whose abstracts a unit cannot supply, and `tn_buf_bank` has no routed
+   layout on any RTL. A split unit needs every one of its partitions laid
+   out in the same work folder first. It has taken up to 19 GB in detailed
+   route and a partition up to 12.6 GB, so on a machine of 24 GB a split
+   unit can run beside small partitions only. In this build one detailed
+   route of `tn_adm_ing` was killed by the kernel for memory beside two
+   others and had to be repeated.
 3. The gate-level requirement is shown at the small size only, on a
    netlist of `tn_top` assembled from its units mapped with their
    hierarchy (`make gate`, `syn/README`). That netlist is not the flat
