@@ -551,7 +551,9 @@ two changes of egress, the `tn_sch` netlist passed the reset check and all
 
 `make check` through `.ci/run` on a clean clone with an empty HOME passed on
 this build, on the eight cores of the build machine (`bash .ci/run`, so
-`JOBS=8`), in 17 minutes 1 second, beside two layout runs. It passed lint, elaboration and the 8 proofs, and 250 tests with
+`JOBS=8`), in 11 minutes 39 seconds with the machine otherwise idle
+(17 minutes 1 second on an earlier commit of this build beside two layout
+runs). It passed lint, elaboration and the 8 proofs, and 250 tests with
 the six expected failures of known issues 8, 10, 36 and 37, each accepted
 only on its documented shortfall. Every unit met the coverage gate, all 76
 counted cover points were hit, and all 105 live mutants were killed or
