@@ -7,6 +7,9 @@ set output_delay_min [expr {$clk_period * 0.05}]
 
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
+# hold is signed off with 10 ps to spare at both corners
+set_clock_uncertainty -hold 10 [get_clocks i_clk]
+
 # the synchronous reset is timed as a data input like every other port
 set data_inputs [all_inputs -no_clocks]
 

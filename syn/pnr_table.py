@@ -8,14 +8,17 @@ LAYOUT = {
     "blocks": r"^blocks (\d+)$",
     "area": r"^Design area ([\d.]+) um\^2",
     "utilization": r"^Design area [\d.]+ um\^2 ([\d.]+)% utilization",
-    "setup": r"^setup WC \(ps\) (-?\d+)$",
-    "hold": r"^hold BC \(ps\) (-?\d+)$",
+    "setup_wc": r"^setup WC \(ps\) (-?\d+)$",
+    "hold_wc": r"^hold WC \(ps\) (-?\d+)$",
+    "setup_bc": r"^setup BC \(ps\) (-?\d+)$",
+    "hold_bc": r"^hold BC \(ps\) (-?\d+)$",
     "drc": r"^drc (\d+)$",
     "unrouted": r"^unrouted (\d+)$",
 }
 WIRE = r"Total wire length = ([\d.]+) um"
 COLUMNS = [("Run", None), ("Cells", "cells"), ("Blocks", "blocks"), ("Area (um^2)", "area"),
-           ("Util (%)", "utilization"), ("Setup WC (ps)", "setup"), ("Hold BC (ps)", "hold"),
+           ("Util (%)", "utilization"), ("Setup WC (ps)", "setup_wc"), ("Hold WC (ps)", "hold_wc"),
+           ("Setup BC (ps)", "setup_bc"), ("Hold BC (ps)", "hold_bc"),
            ("DRC", "drc"), ("Unrouted", "unrouted"), ("Wire (um)", "wire")]
 
 
@@ -71,10 +74,10 @@ def faults(run, row):
         found.append(f"{run}: {row['drc']} router violations")
     if int(row["unrouted"]):
         found.append(f"{run}: {row['unrouted']} unrouted nets")
-    if int(row["setup"]) < 0:
-        found.append(f"{run}: setup slack {row['setup']} ps at WC")
-    if int(row["hold"]) < 0:
-        found.append(f"{run}: hold slack {row['hold']} ps at BC")
+    for check, corner in (("setup", "WC"), ("hold", "WC"), ("setup", "BC"), ("hold", "BC")):
+        slack = int(row[f"{check}_{corner.lower()}"])
+        if slack < 0:
+            found.append(f"{run}: {check} slack {slack} ps at {corner}")
     return found
 
 

@@ -49,7 +49,7 @@ puts "layout $::env(DESIGN_NAME)"
 puts "cells $cells"
 puts "blocks $blocks"
 report_design_area
-foreach {label scene delay} {"setup WC" WC max "hold BC" BC min} {
+foreach {label scene delay} {"setup WC" WC max "hold WC" WC min "setup BC" BC max "hold BC" BC min} {
   set path [lindex [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1] 0]
   if {$path eq ""} {
     error "no timed path for $label"
