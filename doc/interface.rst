@@ -906,43 +906,58 @@ setting          width  meaning
 ``max_shaper``   40     maximum rate of the queue
 ================ ====== ====================================================
 
-A queue is eligible when it holds a packet, its class is not paused (see
-`Pause`_) or the watchdog forwards it, neither its maximum shaper nor its
-port shaper is below zero, and no earlier selection waits for its charge
-(see `Shaping`_). A queue of a port under flush, or a queue that the
-watchdog drains, is eligible whenever it holds a packet, regardless of pause
-and tokens. A drained queue of a port that is not under flush is also held
-back by the drain rule of `Egress port flush`_.
+A queue may be served when it holds a packet, its class is not paused (see
+`Pause`_) or the watchdog forwards it, neither its maximum shaper nor its port
+shaper is below zero, and no earlier selection waits for its charge (see
+`Shaping`_). A queue of a port under flush, or a queue that the watchdog
+drains, may be served whenever it holds a packet, regardless of pause and
+tokens. A drained queue of a port that is not under flush is also held back by
+the drain rule of `Egress port flush`_. A queue that may be served is eligible
+while its next descriptor is ready to be read, which it is again a few
+cycles after each selection of the queue.
 
-Among the eligible queues of a port, the scheduler selects in this order:
+The scheduler of a port decides in this order:
 
 1. Queues below their minimum rate, the highest group first. Within one
    group the turn rotates among them after every selection.
 2. The other queues, the highest group first, with strict priority between
    groups.
-3. Within a group, deficit round robin in bytes.
+3. Within a group, the queue with the largest deficit (see below).
 
-Deficit round robin serves one packet per turn. The turn passes to the next
-eligible queue of the group with a positive deficit after every selection,
-so the packets of a round are interleaved rather than sent a quantum at a
-time. When no eligible queue of the group has a positive deficit, the round
-ends and every queue of the group that holds packets and whose deficit is at
-most its quantum adds its quantum. The bytes of a packet are charged to the
-deficit after the packet is selected, so a deficit can become negative, and
-the debt is carried into the next round. A queue that becomes empty loses a
-positive deficit and keeps a negative one. A queue that holds packets never
-loses its deficit, including while its next packet is being fetched. A
-packet selected under the minimum rate (step 1) is charged to the minimum
-shaper and not to the deficit. The exact order between the queues of one
-group is not specified beyond the shares below.
+The tier (step 1 or 2) and the group are decided over the queues that may be
+served, and the selection is made among the eligible queues of that tier and
+group. While none of them is eligible the port waits, so a lower group never
+takes a slot while a queue of a higher group may be served.
+
+Within a group the queues share the port in proportion to their quanta by
+deficit weighted round robin (DWRR). Every queue has a deficit in bytes. DWRR
+counts the packet's own bytes, without preamble and gap, in its deficits and
+in the shares below. The bytes of a packet are charged to the deficit of its
+queue once its descriptor has been read, after the selection. Whenever the
+deficits of the queues of a group that may be served add up to less than zero,
+each of those queues adds its quantum to its deficit, so credit is handed out
+in proportion to the quanta as fast as the group sends. A port credits at
+most one group every two cycles. The scheduler selects the eligible queue of
+the group with the largest deficit, and between equal deficits the turn
+rotates. A queue whose last selection has not been charged is passed over
+while another eligible queue of the group has no selection outstanding.
+
+A deficit can become negative, and the debt is carried. A queue that becomes
+empty loses a positive deficit and keeps a negative one. A queue that holds
+packets but may not be served keeps its deficit and is not credited. A packet
+selected under the minimum rate (step 1) is charged to the minimum shaper and
+not to the deficit. The exact
+order between the queues of one group is not specified beyond the shares
+below.
 
 Backlogged queues of one group receive byte shares in proportion to their
 quanta. Over every window of 256 KB sent on a port, the share of each
 backlogged queue of the group differs from ``quantum / sum of quanta`` by at
-most 0.02, measured with packets of 64 to 1,518 bytes and quanta whose ratio
-is at most 1:16. The same holds inside a port shaper below line rate.
-Software must program a quantum of at least 1. With a quantum of zero the
-order of service within the group is undefined, although no packet is lost.
+most 0.02, measured with packets of 64 to 1,518 bytes and quanta of 64 to
+4,096 bytes whose ratio is at most 1:16. The same holds inside a port shaper
+below line rate. Software must program quanta of 64 to 4,096 bytes, which
+allows every ratio up to 1:64. With a quantum outside that range the shares
+are not specified, although no packet is lost.
 
 Shaping
 -------
