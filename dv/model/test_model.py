@@ -14,6 +14,7 @@ from tn_model import (
     PgCfg,
     QCfg,
     SchCfg,
+    Scheduler,
     TnModel,
     alpha,
     cells_of,
@@ -393,33 +394,149 @@ def test_pause_removes_a_class():
     assert model.select(3, paused={2}) == 3 * 4 + 2
 
 
-@pytest.mark.parametrize("quanta", [(1500, 1500, 3000, 500), (256, 512, 1024, 9216)])
-def test_dwrr_shares(quanta):
-    rng = random.Random(sum(quanta))
+def test_strict_priority_over_queues_that_may_be_served():
+    rng = random.Random(13)
+    model = TnModel(num_ports=4, num_cells=8192, num_classes=8)
+    sch = [[SchCfg(quantum=rng.randrange(64, 4097), group=rng.randrange(4)) for _ in range(8)]
+           for _ in range(4)]
+    model.commit(sch_cfg=sch, q_cfg=[QCfg(min=4096)] * 8, glb=GlbCfg(shared_size=0))
+    for _ in range(4000):
+        if rng.random() < 0.6:
+            model.admit(0, Meta(dest=1, tc=rng.randrange(8)), rng.randrange(64, 1519))
+        paused = set(rng.sample(range(8), rng.randrange(4)))
+        servable = [c for c in range(8) if model.queues[8 + c] and c not in paused]
+        queue = model.select(1, paused=paused)
+        if not servable:
+            assert queue is None
+            continue
+        assert queue % 8 in servable
+        assert sch[1][queue % 8].group == max(sch[1][c].group for c in servable)
+        model.send(queue)
+
+
+def test_minimum_rate_tier_comes_first_and_is_not_charged():
+    scheduler = Scheduler(4)
+    cfg = [SchCfg(quantum=1000, group=g) for g in (0, 0, 1, 1)]
+    served = []
+    for _ in range(4):
+        cls = scheduler.select(cfg, [0, 1, 2, 3], below_min={0, 1})
+        served.append(cls)
+        scheduler.charge(cls, 1500, False)
+    assert served == [0, 1, 0, 1]
+    assert scheduler.deficit == [0, 0, 0, 0]
+
+    # a paused queue is never served for its minimum rate
+    assert scheduler.select(cfg, [1, 2, 3], below_min={0}) in (2, 3)
+
+
+def test_equal_deficits_take_turns():
+    scheduler = Scheduler(4)
+    cfg = [SchCfg(quantum=1000)] * 4
+    served = []
+    for _ in range(8):
+        cls = scheduler.select(cfg, [0, 1, 2, 3])
+        served.append(cls)
+        scheduler.charge(cls, 100, False)
+    assert served == [0, 1, 2, 3, 0, 1, 2, 3]
+
+
+def test_deficit_of_emptied_and_held_queues():
+    scheduler = Scheduler(4)
+    cfg = [SchCfg(quantum=1000)] * 4
+
+    # the charge of queue 0 takes the group below zero, so every servable queue is credited
+    assert scheduler.select(cfg, [0, 1, 2]) == 0
+    scheduler.charge(0, 300, False)
+    assert scheduler.deficit == [700, 1000, 1000, 0]
+
+    # an emptied queue loses a positive deficit
+    assert scheduler.select(cfg, [0, 1, 2]) == 1
+    scheduler.charge(1, 200, True)
+    assert scheduler.deficit == [700, 0, 1000, 0]
+
+    assert scheduler.select(cfg, [0, 2]) == 2
+    scheduler.charge(2, 1500, False)
+    assert scheduler.deficit == [700, 0, -500, 0]
+
+    # queue 2 is now paused, and emptied queue 0 keeps its negative deficit
+    assert scheduler.select(cfg, [0]) == 0
+    scheduler.charge(0, 1500, True)
+    assert scheduler.deficit == [-800, 0, -500, 0]
+
+    # the next credit pays off the debt of queue 0 and leaves held queue 2 alone
+    assert scheduler.select(cfg, [0, 1]) == 1
+    assert scheduler.deficit == [200, 1000, -500, 0]
+
+
+def test_emptied_queue_through_the_model():
     model = small_model()
-    sch = [[SchCfg(quantum=q, group=0) for q in quanta] for _ in range(4)]
-    model.commit(sch_cfg=sch, q_cfg=[QCfg(min=1 << 20)] * 4, pg_cfg=[PgCfg(min=1 << 20)] * 4,
-                 glb=GlbCfg(shared_size=0))
-    sent = [0] * 4
-    window = 256 * 1024
-    total = 0
-    marks = []
-    for _ in range(3000):
-        for cls in range(4):
-            while len(model.queues[cls]) < 4:
-                model.admit(0, Meta(dest=0, tc=cls), rng.randrange(64, 1519))
-        queue = model.select(0)
-        desc = model.send(queue)
-        sent[queue] += desc.nbytes
-        total += desc.nbytes
-        if total >= window:
-            marks.append([s / total for s in sent])
-            sent = [0] * 4
-            total = 0
+    model.commit(q_cfg=[QCfg(min=4096)] * 4)
+    model.admit(0, Meta(dest=1, tc=0), 100)
+    model.admit(0, Meta(dest=1, tc=1), 100)
+    model.admit(0, Meta(dest=1, tc=1), 100)
+    model.send(model.select(1))
+    model.send(model.select(1))
+    deficit = model.schedulers[1].deficit
+    assert deficit[0] == -100 and deficit[1] == 1436
+
+    # the last packet empties queue 1, which gives up its positive deficit
+    model.send(model.select(1))
+    assert deficit[1] == 0
+
+
+def share_error(trace, quanta, window=256 * 1024):
+    """Largest difference from quantum / sum of quanta over every run of packets from
+    one packet on that first reaches the window."""
     weight = [q / sum(quanta) for q in quanta]
-    for shares in marks:
-        for share, expect in zip(shares, weight):
-            assert abs(share - expect) <= 0.02
+    sent = [0] * len(quanta)
+    total = 0
+    end = 0
+    worst = 0.0
+    for cls, nbytes in trace:
+        while total < window and end < len(trace):
+            sent[trace[end][0]] += trace[end][1]
+            total += trace[end][1]
+            end += 1
+        if total < window:
+            break
+        worst = max(worst, max(abs(s / total - w) for s, w in zip(sent, weight)))
+        sent[cls] -= nbytes
+        total -= nbytes
+    return worst
+
+
+def random_quanta(seed):
+    rng = random.Random(seed)
+    low = rng.randrange(64, 257)
+    quanta = [low, 16 * low] + [rng.randrange(low, 16 * low + 1) for _ in range(2)]
+    rng.shuffle(quanta)
+    return tuple(quanta)
+
+
+SHARE_CASES = [
+    ((256,) * 7 + (4096,), (1518, 1519)),
+    ((256,) * 3 + (4096,), (1518, 1519)),
+    ((256,) * 3 + (4096,), (64, 1519)),
+    ((64, 1024, 64, 64), (64, 1519)),
+] + [(random_quanta(seed), (64, 1519)) for seed in range(4)]
+
+
+@pytest.mark.parametrize("quanta, sizes", SHARE_CASES)
+def test_dwrr_shares(quanta, sizes):
+    rng = random.Random(sum(quanta))
+    classes = 8 if len(quanta) > 4 else 4
+    model = TnModel(num_ports=4, num_cells=8192, num_classes=classes)
+    sch = [[SchCfg(quantum=q, group=0) for q in quanta] for _ in range(4)]
+    model.commit(sch_cfg=sch, q_cfg=[QCfg(min=1 << 20)] * classes,
+                 pg_cfg=[PgCfg(min=1 << 20)] * classes, glb=GlbCfg(shared_size=0))
+    trace = []
+    for _ in range(3000):
+        for cls in range(classes):
+            while len(model.queues[cls]) < 4:
+                model.admit(0, Meta(dest=0, tc=cls), rng.randrange(*sizes))
+        desc = model.send(model.select(0))
+        trace.append((desc.queue, desc.nbytes))
+    assert share_error(trace, quanta) <= 0.02
 
 
 def test_pause_checker():

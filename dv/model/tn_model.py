@@ -200,41 +200,73 @@ class Group:
 
 @dataclass
 class Scheduler:
-    """Strict priority between groups, deficit round robin by bytes within one."""
+    """Strict priority between groups, DWRR by largest deficit within one.
+
+    eligible lists the classes that may be served, and below_min those of them
+    below their minimum rate. Credit is handed out after every charge and again
+    at every selection, whenever the deficits of a group's servable queues add
+    up to less than zero.
+    """
     num_classes: int
     deficit: list = field(default_factory=list)
     turn: dict = field(default_factory=dict)
+    min_turn: dict = field(default_factory=dict)
+    servable: set = field(default_factory=set)
+    minimum: dict = field(default_factory=dict)
+    cfg: list = None
 
     def __post_init__(self):
         self.deficit = [0] * self.num_classes
 
-    def select(self, cfg, eligible):
+    def _rotate(self, members, turn, group):
+        last = turn.get(group, -1)
+        cls = min(members, key=lambda c: (c - last - 1) % self.num_classes)
+        turn[group] = cls
+        return cls
+
+    def _credit(self, group):
+        members = [c for c in self.servable if self.cfg[c].group == group]
+        total = sum(self.deficit[c] for c in members)
+        quanta = sum(self.cfg[c].quantum for c in members)
+        if total >= 0 or quanta <= 0:
+            return
+        rounds = (quanta - 1 - total) // quanta
+        for cls in members:
+            self.deficit[cls] += rounds * self.cfg[cls].quantum
+
+    def select(self, cfg, eligible, below_min=()):
+        self.cfg = cfg
+        self.servable = set(eligible)
         if not eligible:
             return None
-        top = max(cfg[c].group for c in eligible)
-        members = [c for c in eligible if cfg[c].group == top]
-        if all(cfg[c].quantum == 0 for c in members):
-            self.turn[top] = members[0]
-            return members[0]
 
-        # one packet per turn: the next queue after the last selection with a positive deficit
-        current = self.turn.get(top)
-        start = -1 if current is None else current
-        order = sorted(members, key=lambda c: (c - start - 1) % self.num_classes)
-        while True:
-            for cls in order:
-                if self.deficit[cls] > 0:
-                    self.turn[top] = cls
-                    return cls
-            # end of round: a queue gets its quantum while its deficit is at most one quantum
-            for cls in order:
-                if self.deficit[cls] <= cfg[cls].quantum:
-                    self.deficit[cls] += cfg[cls].quantum
+        # minimum rate tier
+        low = [c for c in eligible if c in below_min]
+        if low:
+            top = max(cfg[c].group for c in low)
+            cls = self._rotate([c for c in low if cfg[c].group == top], self.min_turn, top)
+            self.minimum[cls] = True
+            return cls
+
+        # largest deficit of the top group
+        top = max(cfg[c].group for c in eligible)
+        self._credit(top)
+        members = [c for c in eligible if cfg[c].group == top]
+        best = max(self.deficit[c] for c in members)
+        cls = self._rotate([c for c in members if self.deficit[c] == best], self.turn, top)
+        self.minimum[cls] = False
+        return cls
 
     def charge(self, cls, nbytes, now_empty):
-        self.deficit[cls] -= nbytes
+        if not self.minimum.pop(cls, False):
+            self.deficit[cls] -= nbytes
+
         if now_empty:
-            self.deficit[cls] = 0
+            self.deficit[cls] = min(self.deficit[cls], 0)
+            self.servable.discard(cls)
+
+        if self.cfg is not None:
+            self._credit(self.cfg[cls].group)
 
 
 class TnModel:
@@ -687,12 +719,13 @@ class TnModel:
         self._finish_copy(desc)
         return desc
 
-    def select(self, port, paused=()):
-        """Queue that the port's scheduler serves next, or None."""
+    def select(self, port, paused=(), below_min=()):
+        """Queue that the port's scheduler serves next, or None. below_min lists the
+        classes whose minimum shaper asks for service."""
         eligible = [c for c in range(self.num_classes)
                     if self.queues[port * self.num_classes + c]
                     and (self.flushing[port] or c not in paused)]
-        cls = self.schedulers[port].select(self.sch_cfg[port], eligible)
+        cls = self.schedulers[port].select(self.sch_cfg[port], eligible, below_min)
         return None if cls is None else port * self.num_classes + cls
 
     def discard_queue(self, queue, reason=Drop.FLUSH):
