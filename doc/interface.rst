@@ -233,8 +233,8 @@ Beat format
 ~~~~~~~~~~~
 
 Every beat except the last carries 8 bytes and has ``tkeep`` all ones. The
-last beat carries 1 to 8 bytes, and its ``tkeep`` is a contiguous run of ones
-from byte 0 (``0x01``, ``0x03``, up to ``0xFF``). The packet length is
+last beat carries 0 to 8 bytes, and its ``tkeep`` is zero or a contiguous run
+of ones from byte 0 (``0x01``, ``0x03``, up to ``0xFF``). The packet length is
 
 ::
 
@@ -243,8 +243,8 @@ from byte 0 (``0x01``, ``0x03``, up to ``0xFF``). The packet length is
 Legal packets are 1 to 9,216 bytes long. Any other ``tkeep`` pattern is a
 protocol violation. The bytes delivered for such a packet are undefined, but
 the buffer state stays consistent and every counter still returns to zero
-after drain. A last beat with ``tkeep`` of zero adds no byte, and a packet
-that ends with no byte at all is dropped as ``DROP_ERROR``.
+after drain. A packet that ends with no byte at all is dropped as
+``DROP_ERROR``.
 
 ``i_rx_tuser`` is the error flag and is sampled only on the beat with
 ``i_rx_tlast``. Its value on other beats is ignored.
@@ -267,7 +267,8 @@ Flow control
 ``o_rx_tready`` may drop at any time, inside a packet included. At 25GbE line
 rate (20 bytes of preamble and inter-packet gap per packet on the wire) with
 uniform traffic on every port, it is low for no longer than the write grant
-latency, so a MAC with a small receive FIFO never overflows. Bursts at the
+latency of 8 cycles (see `Doom`_), so a MAC with a small receive FIFO never
+overflows. Bursts at the
 full bus rate are absorbed by holding ``o_rx_tready`` low for longer.
 
 Before the initialization sweep after reset has ended, every
@@ -300,7 +301,9 @@ clock edge.
 Every beat except the last has ``o_tx_tkeep`` all ones. The last beat has
 ``o_tx_tlast`` high and a contiguous run of ones from byte 0 in
 ``o_tx_tkeep``. The bytes and the ``tkeep`` of every packet sent equal those
-that were received, beat for beat. ``o_tx_tuser`` is the ECN mark of the
+that were received, beat for beat, except that a last beat that carried no
+byte is not sent, and the beat before it carries ``o_tx_tlast``.
+``o_tx_tuser`` is the ECN mark of the
 packet and is constant from its first beat to its last.
 
 A packet starts only when its first two cells, or its only cell, are held in
@@ -989,7 +992,7 @@ the programmed rate. The tokens of a bucket lag the continuous rule by less than
 rate, 264 bytes at the largest code). A bucket never holds more than its
 burst. A bucket whose rate is zero is set to its burst at every refill, so a
 shaper that is turned on starts with its burst.
-The bytes of a packet are taken from the buckets that apply to it once its
+The wire bytes of a packet are taken from the buckets that apply to it once its
 descriptor has been read, after the packet is selected:
 
 * the port shaper and the maximum shaper of the queue, for every packet,
@@ -1034,8 +1037,9 @@ Pause
 ``i_pause[p][c]`` is a level per egress port and class, sampled at every clock
 edge. While it is high, no new packet of class ``c`` is selected on port
 ``p``. After ``i_pause[p][c]`` is sampled high at a clock edge, at most two
-packets of class ``c`` begin on port ``p`` after that edge, where a packet
-begins when its first beat is presented. Packets already selected are never
+packets of class ``c`` begin on port ``p`` after that edge and before the edge
+at which it is next sampled low, where a packet begins when its first beat is
+presented. Packets already selected are never
 held back, so a paused class never blocks another class. A packet that is
 being sent when pause rises completes.
 
@@ -1349,9 +1353,19 @@ backlogged DWRR queues                            byte share within 0.02 of
 XOFF after a counter crosses its threshold        at most 8 cycles
 ================================================= ==========================
 
-Line rate is 25 Gb/s with 20 bytes of preamble and gap per packet. Delivered
-bytes are compared with an ideal output-queued switch fed the same arrivals,
-and every offered byte that is admitted must leave after drain.
+Line rate is 25 Gb/s with 20 bytes of preamble and gap per packet. Each
+delivery figure counts the data bytes delivered in the measured window
+against the bytes offered in that window, which are the data bytes, without
+preamble and gap, that the sources present by their schedules. Every offered
+byte that is admitted must leave after drain.
+
+In the hot-spot case ports 0 to 3 send back to back at line rate, half lossy
+frames of the simple IMIX (64, 576 and 1,518 bytes in the ratio 7:4:1) and
+half lossless 129-byte frames, which the link partner stops as
+`Headroom sizing`_ assumes. Of each kind, 70% go to port 4 and the rest to
+ports above 4 at random. The ports above 4 send lossy IMIX frames at a load of
+80% among themselves, each frame to another of them at random, and they are
+the other ports that the requirement measures.
 
 Multicast
 ---------

@@ -20,6 +20,7 @@ unit, so these wait states hold for every register.
 Entries indexed by a priority group or class at or above ``NUM_CLASSES``, or
 by a port at or above ``NUM_PORTS``, are mapped in every build. In a build
 that does not have them they read as zero and ignore writes, without
+``o_pslverr``, except that a write to a read-only entry is answered with
 ``o_pslverr``. The eight ingress and eight egress profiles exist in every
 build.
 
@@ -86,8 +87,9 @@ address    name               type reset          fields
 ``0x000C`` ``CTRL``           RW   0              [0] ``COMMIT``, reads as zero
 ``0x0010`` ``IRQ_STATUS``     W1C  0              [7:0], see `Interrupts`_
 ``0x0014`` ``IRQ_MASK``       RW   0              same bits as ``IRQ_STATUS``
-``0x0018`` ``FLUSH``          RW   0              [p] flush port p
-``0x001C`` ``FLUSH_DONE``     RO   0              [p] flush of port p is done
+``0x0018`` ``FLUSH``          RW   0              [NUM_PORTS-1:0] bit p flushes port p
+``0x001C`` ``FLUSH_DONE``     RO   0              [NUM_PORTS-1:0] bit p is set once the flush
+                                                  of port p is done
 ``0x0020`` ``SHARED_SIZE``    RW   see below      [15:0] shared pool, in cells
 ``0x0024`` ``DESC_RESERVE``   RW   0              [15:0] lossless descriptor reserve
 ``0x0028`` ``PEND_RESERVE``   RW   0              [10:0] pending entries that only lossless
