@@ -1338,20 +1338,22 @@ The block guarantees the following at its ports:
 Performance
 -----------
 
-================================================= ==========================
-case                                              result required
-================================================= ==========================
-uniform unicast on every port at line rate, any   at least 99.5% of offered
-size from 64 to 9,216 bytes, over 20,000 cycles   bytes delivered
-four ports onto one (hot spot)                    every other port delivers
-                                                  at least 99% of offered
-                                                  load, lossless classes
-                                                  lose nothing
-backlogged DWRR queues                            byte share within 0.02 of
-                                                  the weight over every
-                                                  256 KB window
-XOFF after a counter crosses its threshold        at most 8 cycles
-================================================= ==========================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30
+
+   * - case
+     - result required
+   * - uniform unicast on every port at line rate, any size from 64 to
+       9,216 bytes, over 20,000 cycles
+     - at least 99.5% of offered bytes delivered
+   * - four ports onto one (hot spot)
+     - every other port delivers at least 99% of offered load, lossless
+       classes lose nothing
+   * - backlogged DWRR queues
+     - byte share within 0.02 of the weight over every 256 KB window
+   * - XOFF after a counter crosses its threshold
+     - at most 8 cycles
 
 Line rate is 25 Gb/s with 20 bytes of preamble and gap per packet. Each
 delivery figure counts the data bytes delivered in the measured window
