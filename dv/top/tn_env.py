@@ -287,6 +287,8 @@ class Env:
         self.seq = {}
         self.group_masks = {}
         self.bus_rate_ports = set()
+        # egress credit cap of the line-rate MACs, which a test may lower to narrow their bursts
+        self.tx_credit_cap = CREDIT_CAP
         # ERROR_STATUS bits that a test sets on purpose
         self.allowed_errors = 0
 
@@ -775,7 +777,8 @@ class Env:
                     if in_window:
                         self.tx_window_bytes[port] += size
                 if self.line_rate:
-                    credit = min(self.tx_credit[port] + LINE_BYTES_PER_CYCLE, CREDIT_CAP)
+                    credit = min(self.tx_credit[port] + LINE_BYTES_PER_CYCLE,
+                                 self.tx_credit_cap)
                     self.tx_credit[port] = credit
                     hold = credit < 0
                 else:
