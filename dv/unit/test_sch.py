@@ -97,10 +97,11 @@ class Bench:
         self.selections = 0
         self.cycle = 0
 
-    async def reset(self, budget):
+    async def reset(self, budget, clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
-        watchdog.start(dut.i_clk, budget)
+        if clock:
+            cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+            watchdog.start(dut.i_clk, budget)
         dut.i_rst_n.value = 0
         for name in ("i_pause", "i_flush", "i_q_ready", "i_q_backlog", "i_deq_desc",
                      "i_desc_taken", "i_wd_fwd", "i_wd_drop"):
@@ -301,29 +302,35 @@ class Bench:
         total_weight = sum(weights.values())
         worst = 0.0
         windows = 0
+        got = {q: 0 for q in queues}
+        total = 0
+        end = 0
+
+        # each window is the shortest run of packets from its first one that reaches WINDOW
         for first in range(len(starts)):
-            got = {q: 0 for q in queues}
-            total = 0
-            for _, qid, size in starts[first:]:
-                if total >= WINDOW:
-                    break
+            while total < WINDOW and end < len(starts):
+                _, qid, size = starts[end]
                 got[qid] += size
                 total += size
+                end += 1
             if total < WINDOW:
                 break
             windows += 1
             for q in queues:
                 worst = max(worst, abs(got[q] / total - weights[q] / total_weight))
+            _, qid, size = starts[first]
+            got[qid] -= size
+            total -= size
         return worst, windows
 
 
 def spread_quanta(bench):
-    """Quanta of 300 to 4,800 bytes, so that every port has the ratio 1:16."""
+    """Quanta of 256 to 4,096 bytes, so that every port has the ratio 1:16."""
     for port in range(bench.num_ports):
         queues = list(range(port * bench.num_classes, (port + 1) * bench.num_classes))
         random.shuffle(queues)
         for rank, qid in enumerate(queues):
-            bench.quantum[qid] = [300, 4800][rank] if rank < 2 else random.randrange(300, 4801)
+            bench.quantum[qid] = [256, 4096][rank] if rank < 2 else random.randrange(256, 4097)
 
 
 def backlog_all(bench):
@@ -331,21 +338,152 @@ def backlog_all(bench):
         bench.backlog[q] = 10 ** 9
 
 
+SHARE_WINDOWS = 9
+SHARE_PHASE_CYCLES = 600000
+RANDOM_SIZES = list(range(64, 1519))
+
+
+def random_quanta(count, rng):
+    """Quanta of 64 to 4,096 bytes whose ratio is at most 1:16, exactly 1:16 half the time."""
+    ratio = rng.choice([16, rng.uniform(1, 16)])
+    low = rng.randint(64, int(4096 // ratio))
+    high = int(low * ratio)
+    quanta = [low, high] + [rng.randint(low, high) for _ in range(count - 2)]
+    rng.shuffle(quanta)
+    return quanta
+
+
+def share_sets(classes, rng):
+    """Weight sets of four and eight queues at both ends of the quantum range, each with the
+    ratio 1:16, and a random set of each size."""
+    sets = []
+    for count in (8, 4):
+        if count > classes:
+            continue
+        half = count // 2
+        for top, bottom in ((4096, 256), (1024, 64)):
+            sets += [(f"{top}x1+{bottom}x{count - 1}", [top] + [bottom] * (count - 1)),
+                     (f"{top}x{count - 1}+{bottom}x1", [top] * (count - 1) + [bottom]),
+                     (f"{top}x{half}+{bottom}x{half}", [top] * half + [bottom] * half)]
+        mixed = [256, 4096, 2560, 1280, 256, 1024, 1024, 4096][:count]
+        sets.append(("+".join(str(q) for q in mixed), mixed))
+        sets.append((f"random{count}", random_quanta(count, rng)))
+    return sets
+
+
+async def share_phase(dut, configs, clock, budget, check):
+    """Backlogged queues with their own weights and packet size on every port, run until
+    each port has sent SHARE_WINDOWS windows. Returns the ports above the limit."""
+    rng = random.Random(random.getrandbits(32))
+    num_classes = len(dut.i_q_ready) // len(dut.i_flush)
+    sizes = [size for _, _, size in configs]
+    bench = Bench(dut, lambda qid: sizes[qid // num_classes] or random.choice(RANDOM_SIZES),
+                  speed=4.0)
+    groups = {}
+    for port, (name, quanta, _) in enumerate(configs):
+        classes = rng.sample(range(num_classes), len(quanta))
+        groups[port] = [port * num_classes + c for c in classes]
+        for qid, quantum in zip(groups[port], quanta):
+            bench.quantum[qid] = quantum
+    await bench.reset(budget, clock)
+    for queues in groups.values():
+        for qid in queues:
+            bench.backlog[qid] = 10 ** 9
+
+    sent = [0] * len(configs)
+    counted = [0] * len(configs)
+    while min(sent) < SHARE_WINDOWS * WINDOW:
+        assert bench.cycle < SHARE_PHASE_CYCLES, (
+            f"ports sent only {[round(b / WINDOW, 1) for b in sent]} windows in {bench.cycle} "
+            "cycles")
+        for _ in range(1000):
+            await bench.step()
+        for port in groups:
+            sent[port] += sum(size for _, _, size in bench.starts[port][counted[port]:])
+            counted[port] = len(bench.starts[port])
+
+    misses = []
+    for port, (name, quanta, size) in enumerate(configs):
+        worst, windows = bench.share_errors(port, groups[port])
+        dut._log.info("%s, %s bytes: worst share error %.4f over %d windows, %.1f windows "
+                      "sent in %d cycles", name, size or "64 to 1518", worst, windows,
+                      sent[port] / WINDOW, bench.cycle)
+        if check and worst > SHARE_LIMIT:
+            misses.append(f"{name} with {size or 'random'}-byte packets: {worst:.4f}")
+    return misses
+
+
+async def share_family(dut, seed, sizes, sets=None, check=True):
+    """Every weight set with every packet size (None for 64 to 1,518 at random), as many ports
+    at a time as the bench has, a reset between the groups."""
+    random.seed(seed)
+    rng = random.Random(seed)
+    num_ports = len(dut.i_flush)
+    num_classes = len(dut.i_q_ready) // num_ports
+    configs = [(name, quanta, size) for size in sizes
+               for name, quanta in (sets or share_sets)(num_classes, rng)]
+    phases = [configs[i:i + num_ports] for i in range(0, len(configs), num_ports)]
+    budget = len(phases) * (SHARE_PHASE_CYCLES + 2000)
+    misses = []
+    for index, phase in enumerate(phases):
+        misses += await share_phase(dut, phase, index == 0, budget, check)
+    assert not misses, f"share error above {SHARE_LIMIT}: " + ", ".join(misses)
+
+
+def random_sets(classes, rng):
+    """Random weights for every port, half of the ports with four queues at the large end."""
+    counts = [classes] * 4 if classes == 4 else [8] * 8 + [4] * 8
+    return [(f"random{count}", random_quanta(count, rng)) for count in counts]
+
+
+def outside_sets(classes, rng):
+    sets = [("64000x1+4000x3", [64000] + [4000] * 3), ("4000x1+64000x3", [4000] + [64000] * 3),
+            ("6256x1+391x3", [6256] + [391] * 3), ("6256x3+391x1", [6256] * 3 + [391])]
+    if classes == 8:
+        sets += [("64000x1+4000x7", [64000] + [4000] * 7),
+                 ("4000x1+64000x7", [4000] + [64000] * 7), ("6256x1+391x7", [6256] + [391] * 7)]
+    return sets
+
+
 @cocotb.test()
 async def dwrr_shares(dut):
-    random.seed(21)
-    bench = Bench(dut, list(range(64, 1519)), speed=4.0)
-    spread_quanta(bench)
-    await bench.reset(46000)
-    backlog_all(bench)
-    for _ in range(45000):
-        await bench.step()
-    for port in range(bench.num_ports):
-        queues = list(range(port * bench.num_classes, (port + 1) * bench.num_classes))
-        worst, windows = bench.share_errors(port, queues)
-        assert windows >= 100, f"port {port}: only {windows} complete windows"
-        assert worst <= SHARE_LIMIT, f"port {port}: share error {worst:.4f} over {windows} windows"
-        dut._log.info("port %d: worst share error %.4f over %d windows", port, worst, windows)
+    await share_family(dut, 21, [None], random_sets)
+
+
+@cocotb.test()
+async def dwrr_shares_long(dut):
+    await share_family(dut, 41, [1518, 1500])
+
+
+@cocotb.test()
+async def dwrr_shares_mixed_sizes(dut):
+    await share_family(dut, 42, [None])
+
+
+@cocotb.test()
+async def dwrr_shares_mid(dut):
+    await share_family(dut, 43, [1024, 512, 256])
+
+
+@cocotb.test()
+async def dwrr_shares_128(dut):
+    await share_family(dut, 44, [128, 129])
+
+
+@cocotb.test()
+async def dwrr_shares_64(dut):
+    await share_family(dut, 45, [64])
+
+
+@cocotb.test()
+async def dwrr_shares_65(dut):
+    await share_family(dut, 46, [65])
+
+
+@cocotb.test()
+async def dwrr_shares_outside(dut):
+    """Quanta outside the specified range, whose shares are logged and not checked."""
+    await share_family(dut, 47, [1518], outside_sets, check=False)
 
 
 @cocotb.test()
@@ -832,19 +970,88 @@ async def lone_queue_refetch(dut):
     assert bench.selections > 100 * bench.num_ports, f"only {bench.selections} selections"
 
 
+async def priority_after_pause(dut, seed, sizes, speed, high_groups, high_count, low_count,
+                               hold):
+    """Every class of every port paused while a queue of a higher group and a group-0 queue
+    fill, then released in one cycle for good. Returns the bench and the two queues of each
+    port, once every high queue has been served."""
+    random.seed(seed)
+    bench = Bench(dut, sizes, speed=speed, refetch=(0, 7))
+    queues = {}
+    for port in range(bench.num_ports):
+        high = port * bench.num_classes + port % bench.num_classes
+        low = port * bench.num_classes + (port + 1) % bench.num_classes
+        bench.group[high] = high_groups[port % len(high_groups)]
+        bench.group[low] = 0
+        queues[port] = (high, low)
+        bench.pause[port] = [1] * bench.num_classes
+    await bench.reset(hold + 20000)
+    for high, low in queues.values():
+        bench.backlog[high] = high_count
+        bench.backlog[low] = low_count
+    for _ in range(hold):
+        await bench.step()
+    assert not any(bench.starts), "sent while paused"
+
+    for port in range(bench.num_ports):
+        bench.pause[port] = [0] * bench.num_classes
+    while any(bench.backlog[high] for high, _ in queues.values()):
+        assert bench.cycle < hold + 15000, "high queues not emptied"
+        await bench.step()
+    for _ in range(400):
+        await bench.step()
+    return bench, queues
+
+
+def check_high_first(bench, queues, high_count):
+    for port, (high, low) in queues.items():
+        order = "".join("H" if q == high else "L" for _, q, _ in bench.starts[port])
+        assert order.count("H") == high_count, f"port {port}: sent {order}"
+        assert order.startswith("H" * high_count), (
+            f"port {port}: group {bench.group[high]} over group 0 sent {order[:24]}")
+    return order
+
+
+@cocotb.test()
+async def pause_release_priority(dut):
+    """With both queues backlogged after the pause, no group-0 selection is made while the
+    higher queue holds a packet, also in the cycles in which its head is being read again."""
+    bench, queues = await priority_after_pause(dut, 38, RANDOM_SIZES, 20.0, range(1, 8), 40,
+                                           10 ** 9, 400)
+    check_high_first(bench, queues, 40)
+    dut._log.info("%d selections, every high queue served first", bench.selections)
+
+
+@cocotb.test()
+async def pause_release_order(dut):
+    """Four 1,000-byte packets in a group-7 queue and four in a group-0 queue, released from
+    pause together, leave as H H H H L L L L on every port."""
+    bench, queues = await priority_after_pause(dut, 39, [1000], 1.0, [7], 4, 4, 100)
+    for _ in range(1000):
+        await bench.step()
+    order = check_high_first(bench, queues, 4)
+    assert all(len(bench.starts[port]) == 8 for port in queues), "not every packet sent"
+    dut._log.info("every port sent %s", order)
+
+
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
 
-TESTS = ["dwrr_shares", "strict_priority", "pause_bound", "flush_ignores_pause", "lone_queue",
+TESTS = ["dwrr_shares", "dwrr_shares_long", "dwrr_shares_mixed_sizes", "dwrr_shares_mid",
+         "dwrr_shares_128", "dwrr_shares_64", "dwrr_shares_65", "dwrr_shares_outside",
+         "pause_release_priority", "pause_release_order", "strict_priority", "pause_bound",
+         "flush_ignores_pause", "lone_queue",
          "max_shaper_rates", "port_shaper_shares", "minimum_guarantee", "shapers_together",
          "shaper_reconfigured", "max_shaper_burst", "watchdog_actions", "lone_queue_refetch",
          "drain_isolation"]
 
 
-# the long shaper measurements run at 4 ports in make test and at 16 ports in make measure
+# the long shaper measurements and the short-packet shares run at 4 ports in make test and
+# at 16 ports in make measure
 LARGE_IN_MEASURE = ("max_shaper_rates", "port_shaper_shares", "minimum_guarantee",
-                    "shapers_together", "shaper_reconfigured")
+                    "shapers_together", "shaper_reconfigured", "dwrr_shares_128",
+                    "dwrr_shares_64", "dwrr_shares_65")
 SCH_RUNS = [pytest.param(name, params, testcase, id=f"{name}-params{index}-{testcase}",
                          marks=[pytest.mark.measure] if name == "large"
                          and testcase in LARGE_IN_MEASURE else [])
