@@ -8,10 +8,10 @@ LAYOUT = {
     "blocks": r"^blocks (\d+)$",
     "area": r"^Design area ([\d.]+) um\^2",
     "utilization": r"^Design area [\d.]+ um\^2 ([\d.]+)% utilization",
-    "setup_wc": r"^setup WC \(ps\) (-?\d+)$",
-    "hold_wc": r"^hold WC \(ps\) (-?\d+)$",
-    "setup_bc": r"^setup BC \(ps\) (-?\d+)$",
-    "hold_bc": r"^hold BC \(ps\) (-?\d+)$",
+    "setup_wc": r"^setup WC \(ps\) (-?\d+\.\d)$",
+    "hold_wc": r"^hold WC \(ps\) (-?\d+\.\d)$",
+    "setup_bc": r"^setup BC \(ps\) (-?\d+\.\d)$",
+    "hold_bc": r"^hold BC \(ps\) (-?\d+\.\d)$",
     "drc": r"^drc (\d+)$",
     "unrouted": r"^unrouted (\d+)$",
 }
@@ -75,8 +75,8 @@ def faults(run, row):
     if int(row["unrouted"]):
         found.append(f"{run}: {row['unrouted']} unrouted nets")
     for check, corner in (("setup", "WC"), ("hold", "WC"), ("setup", "BC"), ("hold", "BC")):
-        slack = int(row[f"{check}_{corner.lower()}"])
-        if slack < 0:
+        slack = float(row[f"{check}_{corner.lower()}"])
+        if slack < 0 or row[f"{check}_{corner.lower()}"].startswith("-"):
             found.append(f"{run}: {check} slack {slack} ps at {corner}")
     return found
 

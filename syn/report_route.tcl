@@ -54,7 +54,7 @@ foreach {label scene delay} {"setup WC" WC max "hold WC" WC min "setup BC" BC ma
   if {$path eq ""} {
     error "no timed path for $label"
   }
-  puts "$label (ps) [format %.0f [get_property $path slack]]"
+  puts "$label (ps) [format %.1f [get_property $path slack]]"
 }
 puts "drc $drc"
 puts "unrouted $unrouted"
