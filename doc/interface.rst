@@ -1157,10 +1157,11 @@ cycle with the cells that egress frees as it sends them.
      - adds at most 7 cycles to the previous row
 
 Egress keeps release supplied by delaying the reads of packets that have not
-begun while frees are waiting. A packet that has begun is never delayed, so
-the no-gap rule of `Egress`_ holds. The line-rate read load of 16 ports is at
-most 1.58 cells per cycle (129-byte packets), below the slots left to sent
-cells.
+begun while frees are waiting, on the ports that have read ahead of line
+rate. A packet that has begun is never delayed, so the no-gap rule of
+`Egress`_ holds, and a port that has not read ahead of line rate keeps the
+rate given there. The line-rate read load of 16 ports is at most 1.58 cells
+per cycle (129-byte packets), below the slots left to sent cells.
 
 Chains of packets dropped at admission and of multicast packets whose last
 copy has finished are walked ahead of discarded packets, on walkers of their

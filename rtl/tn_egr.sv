@@ -44,10 +44,13 @@ module tn_egr
   localparam int unsigned REL_PERIOD = 4;
   localparam int unsigned REL_WAIT_W = $clog2(REL_PERIOD);
 
-  // inline frees that lose their slot to release wait in the skid,
-  // and unstarted packets stop reading from SKID_HOLD entries on
+  // inline frees that lose their slot to release wait in the skid
+  // From SKID_HOLD entries until it empties, ports ahead of their read pace start no new
+  // packet read. From SKID_FULL entries until it is below SKID_HOLD, no port reads for a packet
+  // that has not started.
   localparam int unsigned SKID_DEPTH = 16;
   localparam int unsigned SKID_HOLD = 4;
+  localparam int unsigned SKID_FULL = 10;
   localparam int unsigned SKID_IDX_W = $clog2(SKID_DEPTH);
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
@@ -97,6 +100,9 @@ module tn_egr
   logic [SKID_COUNT_W-1:0] skid_count_r;
   logic [SKID_COUNT_W-1:0] skid_count_nxt;
   logic hold_start_r;
+  logic hold_start_nxt;
+  logic hold_ahead_r;
+  logic hold_ahead_nxt;
 
   tn_free_t [1:0] free_r;
   tn_free_t [1:0] free_nxt;
@@ -156,6 +162,7 @@ module tn_egr
         .o_rd_cell   (o_rd_cell[p]),
         .i_rd_gnt    (i_rd_gnt[p]),
         .i_hold_start(hold_start_r),
+        .i_hold_ahead(hold_ahead_r),
         .i_ret_valid (ret_valid[p]),
         .i_ret_next  (ret_next[p]),
         .i_ret_skip  (ret_skip[p]),
@@ -283,6 +290,12 @@ module tn_egr
     else rel_wait_nxt = rel_wait_r + 1'b1;
   end
 
+  // read holds, with hysteresis
+  assign hold_ahead_nxt = skid_count_nxt >= SKID_COUNT_W'(SKID_HOLD)
+      || (hold_ahead_r && skid_count_nxt != '0);
+  assign hold_start_nxt = skid_count_nxt >= SKID_COUNT_W'(SKID_FULL)
+      || (hold_start_r && skid_count_nxt >= SKID_COUNT_W'(SKID_HOLD));
+
   // finished copies, two per cycle in rotating priority
   // The second pick is the next request in ring order, and when its update shares a bank
   // with the first it is not replaced by a later port, so that it is first in the next cycle.
@@ -360,6 +373,7 @@ module tn_egr
       skid_rd_r    <= '0;
       skid_count_r <= '0;
       hold_start_r <= 1'b0;
+      hold_ahead_r <= 1'b0;
       fin_first_r  <= '0;
       disc_r       <= '0;
       egr_rel_r    <= '0;
@@ -372,7 +386,8 @@ module tn_egr
       skid_wr_r    <= skid_wr_nxt;
       skid_rd_r    <= skid_rd_nxt;
       skid_count_r <= skid_count_nxt;
-      hold_start_r <= skid_count_nxt >= SKID_COUNT_W'(SKID_HOLD);
+      hold_start_r <= hold_start_nxt;
+      hold_ahead_r <= hold_ahead_nxt;
       fin_first_r  <= fin_first_nxt;
       disc_r       <= disc_nxt;
       egr_rel_r    <= egr_rel_nxt;
@@ -420,6 +435,9 @@ module tn_egr
 
   a_skid_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(skid_count_r) <= SKID_DEPTH);
+
+  a_hold_nested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_start_r |-> hold_ahead_r);
 
   a_rel_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_due |-> rel_pop != '0);

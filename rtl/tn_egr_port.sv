@@ -15,6 +15,7 @@ module tn_egr_port
     output logic         [      CELL_W-1:0] o_rd_cell,
     input  logic                            i_rd_gnt,
     input  logic                            i_hold_start,
+    input  logic                            i_hold_ahead,
     input  logic                            i_ret_valid,
     input  logic         [      CELL_W-1:0] i_ret_next,
     input  logic         [      CELL_W-1:0] i_ret_skip,
@@ -49,6 +50,12 @@ module tn_egr_port
   localparam int unsigned BEAT_IDX_W = $clog2(BEATS_PER_CELL);
   localparam int unsigned TAG_COUNT_W = 2;
   localparam int unsigned BUSY_W = 2;
+
+  // read pace, rising by 2 a cycle and falling by PACE_COST a read, ahead below PACE_AHEAD
+  localparam int unsigned PACE_COST = 19;
+  localparam int unsigned PACE_W = 6;
+  localparam int unsigned PACE_TOP = 2 ** PACE_W - 1;
+  localparam int unsigned PACE_AHEAD = 56;
 
   typedef enum logic [1:0] {
     CTX_FREE    = 2'd0,
@@ -124,6 +131,11 @@ module tn_egr_port
   logic rd_req_nxt;
   logic [CELL_W-1:0] rd_cell_r;
   logic [CELL_W-1:0] rd_cell_nxt;
+
+  // reads against the port's pace
+  logic [PACE_W-1:0] pace_r;
+  logic [PACE_W-1:0] pace_nxt;
+  logic ahead;
 
   logic tx_valid_r;
   logic tx_valid_nxt;
@@ -208,6 +220,7 @@ module tn_egr_port
   assign send_beat = cell_r[send_slot][0];
   assign send_tail = ctx_enq_r[send_ctx].desc.bytes[$clog2(KEEP_W)-1:0];
   assign fin_valid = disc_r.valid || rel_r.valid || upd_r.valid;
+  assign ahead     = pace_r < PACE_W'(PACE_AHEAD);
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -348,6 +361,7 @@ module tn_egr_port
 
     // read issue
     // a younger context reads only once every older one has issued its last read
+    // Under the pace hold a port that has read ahead of its pace starts no new packet read.
     // A doomed context never reads and does not hold back the contexts behind it. Its doom is
     // kept even if the drain ends, because they may have taken the slots it would need.
     slot_found = 1'b0;
@@ -375,12 +389,18 @@ module tn_egr_port
         issue = ctx_addr_ok_r[c] && ctx_busy_r[c] < BUSY_W'(2)
             && 32'(ctx_held_r[c]) + 32'(ctx_busy_r[c]) < CTX_CELLS
             && !(i_hold_start && ctx_state_r[c] == CTX_LOADED)
+            && !(i_hold_ahead && ahead && ctx_state_r[c] == CTX_LOADED && clean[c])
             && !(drop_now && c == send_ctx && ctx_state_r[c] == CTX_LOADED);
       end
     end
     issue = issue && rd_load && slot_found && (tag_count_r < TAG_COUNT_W'(2) || ret_ok);
     if (rd_load) begin
       rd_req_nxt = issue;
+    end
+    if (issue) begin
+      pace_nxt = pace_r >= PACE_W'(PACE_COST - 2) ? pace_r - PACE_W'(PACE_COST - 2) : '0;
+    end else begin
+      pace_nxt = pace_r >= PACE_W'(PACE_TOP - 1) ? PACE_W'(PACE_TOP) : pace_r + PACE_W'(2);
     end
     if (issue) begin
       rd_cell_nxt                 = ctx_rd_addr_r[issue_ctx];
@@ -511,6 +531,7 @@ module tn_egr_port
       beat_r       <= '0;
       tag_count_r  <= '0;
       rd_req_r     <= 1'b0;
+      pace_r       <= PACE_W'(PACE_TOP);
       tx_valid_r   <= 1'b0;
       desc_taken_r <= 1'b0;
       credit_r     <= EGR_CREDIT_W'(EGR_CREDITS);
@@ -531,6 +552,7 @@ module tn_egr_port
       beat_r       <= beat_nxt;
       tag_count_r  <= tag_count_nxt;
       rd_req_r     <= rd_req_nxt;
+      pace_r       <= pace_nxt;
       tx_valid_r   <= tx_valid_nxt;
       desc_taken_r <= desc_taken_nxt;
       credit_r     <= credit_nxt;
@@ -677,6 +699,10 @@ module tn_egr_port
   a_direct_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     direct |-> !fin_valid && ctx_owe_r == '0 && clean[direct_ctx]);
+
+  a_pace_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && i_hold_ahead && ctx_state_r[issue_ctx] == CTX_LOADED && clean[issue_ctx] |-> !ahead);
 
   a_tkeep_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

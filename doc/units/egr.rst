@@ -128,29 +128,68 @@ ready, whatever the read load.
 
 An inline free that loses its lane to release is placed in a 16-entry skid
 FIFO, whose entries go ahead of the inline frees of later cycles. The skid
-can grow by at most one entry per reserved cycle. While it holds 4 entries or
-more (``hold_start_r``, registered), a port does not issue reads for a
-context that has not started. Reads of a packet being sent are never held,
-so the hold delays the start of later packets and never makes a gap inside
-one. Held reads leave at most the reads of started packets, at most one per
-port per 16 cycles, and the skid drains.
+can grow by at most one entry per reserved cycle. Two registered holds keep
+it short, each set and cleared at different fills. Both delay only the reads
+of packets that have not started, so neither makes a gap inside a packet.
+
+* The pace hold (``hold_ahead_r``) is set when the skid reaches 4 entries
+  and cleared when it is empty. While it is set, a port that is ahead of its
+  read pace issues no first read for a packet that has not started. Later
+  reads of a packet whose first read has been issued are not held, so a
+  packet once begun gathers the cells it needs to start.
+* The full hold (``hold_start_r``) is set when the skid reaches 10 entries
+  and cleared when it holds fewer than 4. While it is set, no port issues a
+  read for a packet that has not started. This leaves only the reads of
+  packets being sent, at most one per port per 16 cycles, so the skid
+  drains. The full hold is a bound for loads the pace hold does not cover,
+  and the unit testbench never saw it set in ``release_line_rate`` or
+  ``release_share``.
+
+The read pace of a port (``pace_r``) is a 6-bit count that rises by 2 in
+every cycle up to 63 and falls by ``PACE_COST`` = 19 for every read issued,
+floored at zero. The port is ahead while the count is below 56. It therefore
+allows two cells per 19 cycles, and from a full count a port can begin one
+packet before it is ahead. A port is held only while it has issued more than
+two reads per 19 cycles since its count was last at 56 or more, and it
+issues its next first read in the cycle in which the count is back at 56. A
+port held in every cycle therefore still reads two cells per 19 cycles on
+average while it has packets to read.
+
+The hold rests on these bounds:
+
+* Sending at line rate takes at most two cells per 20.27 cycles, for 129-byte
+  packets (149 bytes with preamble and gap, at 7.35 bytes per cycle). A port
+  that is held has therefore read ahead of line rate.
+* Two cells per 19 cycles carry at least 7.84 wire bytes per cycle for any
+  packet of 64 bytes or more, since 129-byte packets have the fewest wire
+  bytes per cell (74.5), or the bus rate where that is lower. The pace hold
+  thus never holds a port below line rate.
+* Sixteen ports held at their pace read 16 x 2 / 19 = 1.68 cells per cycle,
+  below the 1.75 slots per cycle that the reserved lane leaves to inline
+  frees, so the skid drains under the pace hold once every port is ahead.
 
 =================== ========= ===============================================
 constant            value     meaning
 =================== ========= ===============================================
 ``REL_PERIOD``      4         longest wait of a ready release cell, plus one
 ``SKID_DEPTH``      16        inline frees waiting for a lane
-``SKID_HOLD``       4         skid entries from which unstarted reads wait
+``SKID_HOLD``       4         skid entries that set the pace hold, and below
+                              which the full hold is cleared
+``SKID_FULL``       10        skid entries that set the full hold
+``PACE_COST``       19        fall of a port's pace count per read, against a
+                              rise of 2 per cycle
+``PACE_AHEAD``      56        pace count below which a port is ahead
 =================== ========= ===============================================
 
 The reserved lane takes at most one free slot in 4 cycles, and only while
-release has work, which leaves the reads at least 1.75 slots per cycle. The
-hold can slow them further while the skid holds 4 entries or more. With
-one-beat packets on 16 ports at the bus rate, the unit testbench measured
-1.51 inline and 0.48 release frees per cycle. The line-rate read load is at
-most 1.58 cells per cycle (129-byte packets on 16 ports), and the skid only
-grows in a reserved cycle with two inline frees, so at line rate it drains
-between reserved cycles.
+release has work, which leaves the reads at least 1.75 slots per cycle. With
+one-beat packets on 16 ports at the bus rate (``release_share``), the unit
+testbench measured 1.67 inline and 0.31 release frees per cycle and a skid
+of at most 6 entries. With 129-byte packets on 16 ports at the bus rate and
+a 72-cell chain every 72 cycles (``release_line_rate``), every port sent
+7.87 to 8.02 wire bytes per cycle from its first beat to its last, against
+the line rate of 7.35, release freed 0.31 cells per cycle and the skid held
+at most 8 entries.
 
 Shared copies
 -------------
@@ -524,6 +563,9 @@ Assertions
   takes a link read or a push.
 * A release cell that has waited ``REL_PERIOD`` - 1 cycles takes a lane, and
   the skid never overflows.
+* Under the pace hold a port issues the first read of a packet only while
+  it is not ahead (``a_pace_hold``), and the full hold is set only together
+  with the pace hold (``a_hold_nested``).
 * The two free lanes never carry the same cell, every freed cell is within
   ``NUM_CELLS``, and lane 1 is used only with lane 0.
 
@@ -580,8 +622,14 @@ classes.
    * - ``release_share``
      - 100 chains of 20 cells, 1,600 one-beat packets at the bus rate,
        tn_buf's rotating grant
-     - pass, 1.51 inline and 0.48 release frees per cycle, skid at most 6
+     - pass, 1.67 inline and 0.31 release frees per cycle, skid at most 6
        entries (4 ports: 0.89 and 1.09, read-bound)
+   * - ``release_line_rate``
+     - 100 packets of 129 bytes on every port at the bus rate, tn_buf's
+       rotating grant, a 72-cell chain every 72 cycles
+     - pass, every port 7.87 to 8.02 wire bytes per cycle from its first
+       beat to its last (line rate 7.35), skid at most 8 entries, full hold
+       never set (4 ports: 8.76, skid empty)
    * - ``flush_long_chains``
      - port 0 flushed with 9,216-byte packets, one-beat packets at the bus
        rate on every other port, tn_buf's rotating grant, an admission chain

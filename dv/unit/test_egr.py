@@ -30,6 +30,8 @@ RD_LATENCY = 5
 LNK_LATENCY = 5
 # the first packets of a port all wait for their reads at once
 WARM_UP = 3
+# 25 Gb/s at 425 MHz, in bytes per cycle
+LINE_RATE = 25e9 / 8 / 425e6
 # release engine limits of the unit manual
 READY_LIMIT = 28
 OWED_ROOM = 12
@@ -957,6 +959,53 @@ async def release_share(dut):
     dut._log.info("%d cycles: %.3f inline frees and %.3f release frees per cycle, skid peak %d",
                   cycles, reads / cycles, released / cycles, skid_peak)
     assert released / cycles >= 0.25, f"release freed {released / cycles:.3f} cells per cycle"
+
+
+@cocotb.test()
+async def release_line_rate(dut):
+    """129-byte packets queued on every port at the bus rate while release is busy with a
+    72-cell chain every 72 cycles. Every port sends at no less than line rate from its first
+    beat to its last, counting 20 bytes of preamble and gap per packet."""
+    env = await start(dut, 31, 61000)
+    env.rr_mode = True
+    env.select_prob = 1.0
+    n = env.num_ports
+    count = 100
+    for p in range(n):
+        for _ in range(count):
+            env.add_packet(p, 129)
+    chains = set()
+    first = [None] * n
+    last = [None] * n
+    skid_peak = 0
+    full_hold = 0
+    cycles = 0
+    while sum(len(r) for r in env.received) < count * n:
+        if cycles % 72 == 0:
+            before = set(env.expect_free)
+            env.add_chain(72)
+            chains |= set(env.expect_free) - before
+        await FallingEdge(dut.i_clk)
+        env.step()
+        cycles += 1
+        taken = int(dut.o_tx_tvalid.value) & env.tready
+        for p in range(n):
+            if taken >> p & 1:
+                if first[p] is None:
+                    first[p] = env.cycle
+                last[p] = env.cycle
+        skid_peak = max(skid_peak, int(dut.skid_count_r.value))
+        full_hold += int(dut.hold_start_r.value)
+        assert cycles < 20000, "packets still queued after 20,000 cycles"
+    released = sum(1 for a in env.mem.freed if a in chains)
+    await env.run(60000)
+    env.check()
+    rates = [count * (129 + 20) / (last[p] - first[p] + 1) for p in range(n)]
+    dut._log.info("wire bytes per cycle %.3f to %.3f (line rate %.3f), %d chain cells freed "
+                  "in %d cycles, skid peak %d, full hold in %d cycles", min(rates), max(rates),
+                  LINE_RATE, released, cycles, skid_peak, full_hold)
+    slow = [f"port {p} {r:.3f}" for p, r in enumerate(rates) if r < LINE_RATE]
+    assert not slow, "below line rate: " + ", ".join(slow)
 
 
 @cocotb.test()
