@@ -759,6 +759,23 @@ left 8,542 (40% utilization) and 8,287 (30%) violations after it. The worst
 setup path now runs from ``i_flush`` through the start decision to the shift
 enables of the slots.
 
+The layout was run before the read pace was added. With the pace,
+tn_egr_port was synthesized and timed on its own at full size by ``make
+synth-units UNITS=tn_egr_port TN_SIZE=full``, and the same was run on the
+design without it.
+
+========================== ============= =============
+figure                     with the pace without it
+========================== ============= =============
+cells                      36,836        36,704
+area                       4,722 um^2    4,709 um^2
+worst setup slack at WC    +1,198 ps     +1,158 ps
+internal setup slack at WC +1,461 ps     +1,436 ps
+========================== ============= =============
+
+The worst path runs from ``i_wd_drop`` to the context registers in both
+(``ctx_rd_addr_r`` with the pace, ``ctx_held_r`` without it).
+
 Known limitations
 -----------------
 
