@@ -73,9 +73,9 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(patsubst %_typ.lib,%_WC.lib,$(ADDITIONAL_LIBS))
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(patsubst %_typ.lib,%_BC.lib,$(ADDITIONAL_LIBS))
 
-# hold is repaired to 5 ps beyond the 10 ps uncertainty of constraint.sdc, because a repair
-# aimed at zero left some runs a fraction of a picosecond short
-export HOLD_SLACK_MARGIN = 5
+# hold is repaired to 15 ps beyond the 10 ps uncertainty of constraint.sdc, because routing
+# after a repair aimed at zero left tn_fl and tn_mcr_pend up to 4.8 ps short
+export HOLD_SLACK_MARGIN = 15
 
 # floorplan and placement
 export CORE_UTILIZATION = 40
