@@ -25,7 +25,9 @@ module tn_sch
   localparam int unsigned CLASS_SH = $clog2(NUM_CLASSES);
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned CREDIT_W = $clog2(SEL_DEPTH + 1);
-  localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
+  localparam int unsigned DEFICIT_W = QUANTUM_W + 3;
+  localparam int unsigned WIDE_W = DEFICIT_W + 2;
+  localparam int unsigned SUM_W = DEFICIT_W + CLASS_SH;
   localparam int unsigned FLIGHT_W = 2;
   localparam int unsigned CHARGE_W = BYTES_W + 1;
   localparam int unsigned NUM_LEVELS = 1 << CLASS_W;
@@ -36,6 +38,15 @@ module tn_sch
   localparam int unsigned PACE_W = $clog2(DRAIN_PACE + 1);
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] order_t;
+
+  localparam wide_t DEFICIT_MAX = wide_t'((1 << (DEFICIT_W - 1)) - 1);
+  localparam wide_t DEFICIT_MIN = -wide_t'(1 << (DEFICIT_W - 1));
+
+  // a queue that cannot be dequeued as fast as its share stops taking credit here
+  localparam deficit_t DEFICIT_CAP = deficit_t'(1 << 16);
 
   // selection on its way to the charge, one per lane
   typedef struct packed {
@@ -61,6 +72,18 @@ module tn_sch
   logic           [ NUM_PORTS-1:0][    CREDIT_W-1:0] credit_nxt;
   deficit_t       [NUM_QUEUES-1:0]                   deficit_r;
   deficit_t       [NUM_QUEUES-1:0]                   deficit_nxt;
+  logic           [NUM_QUEUES-1:0]                   deficit_clip;
+  order_t         [ NUM_PORTS-1:0]                   above_r;
+  order_t         [ NUM_PORTS-1:0]                   above_nxt;
+  logic           [ NUM_PORTS-1:0][     CLASS_W-1:0] credit_group_r;
+  logic           [ NUM_PORTS-1:0][     CLASS_W-1:0] credit_group_nxt;
+  logic           [NUM_QUEUES-1:0]                   credit_mask_r;
+  logic           [NUM_QUEUES-1:0]                   member_r;
+  logic           [NUM_QUEUES-1:0]                   member_nxt;
+  logic           [ NUM_PORTS-1:0]                   debt_r;
+  logic           [ NUM_PORTS-1:0]                   debt_nxt;
+  logic           [ NUM_PORTS-1:0]                   bubble_r;
+  logic           [ NUM_PORTS-1:0]                   credit_on;
   logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] class_ptr_r;
   logic           [ NUM_PORTS-1:0][    CLASS_SH-1:0] class_ptr_nxt;
   logic           [NUM_QUEUES-1:0][    FLIGHT_W-1:0] q_flight_r;
@@ -87,12 +110,11 @@ module tn_sch
   logic           [NUM_QUEUES-1:0]                   waiting;
   logic           [NUM_QUEUES-1:0]                   charge_wait;
   logic           [NUM_QUEUES-1:0]                   selected_last;
+  logic           [NUM_QUEUES-1:0]                   serve;
   logic           [NUM_QUEUES-1:0]                   eligible;
+  logic           [NUM_QUEUES-1:0]                   outstanding;
+  logic           [NUM_QUEUES-1:0]                   solvent;
   logic           [NUM_QUEUES-1:0]                   below_min;
-  logic           [NUM_QUEUES-1:0]                   top;
-  logic           [NUM_QUEUES-1:0]                   refill_r;
-  logic           [NUM_QUEUES-1:0]                   refill_nxt;
-  logic           [NUM_QUEUES-1:0]                   refill_done;
   logic           [NUM_QUEUES-1:0]                   min_credit;
   logic           [NUM_QUEUES-1:0]                   max_debt;
   tn_shaper_cfg_t [NUM_QUEUES-1:0]                   min_cfg;
@@ -219,29 +241,36 @@ module tn_sch
         charge_wait[q] = !drain[q] && ((max_on[q] && q_busy_r[q]) || (port_on[p] && p_busy_r[p]));
         waiting[q] = charge_wait[q] || (!drain[q] && max_on[q] && selected_last[q]);
         held[q] = wd_drop_r[q] && !flush_r[p] && !(room_choice[p] && drain_due[p]);
-        eligible[q] = i_q_ready[q] && !selected_last[q] && allowed[q] && !waiting[q] && !held[q];
+        serve[q] = i_q_backlog[q] && allowed[q] && !waiting[q] && !held[q];
+        eligible[q] = serve[q] && i_q_ready[q] && !selected_last[q];
+        outstanding[q] = q_busy_r[q] || (req_r[p] && (req_class_r[p] == CLASS_SH'(c)));
+        solvent[q] = !deficit_r[q][DEFICIT_W-1];
         below_min[q] = min_credit[q] && !drain[q];
       end
     end
   end
 
   // per-port choice: queues below their minimum first, then the highest group, then dwrr
-  // The top key is found per group level rather than by comparing every pair of classes.
+  // The tier and the group are taken from the queues that may be served, so a port whose top
+  // queue is refetching its head waits for it rather than handing the slot to a lower group.
+  // The largest deficit is read from the registered compare matrix, one cycle late. A queue
+  // whose last selection is not yet in that matrix is passed over while its group has
+  // another candidate that is not in debt, because passing over in favour of a queue in debt
+  // hands the low quanta extra slots at short packets.
   always_comb begin
     logic [NUM_CLASSES-1:0] candidate;
-    logic [NUM_CLASSES-1:0] open;
+    logic [NUM_CLASSES-1:0] fresh;
+    logic [NUM_CLASSES-1:0] choice;
+    logic [NUM_CLASSES-1:0] best;
     logic [NUM_CLASSES-1:0] contender;
     logic [ NUM_LEVELS-1:0] level;
     logic [    CLASS_W-1:0] top_group;
     logic                   top_min;
-    logic                   round_end;
-    top = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      top_min = (eligible[p*NUM_CLASSES+:NUM_CLASSES] & below_min[p*NUM_CLASSES+:NUM_CLASSES])
-          != '0;
-      level = '0;
+      top_min = (serve[p*NUM_CLASSES+:NUM_CLASSES] & below_min[p*NUM_CLASSES+:NUM_CLASSES]) != '0;
+      level   = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        contender[c] = eligible[p*NUM_CLASSES+c] && (below_min[p*NUM_CLASSES+c] || !top_min);
+        contender[c] = serve[p*NUM_CLASSES+c] && (below_min[p*NUM_CLASSES+c] || !top_min);
         if (contender[c]) level[i_sch_cfg[p*NUM_CLASSES+c].group] = 1'b1;
       end
       top_group = '0;
@@ -249,34 +278,29 @@ module tn_sch
         if (level[g]) top_group = CLASS_W'(g);
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        top[p*NUM_CLASSES+c] = contender[c] && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
-      end
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        candidate[c] = top[p*NUM_CLASSES+c] && (top_min || (deficit_r[p*NUM_CLASSES+c] > 0));
-        open[c] = i_q_backlog[p*NUM_CLASSES+c] && allowed[p*NUM_CLASSES+c]
-            && !held[p*NUM_CLASSES+c]
-            && (deficit_r[p*NUM_CLASSES+c] > 0)
+        candidate[c] = eligible[p*NUM_CLASSES+c] && contender[c]
             && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
       end
 
-      // a round ends when no queue of the group that may be served holds a positive deficit,
-      // which keeps it open while a head is refetched, and never while refills are pending
-      round_end = (top[p*NUM_CLASSES+:NUM_CLASSES] != '0) && !top_min && (open == '0)
-          && (refill_r[p*NUM_CLASSES+:NUM_CLASSES] == '0);
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        refill_nxt[p*NUM_CLASSES+c] = i_q_backlog[p*NUM_CLASSES+c]
-            && ((round_end && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group))
-            || (refill_r[p*NUM_CLASSES+c] && !refill_done[p*NUM_CLASSES+c]));
+      // largest deficit among the candidates with no selection outstanding
+      fresh = candidate & ~outstanding[p*NUM_CLASSES+:NUM_CLASSES]
+          & solvent[p*NUM_CLASSES+:NUM_CLASSES];
+      choice = (top_min || (fresh == '0)) ? candidate : fresh;
+      for (int a = 0; a < NUM_CLASSES; a++) begin
+        best[a] = choice[a];
+        for (int b = 0; b < NUM_CLASSES; b++) begin
+          if (b != a && choice[b] && above_r[p][b][a] && !top_min) best[a] = 1'b0;
+        end
       end
 
       // the request still waiting for the arbiter may take the last credit
       req_nxt[p] = (candidate != '0) && (credit_r[p] > CREDIT_W'(req_r[p]));
       req_class_nxt[p] = '0;
       for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-        if (candidate[c]) req_class_nxt[p] = CLASS_SH'(c);
+        if (best[c]) req_class_nxt[p] = CLASS_SH'(c);
       end
       for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-        if (candidate[c] && (CLASS_SH'(c) >= class_ptr_r[p])) req_class_nxt[p] = CLASS_SH'(c);
+        if (best[c] && (CLASS_SH'(c) >= class_ptr_r[p])) req_class_nxt[p] = CLASS_SH'(c);
       end
       req_min_nxt[p] = top_min;
     end
@@ -396,72 +420,86 @@ module tn_sch
 
   // deficits
   // The two lanes always charge different ports, so one subtractor per port reads the deficit
-  // of the charged class rather than one per queue. The quanta of a round are added by one
-  // adder per port, one pending queue per cycle in the order of the class pointer, and the
-  // cap of one quantum, which keeps a paused queue from growing its deficit without bound,
-  // is tested there.
+  // of the charged class rather than one per queue. The credit is added ahead of the charge,
+  // which keeps one adder off the path from the returned descriptor. Drained packets are not
+  // charged, because a held queue misses the credits and its debt would grow for the whole
+  // drain.
   always_comb begin
-    logic     [   CLASS_SH-1:0] charge_class;
-    logic     [    BYTES_W-1:0] charge;
-    logic                       charge_hit;
-    deficit_t                   port_charged;
-    deficit_t                   charged;
-    logic     [NUM_CLASSES-1:0] pending;
-    logic     [   CLASS_SH-1:0] pick;
-    logic                       pick_hit;
-    deficit_t                   pick_deficit;
-    logic     [  QUANTUM_W-1:0] pick_quantum;
-    deficit_t                   refilled;
-    logic                       refill_on;
-    refill_done = '0;
+    logic  [   CLASS_SH-1:0] charge_class;
+    logic  [    BYTES_W-1:0] charge;
+    logic                    charge_hit;
+    wide_t [NUM_CLASSES-1:0] credited;
+    wide_t                   port_charged;
+    wide_t                   charged;
+    credit_group_nxt = credit_group_r;
     for (int p = 0; p < NUM_PORTS; p++) begin
       charge_class = '0;
       charge = '0;
       charge_hit = 1'b0;
       for (int k = 0; k < 2; k++) begin
-        if (i_deq_desc[k].valid && !ret_r[k].minimum
+        if (i_deq_desc[k].valid && !ret_r[k].minimum && !ret_r[k].drain
             && (i_deq_desc[k].qid[Q_W-1:CLASS_SH] == PORT_IDX_W'(p))) begin
           charge_class = i_deq_desc[k].qid[CLASS_SH-1:0];
           charge = i_deq_desc[k].desc.bytes;
           charge_hit = 1'b1;
         end
       end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        credited[c] = wide_t'(deficit_r[p*NUM_CLASSES+c]);
+        if (credit_on[p] && credit_mask_r[p*NUM_CLASSES+c])
+          credited[c] = credited[c] + wide_t'(i_sch_cfg[p*NUM_CLASSES+c].quantum);
+      end
       port_charged = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (charge_class == CLASS_SH'(c)) port_charged = port_charged | deficit_r[p*NUM_CLASSES+c];
-      end
-      port_charged = port_charged - deficit_t'(charge);
-
-      // refill of the first pending queue from the class pointer
-      pending = refill_r[p*NUM_CLASSES+:NUM_CLASSES];
-      pick = '0;
-      for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-        if (pending[c]) pick = CLASS_SH'(c);
-      end
-      for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-        if (pending[c] && (CLASS_SH'(c) >= class_ptr_r[p])) pick = CLASS_SH'(c);
-      end
-      pick_hit = charge_hit && (charge_class == pick);
-      pick_deficit = '0;
-      pick_quantum = '0;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (pick == CLASS_SH'(c)) begin
-          pick_deficit = pick_deficit | deficit_r[p*NUM_CLASSES+c];
-          pick_quantum = pick_quantum | i_sch_cfg[p*NUM_CLASSES+c].quantum;
+        if (charge_class == CLASS_SH'(c)) begin
+          port_charged = port_charged | credited[c];
+          if (charge_hit) credit_group_nxt[p] = i_sch_cfg[p*NUM_CLASSES+c].group;
         end
       end
-      refill_on = (pending != '0) && (pick_deficit <= deficit_t'(pick_quantum));
-      refilled = (pick_hit ? port_charged : pick_deficit) + deficit_t'(pick_quantum);
-      refill_done[p*NUM_CLASSES+int'(pick)] = pending != '0;
+      port_charged = port_charged - wide_t'(charge);
 
       // an empty queue gives up a positive deficit but keeps a debt
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        charged = (charge_hit && (charge_class == CLASS_SH'(c))) ? port_charged
-            : deficit_r[p*NUM_CLASSES+c];
-        if (!i_q_backlog[p*NUM_CLASSES+c])
-          deficit_nxt[p*NUM_CLASSES+c] = (charged < 0) ? charged : '0;
-        else if (refill_on && (pick == CLASS_SH'(c))) deficit_nxt[p*NUM_CLASSES+c] = refilled;
-        else deficit_nxt[p*NUM_CLASSES+c] = charged;
+        charged = (charge_hit && (charge_class == CLASS_SH'(c))) ? port_charged : credited[c];
+        if (!i_q_backlog[p*NUM_CLASSES+c] && (charged > 0)) charged = '0;
+        deficit_clip[p*NUM_CLASSES+c] = (charged > DEFICIT_MAX) || (charged < DEFICIT_MIN);
+        if (charged > DEFICIT_MAX) deficit_nxt[p*NUM_CLASSES+c] = deficit_t'(DEFICIT_MAX);
+        else if (charged < DEFICIT_MIN) deficit_nxt[p*NUM_CLASSES+c] = deficit_t'(DEFICIT_MIN);
+        else deficit_nxt[p*NUM_CLASSES+c] = deficit_t'(charged);
+      end
+    end
+  end
+
+  // credit
+  // Each port sums the deficits of the queues of its last charged group that may be served,
+  // taken from a register to keep the sum off the input paths. A negative sum credits the
+  // queues it was taken over in the next cycle, and the sum of that cycle is dropped because
+  // it was taken before the credit. A queue at the cap is left out of both.
+  always_comb begin
+    sum_t sum;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sum = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        member_nxt[p*NUM_CLASSES+c] = serve[p*NUM_CLASSES+c]
+            && (i_sch_cfg[p*NUM_CLASSES+c].group == credit_group_r[p])
+            && (deficit_r[p*NUM_CLASSES+c] < DEFICIT_CAP);
+        if (member_r[p*NUM_CLASSES+c]) sum = sum + sum_t'(deficit_r[p*NUM_CLASSES+c]);
+      end
+      debt_nxt[p]  = sum < 0;
+      credit_on[p] = debt_r[p] && !bubble_r[p];
+    end
+  end
+
+  // deficit order per port, a over b
+  always_comb begin
+    above_nxt = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int a = 0; a < NUM_CLASSES; a++) begin
+        for (int b = a + 1; b < NUM_CLASSES; b++) begin
+          above_nxt[p][b][a] = deficit_r[p*NUM_CLASSES+a] < deficit_r[p*NUM_CLASSES+b];
+          above_nxt[p][a][b] = !above_nxt[p][b][a]
+              && (deficit_r[p*NUM_CLASSES+a] != deficit_r[p*NUM_CLASSES+b]);
+        end
       end
     end
   end
@@ -474,45 +512,52 @@ module tn_sch
     p_class_r       <= p_class_nxt;
     p_min_r         <= p_min_nxt;
     p_bytes_r       <= p_bytes_nxt;
+    above_r         <= above_nxt;
+    member_r        <= member_nxt;
+    credit_mask_r   <= member_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pause_r     <= '0;
-      flush_r     <= '0;
-      wd_fwd_r    <= '0;
-      wd_drop_r   <= '0;
-      credit_r    <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
-      deficit_r   <= '0;
-      refill_r    <= '0;
-      q_flight_r  <= '0;
-      p_flight_r  <= '0;
-      req_r       <= '0;
-      granted_r   <= '0;
-      class_ptr_r <= '0;
-      sel_r       <= '0;
-      ret_r       <= '0;
-      p_charge_r  <= '0;
-      q_busy_r    <= '0;
-      p_busy_r    <= '0;
+      pause_r        <= '0;
+      flush_r        <= '0;
+      wd_fwd_r       <= '0;
+      wd_drop_r      <= '0;
+      credit_r       <= {NUM_PORTS{CREDIT_W'(SEL_DEPTH)}};
+      deficit_r      <= '0;
+      credit_group_r <= '0;
+      debt_r         <= '0;
+      bubble_r       <= '0;
+      q_flight_r     <= '0;
+      p_flight_r     <= '0;
+      req_r          <= '0;
+      granted_r      <= '0;
+      class_ptr_r    <= '0;
+      sel_r          <= '0;
+      ret_r          <= '0;
+      p_charge_r     <= '0;
+      q_busy_r       <= '0;
+      p_busy_r       <= '0;
     end else begin
-      pause_r     <= i_pause;
-      flush_r     <= i_flush;
-      wd_fwd_r    <= i_wd_fwd;
-      wd_drop_r   <= i_wd_drop;
-      credit_r    <= credit_nxt;
-      deficit_r   <= deficit_nxt;
-      refill_r    <= refill_nxt;
-      q_flight_r  <= q_flight_nxt;
-      p_flight_r  <= p_flight_nxt;
-      req_r       <= req_nxt;
-      granted_r   <= granted;
-      class_ptr_r <= class_ptr_nxt;
-      sel_r       <= sel_nxt;
-      ret_r       <= sel_r;
-      p_charge_r  <= p_charge_nxt;
-      q_busy_r    <= q_busy_nxt;
-      p_busy_r    <= p_busy_nxt;
+      pause_r        <= i_pause;
+      flush_r        <= i_flush;
+      wd_fwd_r       <= i_wd_fwd;
+      wd_drop_r      <= i_wd_drop;
+      credit_r       <= credit_nxt;
+      deficit_r      <= deficit_nxt;
+      credit_group_r <= credit_group_nxt;
+      debt_r         <= debt_nxt;
+      bubble_r       <= credit_on;
+      q_flight_r     <= q_flight_nxt;
+      p_flight_r     <= p_flight_nxt;
+      req_r          <= req_nxt;
+      granted_r      <= granted;
+      class_ptr_r    <= class_ptr_nxt;
+      sel_r          <= sel_nxt;
+      ret_r          <= sel_r;
+      p_charge_r     <= p_charge_nxt;
+      q_busy_r       <= q_busy_nxt;
+      p_busy_r       <= p_busy_nxt;
     end
   end
 
@@ -567,6 +612,9 @@ module tn_sch
       !(granted[p] && req_drain[p] && !flush_r[p])
       || ((32'(rel_credit_r[p]) > 32'(drained_wait[p])) && drain_due[p]));
   end
+
+  a_deficit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_clip == '0);
 
   for (genvar k = 0; k < 2; k++) begin : g_select_check
     a_selected_eligible :

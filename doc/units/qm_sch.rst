@@ -217,20 +217,40 @@ port's grant bit and class of the previous cycle (``granted_r`` and
 also covers the cycle in which the queue's busy bit is not yet set, so the
 second stage's wait for a charge needs no ``sel_r`` term.
 
-A queue may be served when its port is flushed or the watchdog drains it, or
-else when its class is not paused (or the watchdog forwards it) and neither
-its maximum bucket nor its port bucket is in debt. It is eligible when it may
-be served, ``i_q_ready`` is set, it was not selected in the previous cycle,
-and no shaper of it waits for a charge. Every choice is made among the
-eligible queues of the port by the key {below minimum, group}, so queues
-below their minimum rate come first and the groups follow in strict order.
-Among the queues with the top key, the chosen one is the first with a
-positive deficit, starting from the class after the port's last selection.
-In the minimum tier the deficit is not looked at. A port requests when it
-holds a credit and has a queue that can be chosen, counting a request still
-waiting in the second stage as a credit already spent. With a queue keeping
-the turn, instead of the rotation, the unit test measured a share error
-above 0.02.
+A queue may be served when it holds a packet (``i_q_backlog``), is not held
+by the drain rule (see below), and no selection of it or of its port waits for
+a charge, and when in addition its port is flushed or the watchdog drains it,
+or its class is not paused (or the watchdog forwards it) and neither its
+maximum bucket nor its port bucket is in debt. It is eligible when it may be
+served, ``i_q_ready`` is set and it was not selected in the previous cycle.
+
+Each port takes its tier and its group from the queues that may be served.
+When one of them is below its minimum rate, the port is in the minimum tier
+and only such queues count. The top group is the highest group among the
+counted queues. The candidates are the eligible queues of that tier and
+group. A port with no candidate makes no request, so a lower group never
+takes a slot while the head of a higher queue is being read again in
+``tn_qm`` (seven cycles after every dequeue) or while the queue waits out the
+cycle after its selection. In the minimum tier the chosen candidate is the
+first from the class after the port's last selection. Otherwise it is the
+candidate with the largest deficit, and equal deficits are taken in the same
+rotating order. A port requests when it holds a credit and has a candidate,
+counting a request still waiting in the second stage as a credit already
+spent.
+
+The deficits are compared in a registered matrix (``above_r``), which holds
+for every pair of classes of a port whether the first has the larger
+deficit. It is formed from ``deficit_r`` and is therefore one cycle late,
+which keeps a comparator tree off the selection path. The charge of a
+selection is seen in the matrix five cycles after the request. A queue is
+therefore counted as outstanding while its request waits in the second stage
+and while its busy bit is set (see Token buckets), and in the cycle between
+the two it is not eligible. An outstanding candidate is passed over while
+the group has a candidate that is neither outstanding nor in debt. The debt
+condition matters at short packets above line rate, where the port selects
+more often than a charge returns. With 64-byte packets at four times line
+rate, passing over in favour of queues in debt raised the worst share error
+of the mixed and random sets of four queues from 0.0195 to 0.0513.
 
 Credits
 ~~~~~~~
@@ -274,8 +294,8 @@ packet in 4,096 cycles while the other classes run at line rate. When the other 
 the drain runs at the rate of the release credits, because a drained
 packet at the front of an otherwise empty port keeps the discard due.
 
-A held queue is neither eligible nor open for the end of a round, so the
-port's choice and its DWRR round go on among the other queues. Both stages
+A held queue may not be served, so the port's choice and its credits go on
+among the other queues as if the held queue were empty. Both stages
 read registered terms only, and ``a_drain_room`` checks room and pace at
 every drained grant of a port that is not under flush. A selection made
 before its queue was drained is not counted, so at the start of a storm
@@ -287,26 +307,38 @@ makes the rule safe.
 Deficits
 ~~~~~~~~
 
-Each queue has a signed 18-bit deficit in bytes, enough for two quanta and a debt of two packets. The bytes of a selected
-packet are subtracted when its descriptor arrives on ``i_deq_desc``, two
-cycles after the grant, so a queue can be chosen once more before its charge
-is seen. The two lanes always hold different ports, so one subtractor per
-port does this on the deficit of the charged class. A packet chosen in the minimum tier is not charged. A round ends
-when the top key is not in the minimum tier and no queue of the served group
-holds a positive deficit while it has a backlog (``i_q_backlog``) and may be
-served. The round therefore stays open while a head is refetched in
-``tn_qm``, and a paused or shaped queue cannot hold it. At the end of a
-round, every backlogged queue of the group is marked in ``refill_r``. From
-the next cycle one adder per port takes one marked queue per cycle, the
-first from the class pointer, and adds its quantum when its deficit is at
-most one quantum. No round of the port ends while a queue is marked, and a
-mark is dropped when the queue loses its backlog. The limit of one quantum
-stops a paused queue from collecting quanta without bound. A queue whose backlog bit is
-low loses a positive deficit and keeps a negative one, and a backlogged
-queue never loses its deficit.
+Each queue has a signed 19-bit deficit in bytes (``deficit_r``). The bytes
+of a selected packet are subtracted when its descriptor arrives on
+``i_deq_desc``, three cycles after the request. The two lanes always hold
+different ports, so one subtractor per port does this on the deficit of the
+charged class, after the multiplexer that picks it. A packet chosen in the
+minimum tier is not charged, and neither is a drained packet, because a held
+queue misses the credits and its debt would grow for as long as the drain
+lasts.
 
-The share error grows with the sum of the quanta of a group, because a
-window that ends inside a round sees a skewed mix.
+Credit is handed out by a sum per port. ``credit_group_r`` holds the group of
+the port's last charge. The queues of that group that may be served are
+registered in ``member_r``, which keeps the inputs of the unit off the sum.
+In every cycle the deficits of the members are added, the sign is registered
+in ``debt_r``, and the members are copied to ``credit_mask_r``. When
+``debt_r`` is set, every queue of the mask adds its quantum to its deficit in
+the next cycle. The sum of that cycle was taken before the credit, so it is
+dropped (``bubble_r``), and a port credits at most once in two cycles. The
+quantum is added by one adder per queue from registered terms, ahead of the
+charge multiplexer, so a credit and a charge of the same queue in one cycle
+are both taken and only the subtractor follows the returned descriptor.
+
+A queue whose backlog bit is low loses a positive deficit and keeps a
+negative one. A queue that holds packets but may not be served is left out
+of the sum and the mask, so it keeps its deficit.
+
+A queue whose deficit has reached 65,536 bytes (``DEFICIT_CAP``) is also left
+out. This happens only when a queue cannot be dequeued as fast as its share
+asks, which is the case for a large quantum among small ones with short
+packets sent well above line rate. Without the cap the deficit of such a
+queue grew by its quantum at every credit and the others fell in step, until
+both saturated. A deficit that would leave its 19 bits saturates, and
+``a_deficit_range`` checks that this never happens.
 
 Token buckets
 ~~~~~~~~~~~~~
@@ -404,7 +436,7 @@ Both testbenches run at 4 ports, 4,096 cells and 4 classes, and at 16 ports,
    python3 -m pytest -q -n 2 dv/unit/test_qm.py dv/unit/test_sch.py
 
 Each ``tn_sch`` test is its own pytest item, so the two builds are shared by
-14 items each. ``bucket_exact`` runs once on a build of its own
+the 23 items of ``test_sch.py`` and the 2 of ``test_sch_order.py`` each. ``bucket_exact`` runs once on a build of its own
 (``test_sch_bucket``).
 
 The ``tn_qm`` testbench checks every returned descriptor and its latency
@@ -448,7 +480,32 @@ test                             check
                                  pops, random push masks, full and empty
 ``dwrr_shares``                  share error at most 0.02 over every 256 KB
                                  window of every port, packets of 64 to 1,518
-                                 bytes, weights up to 1:16
+                                 bytes, random quanta of 64 to 4,096 bytes
+                                 with a ratio up to 1:16, groups of four and
+                                 eight queues
+``dwrr_shares_long`` and others  the same limit for sets of 4,096 and 256 or
+                                 1,024 and 64 bytes (one queue, all but one
+                                 or half of them at the large quantum), a
+                                 mixed and a random set, with packets of
+                                 1,518 and 1,500 (``_long``), 64 to 1,518
+                                 (``_mixed_sizes``), 1,024, 512 and 256
+                                 (``_mid``), 128 and 129, 64, and 65 bytes
+``dwrr_shares_outside``          quanta outside the specified range, shares
+                                 logged only
+``pause_release_priority``       every class paused while a queue of group 1
+                                 to 7 and a group-0 queue fill, then released,
+                                 and no group-0 packet leaves before the 40
+                                 packets of the higher queue
+``pause_release_order``          four 1,000-byte packets of a group-7 queue
+                                 and four of a group-0 queue leave as
+                                 H H H H L L L L after pause
+``top_group_refetch``            a group-7 queue whose head is read again for
+                                 seven cycles after every dequeue keeps its
+                                 port from a backlogged group-0 queue at line
+                                 rate (``test_sch_order.py``)
+``dwrr_lone_heavy``              one queue at 4,096 bytes among queues at 256
+                                 bytes, 1,518-byte packets at line rate
+                                 (``test_sch_order.py``)
 ``strict_priority``              every selection is from the highest group
                                  eligible two cycles earlier, with credits,
                                  pause and the previous-cycle rule checked in
@@ -497,52 +554,62 @@ test                             check
                                  count, and rates turned off and on
 ================================ ============================================
 
-``dwrr_shares``, ``port_shaper_shares``, ``pause_bound`` and
-``shapers_together`` gave these results with the refill of a round spread
-over cycles, the worst over both sizes. The rows for the maximum shaper
-rates and the minimum guarantee were measured before that change, and both
-tests pass with it.
+The results below were measured with the largest-deficit selection, the
+share rows at both sizes and the shaper rows at 4 ports. The share row
+covers every weight set of ``dwrr_shares``, ``dwrr_shares_long``,
+``dwrr_shares_mixed_sizes`` and ``dwrr_shares_mid`` and both tests of
+``dwrr_lone_heavy``.
 
 =========================================== ===============================
 quantity                                    result
 =========================================== ===============================
-worst share error over 256 KB windows       0.0173 (limit 0.02)
-worst share error inside a 50% port shaper  0.0149 (limit 0.02)
+worst share error over 256 KB windows       0.0150 (limit 0.02)
+worst share error inside a 50% port shaper  0.0081 (limit 0.02)
 port shaper rate error at 50% of line rate  at most 0.0001 (limit 0.01)
-maximum shaper rate error                   at most 0.0003 at 1%, 5%, 10%,
-                                            25%, 37%, 60%, 80% and 100% of
-                                            line rate (limit 0.01)
-minimum rate error, 15% under a full queue  0.0015 (limit 0.01)
-shapers together (port, capped, guaranteed) 0.5999 to 0.6001, 0.1994 to
-                                            0.2006, 0.1497 to 0.1505 of
-                                            line rate
-most packets begun after pause, any offset  2 (bound ``SEL_DEPTH`` = 2)
+maximum shaper rate error                   at most 0.0003 at 1%, 10%,
+                                            37% and 100% of line rate
+                                            (limit 0.01)
+minimum rate error, 15% under a full queue  0.0020 (limit 0.01)
+shapers together (port, capped, guaranteed) 0.6000, 0.1998 to 0.2012,
+                                            0.1500 to 0.1501 of line rate
+most packets begun after pause, any offset  1 (bound ``SEL_DEPTH`` = 2)
 =========================================== ===============================
 
+``dwrr_shares_128``, ``dwrr_shares_64`` and ``dwrr_shares_65`` fail for
+the sets of four queues in which one queue, or at 64 and 65 bytes one or two
+queues, hold the large quantum. The worst errors are 0.030 at 128 bytes,
+0.036 with two large queues and 0.35 with one at 64 and 65 bytes. The
+testbench sends at four times line rate, so a single large queue would need
+a dequeue every 6.0 cycles at 128 bytes and every 3.0 cycles at 64 bytes,
+and each of two every 6.1 cycles at 64 bytes. The model of ``tn_qm`` reads a
+head again for up to four cycles after each dequeue, and a queue is not
+selected in the cycle after its selection, so a queue is selected about once
+in five cycles and the port serves the other queues in between. At line rate
+a single queue needs one dequeue in 12 cycles at 64 bytes.
+
 The figures below were measured in the slow corner before placement with
-``make synth-units UNITS=tn_sch`` (small) and ``make synth-units
-UNITS=tn_sch TN_SIZE=full`` (full). The targets at full size are 79,700
-cells and a setup slack of at least +300 ps.
+``make synth-units UNITS=tn_sch TN_SIZE=full``. The targets at full size
+are 79,700 cells and a setup slack of at least +300 ps. The small size was
+not measured again after the change to the largest-deficit selection.
 
-============================== ============== ==============
-quantity                       small          full
-============================== ============== ==============
-cells                          21,176         132,928
-flops                          1,414          10,148
-worst setup slack              +447 ps        +457 ps
-register-to-register slack     +770 ps        +626 ps
-============================== ============== ==============
+============================== ==============
+quantity                       full
+============================== ==============
+cells                          218,247
+flops                          11,684
+worst setup slack              +331 ps
+register-to-register slack     +365 ps
+============================== ==============
 
-The worst path at both sizes runs from the shaper configuration through the
-sweep multiplexer into ``tokens_r``, 39 cells at full size. The worst path
-between registers at full size, 44 cells, runs from an on bit of a port
-bucket through the second stage's wait for a charge and ``tn_arb`` into
-``sel_r``. Full size gave 160,129 cells and +220 ps while the second stage
-decoded ``sel_r``, over a 58-cell path through that decode and ``tn_arb``
-back into ``sel_r``. With the offer taken from registered state and an
-adder per queue for the quanta, it gave 161,263 cells, 10,020 flops,
-+460 ps and +648 ps register to register. The cell target is still missed
-by 53,228 cells.
+The worst path, 40 cells, runs from ``i_deq_desc`` through the charge
+subtractor and the saturation into ``deficit_r``. The worst path between
+registers, 52 cells, runs from ``flush_r`` through the discard room into
+``drained_r``. The unit had 137,069 cells with the round-based DWRR. The
+compare matrix, the credit sums and the adder per queue take most of the
+81,178 cells added. With the credit sum taken directly from the queues that
+may be served, the unit gave +44 ps over a path from ``i_q_backlog`` into
+``debt_r``, and with the credit added after the charge it gave +292 ps from
+``i_deq_desc``. The cell target is missed by 138,547 cells.
 
 Rows 22, 90 and 91 of the mutant table are retired, because the second-stage
 offer now reads ``repeated`` instead of ``repeat_r`` and the charge decode
@@ -550,8 +617,10 @@ per bucket no longer exists. Their logic is still in the design, so row 112
 puts the fault of row 22 on the new offer line and row 118 puts that of row 91
 on the default of the per-port charge decode. The fault of row 90 is that of
 row 105. Row 118 is proved equivalent, because a port charged without a
-packet has no bytes to take. Rows 21 and 23 follow their lines to where they
-moved.
+packet has no bytes to take. Row 106 is retired, because rounds no longer
+end. Row 122 inverts the sign test of the credit sum, the line that now
+decides when a group is credited. Rows 21, 23, 105, 107, 112 and 118 follow
+their lines to where they moved.
 
 Conservation proof of tn_qm
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,81 @@
+"""Directed tests of the order in which tn_sch serves groups and deficits."""
+
+import random
+
+import cocotb
+import pytest
+
+import tn_runner
+from test_sch import Bench, SHARE_LIMIT
+
+
+def pause_port(bench, port, level):
+    for cls in range(bench.num_classes):
+        bench.pause[port][cls] = level
+
+
+@cocotb.test()
+async def top_group_refetch(dut):
+    """A backlogged top-group queue whose head is refetched for seven cycles after every
+    dequeue keeps its port to itself, also when pause on every class ends at once."""
+    random.seed(41)
+    bench = Bench(dut, [64], speed=1.0, refetch=(7, 7))
+    high = {port: port * bench.num_classes + bench.num_classes - 1
+            for port in range(bench.num_ports)}
+    low = {port: port * bench.num_classes for port in range(bench.num_ports)}
+    for port in range(bench.num_ports):
+        bench.group[high[port]] = 7
+        bench.group[low[port]] = 0
+        bench.backlog[high[port]] = 10 ** 9
+        bench.backlog[low[port]] = 10 ** 9
+        pause_port(bench, port, 1)
+    await bench.reset(2000)
+    for _ in range(400):
+        await bench.step()
+    for port in range(bench.num_ports):
+        pause_port(bench, port, 0)
+    mark = bench.cycle
+    for _ in range(1000):
+        await bench.step()
+    for port in range(bench.num_ports):
+        sent = [q for c, q, _ in bench.starts[port] if c > mark]
+        assert len(sent) >= 70, f"port {port}: only {len(sent)} packets"
+        assert low[port] not in sent, (
+            f"port {port}: {sent.count(low[port])} group-0 packets while group 7 was backlogged")
+
+
+@cocotb.test()
+async def dwrr_lone_heavy(dut):
+    """One queue with 16 times the quantum of the others of its group, 1,518-byte packets."""
+    random.seed(43)
+    bench = Bench(dut, [1518], speed=1.0)
+    for port in range(bench.num_ports):
+        for cls in range(bench.num_classes):
+            qid = port * bench.num_classes + cls
+            bench.quantum[qid] = 4096 if cls == port % bench.num_classes else 256
+            bench.backlog[qid] = 10 ** 9
+    await bench.reset(62000)
+    for _ in range(60000):
+        await bench.step()
+    for port in range(bench.num_ports):
+        queues = list(range(port * bench.num_classes, (port + 1) * bench.num_classes))
+        worst, windows = bench.share_errors(port, queues)
+        dut._log.info("port %d: worst share error %.4f over %d windows", port, worst, windows)
+        assert windows >= 100, f"port {port}: only {windows} complete windows"
+        assert worst <= SHARE_LIMIT, f"port {port}: share error {worst:.4f} over {windows} windows"
+
+
+SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
+LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
+
+TESTS = ["top_group_refetch", "dwrr_lone_heavy"]
+
+
+@pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
+@pytest.mark.parametrize("testcase", TESTS)
+def test_sch_order(name, params, testcase):
+    sources = [tn_runner.RTL / f for f in ("tn_pkg.sv", "tn_arb.sv", "tn_sch_bucket.sv",
+                                           "tn_sch.sv")]
+    tn_runner.run("tn_sch", sources, "test_sch_order", f"qmsch/sch_{name}", parameters=params,
+                  testcase=testcase, test_name=f"order_{testcase}",
+                  test_dirs=[tn_runner.ROOT / "dv" / "unit"])
