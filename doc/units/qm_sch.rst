@@ -620,7 +620,10 @@ row 105. Row 118 is proved equivalent, because a port charged without a
 packet has no bytes to take. Row 106 is retired, because rounds no longer
 end. Row 122 inverts the sign test of the credit sum, the line that now
 decides when a group is credited. Rows 21, 23, 105, 107, 112 and 118 follow
-their lines to where they moved.
+their lines to where they moved. Rows 23 and 112 are run with ``lone_queue``
+and ``lone_queue_refetch``, because ``strict_priority`` fails at its end on
+the unchanged design. Its random backlogs keep a higher group busy on every
+port, so group 0 is never served under strict priority.
 
 Conservation proof of tn_qm
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
