@@ -494,9 +494,12 @@ async def strict_priority(dut):
         bench.group[q] = random.randrange(4)
         bench.quantum[q] = random.choice([1600, 3200, 9000])
     await bench.reset(7000)
+
+    # queues refill seldom enough that every group is at times the top group holding a
+    # packet on some port, because a lower group is served only then
     for _ in range(6000):
         for q in range(bench.num_queues):
-            if bench.backlog[q] == 0 and random.random() < 0.02:
+            if bench.backlog[q] == 0 and random.random() < 0.005:
                 bench.backlog[q] = random.randint(1, 20)
         await bench.step()
     served = {bench.group[qid] for port in bench.starts for _, qid, _ in port}
