@@ -835,9 +835,11 @@ async def drain_isolation(dut):
         assert 1 <= count <= 8000 // DRAIN_PACE + 1, f"port {port}: {count} discards"
 
     # the other classes empty: credits used as soon as they come back
+    # A queue is left one packet rather than none, because a selection made on its ready
+    # bit of the last two cycles may still be shown and must find a packet.
     for port in range(bench.num_ports):
         for qid in others[port]:
-            bench.backlog[qid] = 0
+            bench.backlog[qid] = min(bench.backlog[qid], 1)
     for _ in range(1000):
         await bench.step()
     mark = bench.cycle
