@@ -936,20 +936,24 @@ Within a group the queues share the port in proportion to their quanta by
 deficit weighted round robin (DWRR). Every queue has a deficit in bytes. DWRR
 counts the packet's own bytes, without preamble and gap, in its deficits and
 in the shares below. The bytes of a packet are charged to the deficit of its
-queue once its descriptor has been read, after the selection. Whenever the
-deficits of the queues of a group that may be served add up to less than zero,
-each of those queues adds its quantum to its deficit, so credit is handed out
-in proportion to the quanta as fast as the group sends. A port credits at
-most one group every two cycles. The scheduler selects the eligible queue of
-the group with the largest deficit, and between equal deficits the turn
-rotates. A queue whose last selection has not been charged is passed over
-while another eligible queue of the group has no selection outstanding.
+queue once its descriptor has been read, after the selection. The queues of
+a group that hold packets and are neither paused nor held by the drain rule
+take part in the credit, including those that wait for a shaper. Whenever
+their deficits add up to less than zero, each of them adds its quantum to its
+deficit, so credit is handed out in proportion to the quanta as fast as the
+group sends. A port credits the group of the last packet charged on it, at
+most once every two cycles. A queue whose deficit has reached 65,536 bytes
+takes no credit and is left out of the sum. The scheduler selects the eligible
+queue of the group with the largest deficit, and between equal deficits the
+turn rotates. A queue whose last selection has not been charged is passed over
+while another eligible queue of the group has no selection outstanding and a
+deficit of zero or more.
 
 A deficit can become negative, and the debt is carried. A queue that becomes
-empty loses a positive deficit and keeps a negative one. A queue that holds
-packets but may not be served keeps its deficit and is not credited. A packet
-selected under the minimum rate (step 1) is charged to the minimum shaper and
-not to the deficit. The exact
+empty loses a positive deficit and keeps a negative one. A paused queue keeps
+its deficit and is not credited. A packet selected under the minimum rate
+(step 1) is charged to the minimum shaper and not to the deficit, and a
+drained packet is charged to neither. The exact
 order between the queues of one group is not specified beyond the shares
 below.
 

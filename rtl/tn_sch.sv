@@ -111,6 +111,7 @@ module tn_sch
   logic           [NUM_QUEUES-1:0]                   charge_wait;
   logic           [NUM_QUEUES-1:0]                   selected_last;
   logic           [NUM_QUEUES-1:0]                   serve;
+  logic           [NUM_QUEUES-1:0]                   open;
   logic           [NUM_QUEUES-1:0]                   eligible;
   logic           [NUM_QUEUES-1:0]                   outstanding;
   logic           [NUM_QUEUES-1:0]                   solvent;
@@ -242,6 +243,7 @@ module tn_sch
         waiting[q] = charge_wait[q] || (!drain[q] && max_on[q] && selected_last[q]);
         held[q] = wd_drop_r[q] && !flush_r[p] && !(room_choice[p] && drain_due[p]);
         serve[q] = i_q_backlog[q] && allowed[q] && !waiting[q] && !held[q];
+        open[q] = i_q_backlog[q] && (drain[q] || !pause_r[p][c] || wd_fwd_r[q]) && !held[q];
         eligible[q] = serve[q] && i_q_ready[q] && !selected_last[q];
         outstanding[q] = q_busy_r[q] || (req_r[p] && (req_class_r[p] == CLASS_SH'(c)));
         solvent[q] = !deficit_r[q][DEFICIT_W-1];
@@ -471,16 +473,19 @@ module tn_sch
   end
 
   // credit
-  // Each port sums the deficits of the queues of its last charged group that may be served,
-  // taken from a register to keep the sum off the input paths. A negative sum credits the
-  // queues it was taken over in the next cycle, and the sum of that cycle is dropped because
-  // it was taken before the credit. A queue at the cap is left out of both.
+  // Each port sums the deficits of the queues of its last charged group that hold packets and
+  // are not paused or held, taken from a register to keep the sum off the input paths. A
+  // negative sum credits the queues it was taken over in the next cycle, and the sum of that
+  // cycle is dropped because it was taken before the credit. A queue at the cap is left out of
+  // both. A queue that waits for its shaper is still credited, because one that may be served
+  // for only a cycle or two per packet would take about one credit per packet, and its debt
+  // would grow without bound at a small quantum.
   always_comb begin
     sum_t sum;
     for (int p = 0; p < NUM_PORTS; p++) begin
       sum = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        member_nxt[p*NUM_CLASSES+c] = serve[p*NUM_CLASSES+c]
+        member_nxt[p*NUM_CLASSES+c] = open[p*NUM_CLASSES+c]
             && (i_sch_cfg[p*NUM_CLASSES+c].group == credit_group_r[p])
             && (deficit_r[p*NUM_CLASSES+c] < DEFICIT_CAP);
         if (member_r[p*NUM_CLASSES+c]) sum = sum + sum_t'(deficit_r[p*NUM_CLASSES+c]);

@@ -317,8 +317,14 @@ queue misses the credits and its debt would grow for as long as the drain
 lasts.
 
 Credit is handed out by a sum per port. ``credit_group_r`` holds the group of
-the port's last charge. The queues of that group that may be served are
-registered in ``member_r``, which keeps the inputs of the unit off the sum.
+the port's last charge. The queues of that group that hold packets and are
+neither paused nor held by the drain rule (``open``) are registered in
+``member_r``, which keeps the inputs of the unit off the sum. A queue that
+waits for its maximum shaper, its port shaper or a charge stays a member. A
+shaped queue may be served for only a cycle or two per packet, so as a
+member only while it could be served it took about one credit per packet,
+and at a quantum of 64 with 1,518-byte packets its debt grew until the
+deficit saturated (``shaped_small_quanta`` of ``dv/unit/test_sch_order.py``).
 In every cycle the deficits of the members are added, the sign is registered
 in ``debt_r``, and the members are copied to ``credit_mask_r``. When
 ``debt_r`` is set, every queue of the mask adds its quantum to its deficit in
@@ -329,8 +335,8 @@ charge multiplexer, so a credit and a charge of the same queue in one cycle
 are both taken and only the subtractor follows the returned descriptor.
 
 A queue whose backlog bit is low loses a positive deficit and keeps a
-negative one. A queue that holds packets but may not be served is left out
-of the sum and the mask, so it keeps its deficit.
+negative one. A paused queue is left out of the sum and the mask, so it
+keeps its deficit.
 
 A queue whose deficit has reached 65,536 bytes (``DEFICIT_CAP``) is also left
 out. This happens only when a queue cannot be dequeued as fast as its share

@@ -25,6 +25,7 @@ SHAPER_W = 40
 SHAPERS_W = 2 * SHAPER_W
 CFG_W = 19 + SHAPERS_W
 LINE_BYTES_PER_CYCLE = 25e9 / 8 / 425e6
+BUS_SPEED = 8 / LINE_BYTES_PER_CYCLE
 GAP_BYTES = 20
 WINDOW = 256 * 1024
 SHARE_LIMIT = 0.02
@@ -377,8 +378,11 @@ async def share_phase(dut, configs, clock, budget, check):
     rng = random.Random(random.getrandbits(32))
     num_classes = len(dut.i_q_ready) // len(dut.i_flush)
     sizes = [size for _, _, size in configs]
+    # A port sends at most 8 bytes per cycle, and at four times line rate a queue of short
+    # packets would be asked for a packet more often than the queue manager can give one.
+    speed = BUS_SPEED if any(size and size < 256 for size in sizes) else 4.0
     bench = Bench(dut, lambda qid: sizes[qid // num_classes] or random.choice(RANDOM_SIZES),
-                  speed=4.0)
+                  speed=speed)
     groups = {}
     for port, (name, quanta, _) in enumerate(configs):
         classes = rng.sample(range(num_classes), len(quanta))

@@ -6,7 +6,7 @@ import cocotb
 import pytest
 
 import tn_runner
-from test_sch import Bench, SHARE_LIMIT
+from test_sch import BIG_BURST, RATE_LIMIT, SHARE_LIMIT, Bench, rate_code, rate_error
 
 
 def pause_port(bench, port, level):
@@ -65,10 +65,51 @@ async def dwrr_lone_heavy(dut):
         assert worst <= SHARE_LIMIT, f"port {port}: share error {worst:.4f} over {windows} windows"
 
 
+@cocotb.test()
+async def shaped_small_quanta(dut):
+    """Shaped queues with the smallest quantum and 1,518-byte packets. On even ports one queue
+    alone in its group under a maximum shaper at 30% of line rate, on odd ports two queues of
+    quanta 64 and 1,024 under a port shaper at 50%. The deficits must stay in range
+    (a_deficit_range) while the shapers hold their rates and the pair its shares."""
+    random.seed(47)
+    bench = Bench(dut, [1518], speed=1.0)
+    lone = {}
+    pairs = {}
+    for port in range(bench.num_ports):
+        first = port * bench.num_classes
+        if port % 2 == 0:
+            bench.quantum[first] = 64
+            bench.max_shaper[first] = (rate_code(0.3), BIG_BURST)
+            bench.backlog[first] = 10 ** 9
+            lone[port] = first
+        else:
+            bench.quantum[first] = 64
+            bench.quantum[first + 1] = 1024
+            bench.port_shaper[port] = (rate_code(0.5), BIG_BURST)
+            bench.backlog[first] = 10 ** 9
+            bench.backlog[first + 1] = 10 ** 9
+            pairs[port] = [first, first + 1]
+    await bench.reset(122000)
+    for _ in range(120000):
+        await bench.step()
+    for port, qid in lone.items():
+        error = rate_error(bench.queue_rate(qid, 5000), 0.3)
+        dut._log.info("port %d: lone shaped queue rate error %.4f", port, error)
+        assert error <= RATE_LIMIT, f"port {port}: rate error {error:.4f}"
+    for port, queues in pairs.items():
+        error = rate_error(bench.wire_rate(port, 5000), 0.5)
+        worst, windows = bench.share_errors(port, queues)
+        dut._log.info("port %d: port shaper rate error %.4f, worst share error %.4f over %d "
+                      "windows", port, error, worst, windows)
+        assert error <= RATE_LIMIT, f"port {port}: port shaper rate error {error:.4f}"
+        assert windows >= 50, f"port {port}: only {windows} complete windows"
+        assert worst <= SHARE_LIMIT, f"port {port}: share error {worst:.4f} over {windows} windows"
+
+
 SMALL = {"NUM_PORTS": 4, "NUM_CLASSES": 4}
 LARGE = {"NUM_PORTS": 16, "NUM_CLASSES": 8}
 
-TESTS = ["top_group_refetch", "dwrr_lone_heavy"]
+TESTS = ["top_group_refetch", "dwrr_lone_heavy", "shaped_small_quanta"]
 
 
 @pytest.mark.parametrize("name,params", [("small", SMALL), ("large", LARGE)])
