@@ -1011,3 +1011,90 @@ These faults were found while the partitions were laid out with
        ``test_commit_collision``, both sizes); ``make pnr
        PARTITIONS=tn_adm_ing``; ``make synth-units UNITS=tn_adm
        TN_SIZE=full``
+
+Scheduler and egress review
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 66
+     - One egress port, a group-1 queue fed with 64-byte packets from two
+       ports and a group-0 queue from a third, every class paused for 400
+       cycles and then released. The port sends H L H L while the H queue
+       holds more than 30 cells, and four 1,000-byte packets in each of a
+       group-7 and a group-0 queue leave as H L H H H L L L. The top group
+       was found among the queues whose head was ready, and after every
+       dequeue the head of the H queue is refetched for several cycles.
+     - high
+     - The tier and the top group are taken from the queues that may be
+       served (backlog, pause, shapers, charge wait, drain hold), the
+       selection is made among the eligible queues of that tier and group,
+       and the port waits while none of them is ready.
+     - ``dv/top/test_priority_rate.py`` (``priority_backlog_ready``,
+       ``priority_backlog_random``, ``priority_release``, both sizes);
+       ``dv/unit/test_sch.py`` (``pause_release_priority``,
+       ``pause_release_order``); ``dv/unit/test_sch_order.py``
+       (``top_group_refetch``)
+   * - 67
+     - Backlogged queues of one group with seven quanta of 391 and one of
+       6,256, 1,518-byte packets: the worst share over 256 KB windows is
+       0.0211, and quanta of 4,000 and 64,000 give 0.0269 and 0.0365. The
+       round-based DWRR itself gives these errors, because the queues of the
+       lowest weight turn positive in the same rounds and send their long
+       packets one after another, and a large quantum sends alone for most
+       of a round.
+     - medium
+     - DWRR selects the eligible queue with the largest deficit, and a
+       group's members are credited with their quanta whenever their
+       deficits add up to less than zero, so credit follows the bytes the
+       group sends rather than whole rounds. The specification limits the
+       quanta to 64 to 4,096 bytes, which allows every ratio up to 1:64.
+     - ``dv/unit/test_sch.py`` (``dwrr_shares`` and the six other share
+       cases, both sizes); ``dv/unit/test_sch_order.py``
+       (``dwrr_lone_heavy``); ``dv/model/test_model.py``
+   * - 68
+     - A queue under a maximum shaper alone in its group with a quantum of
+       64 and 1,518-byte packets, and two queues of quanta 64 and 1,024
+       under a port shaper at 50%. A shaped queue may be served for a cycle
+       or two per packet, so as a credit member only then it took about one
+       credit per packet. Its debt grew until the deficit saturated, and the
+       pair shared its port with an error of 0.126.
+     - high
+     - The members of the credit are the queues that hold packets and are
+       neither paused nor held by the drain rule, so a queue that waits for
+       a shaper keeps taking credit.
+     - ``dv/unit/test_sch_order.py`` (``shaped_small_quanta``, both sizes)
+   * - 69
+     - 16 ports, 100 packets of 129 bytes queued per port behind pause, then
+       errored 9,216-byte packets from every ingress port for release to
+       free. Ten ports send 6.84 to 6.87 wire bytes per cycle against a line
+       rate of 7.35 while six keep the bus rate. The start hold stopped the
+       unstarted reads of every port whenever the free skid held four
+       entries, with no hysteresis.
+     - high
+     - Each port keeps a read pace. From four skid entries until the skid is
+       empty only ports ahead of two cells in 19 cycles are held, and only
+       from the first read of a packet not yet begun. The hold of every port
+       remains from 10 entries. The pace is judged from reads alone
+       (README, known issue 15).
+     - ``dv/unit/test_egr.py`` (``release_line_rate``, ``release_share``);
+       ``dv/top/test_priority_rate.py`` (``rate_release_ready``,
+       ``rate_release_mac``, both sizes)
+   * - 70
+     - The layout table timed setup at WC and hold at BC only, the gate of
+       ``make pnr`` checked only those two, and several partitions held
+       hold by 5 to 9 ps at BC with no hold uncertainty.
+     - medium
+     - Every routed run reports setup and hold at both corners to a tenth
+       of a picosecond and fails on any negative slack. Hold is timed with
+       a clock uncertainty of 10 ps, and the flow repairs it to 15 ps beyond
+       that.
+     - ``make pnr PARTITIONS=<partition>`` (``syn/README``, Routed
+       partitions)
