@@ -44,7 +44,7 @@ top-level test and leaving reset from X with every control output known.
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met, with every unit meeting setup by at least 462 ps and the connection check passing in the last `make synth`, and `tn_adm` meeting it by 823 ps after its last change (`make synth-units UNITS=tn_adm TN_SIZE=full`), but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
-| `make pnr`, every partition and split unit routed clean at both corners | not met: 21 of the 22 partitions and the split unit `tn_mcr` are routed clean on this RTL, 4 of those with the platform's grid only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
+| `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off of this build (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_qm_free` and `tn_arb` are clean and `tn_fl` and `tn_mcr_pend` miss hold at BC by 4.0 and 4.8 ps. The other 16 partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
@@ -499,26 +499,36 @@ are now timed in groups of 2,000 ports (`syn/README`).
 
 Layout (`make pnr`, small size, through detailed route, each run with
 `make pnr PARTITIONS="<partitions>"` in a copy of the repository of its own,
-two to four at a time, and the table of `syn/pnr_table.py` over those runs).
-Every run below is routed with no router violation, no unrouted net and no
-negative slack at either corner, on the RTL of this build. The first sixteen
-rows were laid out in the latest runs, with the supply grids of this build,
-in which a block of a split unit carries its supply pins on M7 (`syn/README`,
-Split units). The run
-of `tn_ram_1r1w tn_mcr_grp tn_mcr_pend` laid out the three partitions and
-then the split unit `tn_mcr` with its 18 blocks (16 `tn_ram_1r1w`), so that
-every cell of `tn_mcr` is placed and routed in one of these runs.
+two or three at a time, and the table of `syn/pnr_table.py` over each run).
+A run is signed off when every net is routed, detailed route leaves no
+violation, and setup and hold have no negative slack at either corner, with
+hold timed against a clock uncertainty of 10 ps (`syn/README`, Constraints).
+The runs of this build below were made with that sign-off on the final RTL.
+
+| run | cells | area (um^2) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | DRC errors | unrouted nets | wire (um) | signed off |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| tn_sch | 24,333 | 3,060 | 42% | +262.6 | +61.2 | +1,117.4 | +26.3 | 0 | 0 | 130,913 | yes |
+| tn_egr_port | 32,503 | 4,716 | 32% | +1,032.5 | +84.0 | +1,469.5 | +37.4 | 0 | 0 | 172,732 | yes |
+| tn_qm_free | 5,821 | 3,103 | 41% | +1,035.2 | +66.8 | +1,240.3 | +13.0 | 0 | 0 | 37,394 | yes |
+| tn_arb | 199 | 26 | 48% | +1,444 | +142 | +1,664 | +66 | 0 | 0 | 525 | yes |
+| tn_fl | 12,980 | 4,203 | 32% | +1,035.3 | +49.6 | +1,472.4 | -4.0 | 0 | 0 | 85,524 | no, hold at BC |
+| tn_mcr_pend | 11,243 | 6,036 | 41% | +1,116.3 | +48.5 | +1,294.6 | -4.8 | 0 | 0 | 149,596 | no, hold at BC |
+
+`tn_fl` and `tn_mcr_pend` were laid out before the flow repaired hold to
+15 ps beyond the uncertainty, and hold by 6.0 and 5.2 ps without it. The
+partitions below were laid out on earlier builds whose logic they share
+with this one, and were timed for setup at WC and for hold at BC only,
+without the hold uncertainty, so none of them is signed off by the rule
+above. The run of `tn_ram_1r1w tn_mcr_grp tn_mcr_pend` laid out the three
+partitions and then the split unit `tn_mcr` with its 18 blocks (16
+`tn_ram_1r1w`).
 
 | run | cells | blocks | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | unrouted nets | wire (um) |
 |---|---|---|---|---|---|---|---|---|---|
 | tn_mcr (blocks) | 4,869 | 18 | 65,784 | 25% | +250 | +34 | 0 | 0 | 132,892 |
-| tn_mcr_pend | 11,186 | 0 | 6,032 | 41% | +1,116 | +5 | 0 | 0 | 150,976 |
 | tn_mcr_grp | 7,522 | 0 | 1,028 | 41% | +1,063 | +45 | 0 | 0 | 32,497 |
 | tn_ram_1r1w | 6,803 | 0 | 1,004 | 41% | +980 | +50 | 0 | 0 | 24,996 |
-| tn_egr_port | 32,499 | 0 | 4,718 | 32% | +1,039 | +48 | 0 | 0 | 169,833 |
 | tn_csr_cnt | 18,079 | 0 | 2,524 | 43% | +1,009 | +47 | 0 | 0 | 106,255 |
-| tn_fl | 12,432 | 0 | 4,163 | 32% | +1,035 | +5 | 0 | 0 | 85,155 |
-| tn_sch | 22,309 | 0 | 2,780 | 42% | +381 | +39 | 0 | 0 | 121,141 |
 | tn_ing_port | 16,134 | 0 | 2,490 | 42% | +692 | +48 | 0 | 0 | 78,281 |
 | tn_csr_cfg | 21,921 | 0 | 3,132 | 32% | +991 | +56 | 0 | 0 | 141,434 |
 | tn_adm_ing | 32,100 | 0 | 4,233 | 31% | +827 | +48 | 0 | 0 | 179,668 |
@@ -528,16 +538,13 @@ every cell of `tn_mcr` is placed and routed in one of these runs.
 | tn_adm_pool | 1,617 | 0 | 199 | 42% | +1,176 | +94 | 0 | 0 | 4,430 |
 | tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,613 |
 | tn_wd | 4,651 | 0 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
-| tn_arb | 199 | 0 | 26 | 48% | +1,444 | +76 | 0 | 0 | 525 |
 | tn_egr_rel | 26,088 | 0 | 3,533 | 41% | +849 | +50 | 0 | 0 | 112,441 |
 | tn_qm_fifo | 14,446 | 0 | 1,969 | 42% | +1,055 | +52 | 0 | 0 | 64,149 |
 | tn_qm_bank | 11,186 | 0 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
-| tn_qm_free | 5,496 | 0 | 3,079 | 41% | +1,035 | +9 | 0 | 0 | 37,533 |
 
-`tn_fl`, `tn_sch`, `tn_wd` and `tn_arb` are not blocks of a split unit and
-keep the platform's grid. The last four rows are blocks laid out with the
-platform's grid before the M7 supply pins were added, so their abstracts
-cannot be used by their units, and they must be laid out again.
+`tn_wd` keeps the platform's grid, and `tn_egr_rel`, `tn_qm_fifo` and
+`tn_qm_bank` were laid out with the platform's grid before the M7 supply
+pins were added, so their abstracts cannot be used by their units.
 `tn_buf_bank` and the six other split units are not routed, and `tn_ing`
 was stopped in detailed route (known issue 2).
 
@@ -583,25 +590,26 @@ Unbuilt or not run:
    `tn_top` was not timed with OpenSTA. Timing between units rests on the
    connection check of `make synth`, which passed on this build.
 2. Layout is not complete (`make pnr`, small size), so `make pnr` over the
-   whole list fails. Of the seven split units only `tn_mcr` is routed.
-   `tn_ing` was taken through global route with no overflow and +522 ps, and
-   its detailed route was stopped twice to leave memory to other runs
-   (`syn/README`, Split unit runs). `tn_egr`, `tn_csr`, `tn_adm`, `tn_qm`
-   and `tn_buf` have not been laid out as split units. Routed clean on this
-   RTL with the M7 supply pins that their units need are `tn_ram_1r1w`,
-   `tn_mcr_grp`, `tn_mcr_pend`, `tn_egr_port`, `tn_ing_port`, every
-   partition of `tn_csr` (`tn_csr_cfg`, `tn_csr_cnt`, `tn_csr_sch`) and
-   every partition of `tn_adm` (`tn_adm_ing`, `tn_adm_queue_port`,
-   `tn_adm_queue`, `tn_adm_pend`, `tn_adm_pool`), so `tn_csr` and `tn_adm`
-   can be laid out next. `tn_egr_rel`, `tn_qm_fifo`, `tn_qm_bank` and
-   `tn_qm_free` are routed clean on this RTL with the platform's grid only,
-   whose abstracts a unit cannot supply, and `tn_buf_bank` has no routed
-   layout on any RTL. A split unit needs every one of its partitions laid
-   out in the same work folder first. It has taken up to 19 GB in detailed
-   route and a partition up to 12.6 GB, so on a machine of 24 GB a split
-   unit can run beside small partitions only. In this build one detailed
-   route of `tn_adm_ing` was killed by the kernel for memory beside two
-   others and had to be repeated.
+   whole list fails. The sign-off now times setup and hold at both corners
+   with a hold uncertainty of 10 ps, and only the six partitions laid out in
+   this build were timed that way: `tn_sch`, `tn_egr_port`, `tn_qm_free` and
+   `tn_arb` pass, and `tn_fl` and `tn_mcr_pend` miss hold at BC by 4.0 and
+   4.8 ps, because they were routed before the flow repaired hold beyond the
+   uncertainty. The other 16 partitions and the split unit `tn_mcr` keep
+   figures of earlier builds (setup at WC and hold at BC without the
+   uncertainty, several of them within 5 to 9 ps at BC), and must be laid
+   out again to be signed off. Of the seven split units only `tn_mcr` was
+   routed. `tn_ing` was taken through global route with no overflow and
+   +522 ps, and its detailed route was stopped twice to leave memory to
+   other runs (`syn/README`, Split unit runs). `tn_egr`, `tn_csr`, `tn_adm`,
+   `tn_qm` and `tn_buf` have not been laid out as split units, and `tn_egr`
+   needs `tn_egr_rel` laid out again with the M7 supply pins first.
+   `tn_qm_fifo` and `tn_qm_bank` also have the platform's grid only, whose
+   abstracts a unit cannot supply, and `tn_buf_bank` has no routed layout on
+   any RTL. A split unit needs every one of its partitions laid out in the
+   same work folder first. It has taken up to 19 GB in detailed route and a
+   partition up to 12.7 GB, so on a machine of 24 GB a split unit can run
+   beside small partitions only.
 3. The gate-level requirement is shown at the small size only, on a
    netlist of `tn_top` assembled from its units mapped with their
    hierarchy (`make gate`, `syn/README`). That netlist is not the flat
