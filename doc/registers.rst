@@ -218,7 +218,7 @@ The queue of egress port ``p`` and class ``c`` is placed at
 ====== ============= ========== ======= ==========================================
 offset name          bits       reset   meaning
 ====== ============= ========== ======= ==========================================
-0x00   ``QUANTUM``   [15:0]     1536    DWRR quantum in bytes
+0x00   ``QUANTUM``   [15:0]     1536    DWRR quantum in bytes, 64 to 4,096
 0x04   ``GROUP``     [2:0]      0       strict priority group, higher served first
 ====== ============= ========== ======= ==========================================
 
