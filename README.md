@@ -43,7 +43,7 @@ top-level test and leaving reset from X with every control output known.
 |---|---|
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
-| `make synth` at full size | met, with every unit meeting setup by at least 462 ps and the connection check passing in the last `make synth`, and `tn_adm` meeting it by 823 ps after its last change (`make synth-units UNITS=tn_adm TN_SIZE=full`), but the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
+| `make synth` at full size | met unit by unit: every unit met setup by at least 462 ps and the connection check passed in the last `make synth`, and after their last changes `tn_adm` meets it by 823 ps, `tn_sch` by 359 ps and `tn_egr_port` by 1,198 ps (`make synth-units UNITS=<unit> TN_SIZE=full`). `tn_egr` with its 16 port blocks and the connection check were not run again on the final RTL, and the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
 | `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off of this build (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_qm_free` and `tn_arb` are clean and `tn_fl` and `tn_mcr_pend` miss hold at BC by 4.0 and 4.8 ps. The other 16 partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
@@ -468,7 +468,7 @@ each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
 corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period),
 measured by one run of `make synth` from start to end over all 13 units on
 the RTL of this build. It took 49 minutes, one unit at a time on two
-threads. Every unit meets setup with at least 462 ps of slack. The full
+threads, apart from `tn_sch`, whose row is of the final RTL. Every unit meets setup with at least 359 ps of slack. The full
 tables, the largest structures of each unit and the connection check are in
 `syn/README`.
 
@@ -477,7 +477,7 @@ tables, the largest structures of each unit and the connection check are in
 | tn_arb | 912 | 58 | 0 | +608 | grant registered, was +304 |
 | tn_wd | 5,737 | 771 | 1 regfile | +1,011 | |
 | tn_fl | 23,395 | 2,704 | 64 regfile | +1,059 | allocation promised a cycle ahead |
-| tn_sch | 137,069 | 10,452 | 0 | +462 | bucket sweep, was 239,045 cells and +324 ps |
+| tn_sch | 218,363 | 11,684 | 0 | +359 | DWRR by the largest deficit, measured by `make synth-units UNITS=tn_sch TN_SIZE=full` on the final RTL; 137,069 cells and +462 ps with round-based DWRR |
 | tn_csr | 216,786 | 39,229 | 1 regfile | +966 | |
 | tn_adm | 624,316 | 26,011 | 0 | +811 | was 629,759 cells and +192 ps before the third timing attempt |
 | tn_mcr | 28,725 | 5,182 | 64 regfile | +1,067 | |
@@ -636,7 +636,7 @@ Missed targets and failing checks:
 7. Two area budgets are missed after two attempts each, which were measured
    with `make synth-units UNITS=<unit> TN_SIZE=full`. The count of `tn_sch`
    was measured by `make synth-units UNITS=tn_sch TN_SIZE=full`, that of
-   `tn_adm` as given below. `tn_sch` has 218,247 cells against 79,700 (was
+   `tn_adm` as given below. `tn_sch` has 218,363 cells against 79,700 (was
    239,045, 160,129 after the first attempt and 137,069 after the second),
    most of it the 16-way multiplexers of the bucket sweep and, since DWRR
    selects by the largest deficit, the deficit compare matrices, the credit
