@@ -45,7 +45,7 @@ top-level test and leaving reset from X with every control output known.
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met unit by unit: every unit met setup by at least 462 ps and the connection check passed in the last `make synth`, and after their last changes `tn_adm` meets it by 823 ps, `tn_sch` by 359 ps and `tn_egr_port` by 1,198 ps (`make synth-units UNITS=<unit> TN_SIZE=full`). `tn_egr` with its 16 port blocks and the connection check were not run again on the final RTL, and the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
 | `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off of this build (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_qm_free` and `tn_arb` are clean and `tn_fl` and `tn_mcr_pend` miss hold at BC by 4.0 and 4.8 ps. The other 16 partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
-| netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
+| netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the final RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
 
@@ -438,11 +438,11 @@ has no cover statements of its own. Toggles were not collected in that run.
 
 | unit | lines | branches |
 |---|---|---|
-| tn_adm | 145/145 (100.0%) | 140/142 (98.6%) |
+| tn_adm | 147/147 (100.0%) | 152/154 (98.7%) |
 | tn_arb | 28/28 (100.0%) | 24/24 (100.0%) |
 | tn_buf | 54/54 (100.0%) | 69/70 (98.6%) |
 | tn_csr | 186/198 (93.9%) | 150/150 (100.0%) |
-| tn_egr | 68/68 (100.0%) | 150/150 (100.0%) |
+| tn_egr | 71/71 (100.0%) | 157/158 (99.4%) |
 | tn_fl | 48/48 (100.0%) | 48/48 (100.0%) |
 | tn_ing | 25/25 (100.0%) | 72/72 (100.0%) |
 | tn_init | 2/2 (100.0%) | 6/6 (100.0%) |
@@ -450,18 +450,20 @@ has no cover statements of its own. Toggles were not collected in that run.
 | tn_pkg | 2/2 (100.0%) | none |
 | tn_qm | 88/91 (96.7%) | 80/82 (97.6%) |
 | tn_ram | 35/35 (100.0%) | 57/58 (98.3%) |
-| tn_sch | 80/80 (100.0%) | 58/58 (100.0%) |
+| tn_sch | 84/85 (98.8%) | 62/62 (100.0%) |
 | tn_top | 3/3 (100.0%) | none |
 | tn_wd | 9/9 (100.0%) | 24/24 (100.0%) |
 
-Of the 21 line and branch points left unhit, 8 are in the constant
+Of the 23 line and branch points left unhit, 8 are in the constant
 functions that give the reset value of the `tn_csr` shadow configuration
 and the scan masks of `tn_qm`, which run at elaboration only, and 9 are the
 empty defaults of register-field cases in `tn_csr` that the address decode
-never reaches. The other 4 are the two saturating exits of the pending
+never reaches. The other 6 are the two saturating exits of the pending
 count in `tn_adm_pend`, a write to a row still waiting in the link queue of
-`tn_buf_link`, and the partial-write mask of one macro arrangement of `tn_ram_1r1w`, which no
-tested instance uses with partial writes.
+`tn_buf_link`, the partial-write mask of one macro arrangement of `tn_ram_1r1w`, which no
+tested instance uses with partial writes, the saturation of a DWRR deficit at
+its lower bound in `tn_sch`, which `a_deficit_range` holds is never reached,
+and one side of the finished-copy record condition at line 456 of `tn_egr.sv`.
 
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
 each unit mapped on its own with its per-port blocks mapped once, ASAP7 WC
@@ -550,33 +552,31 @@ was stopped in detailed route (known issue 2).
 
 Gate level (Icarus Verilog with the ASAP7 cell models, every flop starting
 at X with reset the only initialization, small size). In one run of `make
-gate` from start to end on the RTL of this build, in a clean copy of the
-repository, the netlist of `tn_top` assembled from its units (949,362
-cells, 136,175 flops, 64 RAM and 120 regfile macros) left reset from X with
-every control output and every macro enable known through 1,000 idle
-cycles, and passed the `broadcast` smoke test through the top-level
-environment with no wrapper. The whole target took 25 minutes 58 seconds
-with a peak of 8.2 GB, beside a layout run and the two-core `make check`.
-In `make gate-units`, run before the last
-two changes of egress, the `tn_sch` netlist passed the reset check and all
-13 of its testcases, and the `tn_egr_port` netlist the reset check and all
-17 of its testcases. No control state was found that reset leaves unknown
-(`syn/README`, Gate level).
+gate` from start to end on the final RTL of this build, in a clean copy of
+the repository, the netlist of `tn_top` assembled from its units left reset
+from X with every control output and every macro enable known through 1,000
+idle cycles, and passed the `broadcast` smoke test through the top-level
+environment with no wrapper. The whole target took 25 minutes 35 seconds,
+beside `.ci/run` and a layout run. On the RTL before the scheduler and
+egress changes the netlist had 949,362 cells, 136,175 flops, 64 RAM and 120
+regfile macros, and the target peaked at 8.2 GB. `make gate-units`, run
+before the last two changes of egress and before the scheduler changes of
+this build, passed the reset check and all 13 testcases of the `tn_sch`
+netlist and all 17 of the `tn_egr_port` netlist. It was not run on the
+final RTL (`syn/README`, Gate level).
 
 `make check` through `.ci/run` on a clean clone with an empty HOME passed on
-this build, on the eight cores of the build machine (`bash .ci/run`, so
-`JOBS=8`), in 11 minutes 39 seconds with the machine otherwise idle
-(17 minutes 1 second on an earlier commit of this build beside two layout
-runs). It passed lint, elaboration and the 8 proofs, and 250 tests with
-the six expected failures of known issues 8, 10, 36 and 37, each accepted
-only on its documented shortfall. Every unit met the coverage gate, all 76
-counted cover points were hit, and all 105 live mutants were killed or
-proved (91 killed, 2 proved by eqy and 12 by the miter). On an earlier
-build, with fewer tests and the testbench's own stream models, `.ci/run`
-passed in 34 minutes 31 seconds on two cores (`taskset -c 0,1 bash
-.ci/run`). On the RTL of this build `taskset -c 0,1 make check JOBS=2`
-passed in 44 minutes 30 seconds, with the same test, coverage, proof and
-mutant results (known issue 38).
+the final RTL of this build, on six of the eight cores of the build machine
+(`taskset -c 0-5 bash .ci/run`, so `JOBS=6`), in 19 minutes 33 seconds
+beside a run of `make gate`. It passed lint, elaboration and the 8 proofs,
+and 296 tests with the six expected failures of known issues 8, 10, 36 and
+37, each accepted only on its documented shortfall. Every unit met the
+coverage gate, all 76 counted cover points were hit, and of the 106 live
+mutants 92 were killed, 2 proved by eqy and 10 by the miter, with rows 107
+and 118 waived (known issue 46). On the RTL before the scheduler and egress
+changes of this build, with 250 tests, `taskset -c 0,1 make check JOBS=2`
+passed in 44 minutes 30 seconds. The two-core run was not repeated on the
+final RTL (known issue 38).
 
 ## Known issues
 
@@ -859,7 +859,11 @@ Weaknesses:
     figures in the reason, under the same strict mark as known issue 36. No
     other destination rule was tried for the mix.
 38. `make check` is above the half hour that the requirements aim at on two
-    cores. On the RTL of this build, `taskset -c 0,1 make check JOBS=2` in a
+    cores, and was not timed on two cores on the final RTL, which added 46
+    tests (the scheduler's share cases, the strict-priority and line-rate
+    cases and the egress pace case). On six cores `.ci/run` took 19 minutes
+    33 seconds and 103 CPU-minutes of user time. On the RTL before those
+    changes, `taskset -c 0,1 make check JOBS=2` in a
     clean copy of the repository passed in 44 minutes 30 seconds (82 CPU-
     minutes of user time), with every other job of the machine kept off its
     two cores. Its coverage run took 44 minutes 23 seconds for 250 tests and
