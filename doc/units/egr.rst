@@ -163,7 +163,11 @@ The hold rests on these bounds:
 * Two cells per 19 cycles carry at least 7.84 wire bytes per cycle for any
   packet of 64 bytes or more, since 129-byte packets have the fewest wire
   bytes per cell (74.5), or the bus rate where that is lower. The pace hold
-  thus never holds a port below line rate.
+  thus never holds a port below line rate on average. It counts reads, not
+  the data a port holds unsent, so a port that read ahead while its MAC kept
+  it at line rate can be held from the first read of its next packet for
+  longer than its unsent data lasts, and start that packet a few cycles late
+  (README, known issue 15).
 * Sixteen ports held at their pace read 16 x 2 / 19 = 1.68 cells per cycle,
   below the 1.75 slots per cycle that the reserved lane leaves to inline
   frees, so the skid drains under the pace hold once every port is ahead.
