@@ -724,8 +724,8 @@ Weaknesses:
     bytes per cycle against the line rate of 7.353 in `rate_release_mac` of
     `dv/top/test_priority_rate.py`, its third packet starting 8 cycles late.
     With the final scheduler the same case sends 7.362 on every port and
-    passes, which the changed timing of the selections explains, not a
-    change of the hold. Judging a port ahead by the data it holds unsent
+    passes, although the hold did not change, presumably because the
+    selections now come at other times. That was not examined. Judging a port ahead by the data it holds unsent
     lifted that delay but let the skid reach the full hold, which then held
     every port below line rate. The full hold from 10 skid entries remains
     and is argued, not proven, never to engage at line-rate load. One-beat
