@@ -119,7 +119,7 @@ def eqy_script(row, rtl):
                              strategies=(STRATEGY_PDR + "\n" if merged else "") + STRATEGY_SAT)
 
 
-# the gold side of a miter is read once per top and size and shared by its rows
+# the gold side of a miter is read once per run, top and size and shared by its rows
 GOLD = WORK / "gold"
 gold_locks = {}
 gold_locks_guard = threading.Lock()
@@ -261,6 +261,8 @@ def main():
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
     # the proofs are the longest jobs, so they start first
     order = sorted(live, key=lambda r: r["ci"] == "yes")
+    # the gold sides of an earlier run may be of other RTL
+    shutil.rmtree(GOLD, ignore_errors=True)
     global slots
     slots = queue.Queue()
     for slot in range(jobs):

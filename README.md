@@ -371,20 +371,19 @@ The count assertion `a_slots_conserved` also runs in every `tn_qm` unit test.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
 faults applied to a copy of the RTL): the table holds 122 rows. 16 are
-retired because a redesign removed or rewrote their lines, and of the other
-106 (54 in control logic, 52 in data) 104 are killed or proved equivalent and
-2 are waived. 92 are killed by the named testcases of their unit tests (row
+retired because a redesign removed or rewrote their lines, and the other 106
+(54 in control logic, 52 in data) are all killed or proved equivalent, with
+none waived. 92 are killed by the named testcases of their unit tests (row
 103 by the testbench's cycle watchdog), 2 are proved equivalent with eqy
-(rows 1 and 36), and 10 by a miter of both copies in SymbiYosys (rows 26, 65,
-74 and 114 combinationally, rows 5, 11, 20, 59, 73 and 120 by k-induction
-from reset with a relation between the copies' registers). Rows 107 and 118
-of `tn_sch` are waived: their miter proved them before the credit members of
-DWRR changed, and since then its base case fails on logic that the faults do
-not reach, for a reason not found. Row 106 was retired with the round-based
-DWRR, row 122 puts a fault on the sign test of the credit sum, and row 121
-on the pace test of egress. The target ends with these counts and fails on
-any row that is open, survives, does not build or is not decided, and on a
-third waiver.
+(rows 1 and 36), and 12 by a miter of both copies in SymbiYosys (rows 26, 65,
+74 and 114 combinationally, rows 5, 11, 20, 59, 73, 107, 118 and 120 by
+k-induction from reset with a relation between the copies' registers). Row
+106 was retired with the round-based DWRR, row 122 puts a fault on the sign
+test of the credit sum, and row 121 on the pace test of egress. The target
+ends with these counts and fails on any row that is open, survives, does not
+build or is not decided. The unmutated side of the miters is read again at
+the start of every run, because a side kept from an earlier run of other RTL
+made rows 107 and 118 fail in their base case.
 
 Rows 108 to 120 came back to the table on this build. Rows 108 to 118 put
 the faults of the retired rows 7, 15, 16, 19, 22, 55, 60, 66, 78, 86 and 91
@@ -421,7 +420,7 @@ its 23 objects again, in 7.9 CPU-seconds against 35.6 for the first build.
 | `tn_ing` | 5 | 4 | 0 | 1 | 0 | 1 |
 | `tn_mcr` | 10 | 8 | 0 | 2 | 0 | 0 |
 | `tn_qm` | 12 | 10 | 0 | 2 | 0 | 2 |
-| `tn_sch` | 7 | 5 | 0 | 0 | 2 | 6 |
+| `tn_sch` | 7 | 5 | 0 | 2 | 0 | 6 |
 | `tn_wd` | 7 | 6 | 0 | 1 | 0 | 0 |
 
 Coverage (line and branch coverage of Verilator 5.052 over the tests of
@@ -573,7 +572,9 @@ and 296 tests with the six expected failures of known issues 8, 10, 36 and
 37, each accepted only on its documented shortfall. Every unit met the
 coverage gate, all 76 counted cover points were hit, and of the 106 live
 mutants 92 were killed, 2 proved by eqy and 10 by the miter, with rows 107
-and 118 waived (known issue 46). On the RTL before the scheduler and egress
+and 118 waived in that run. They were proved by the miter afterwards, in a
+clean copy and again after the fix of the runner above (`python3
+dv/mutants/run_mutants.py 107 118`). On the RTL before the scheduler and egress
 changes of this build, with 250 tests, `taskset -c 0,1 make check JOBS=2`
 passed in 44 minutes 30 seconds. The two-core run was not repeated on the
 final RTL (known issue 38).
@@ -936,9 +937,3 @@ Weaknesses:
     port to 0.99 of an ideal output-queued switch fed the same arrivals, not
     to 0.99 of the offered load that the requirements and the specification
     (Performance) name.
-46. Mutant rows 107 and 118 of `tn_sch` are waived rather than proved. Their
-    miter (`dv/mutants/miter.py`) proved them before the DWRR credit was
-    given to queues that wait for a shaper, and since that change its base
-    case fails in its first cycle, with every register equal in both copies,
-    on `member_r`, which the faults do not reach. The cause, in the harness
-    or in the design, was not found.
