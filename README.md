@@ -44,7 +44,7 @@ top-level test and leaving reset from X with every control output known.
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met unit by unit: every unit met setup by at least 462 ps and the connection check passed in the last `make synth`, and after their last changes `tn_adm` meets it by 823 ps, `tn_sch` by 359 ps and `tn_egr_port` by 1,198 ps (`make synth-units UNITS=<unit> TN_SIZE=full`). `tn_egr` with its 16 port blocks and the connection check were not run again on the final RTL, and the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
-| `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off of this build (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_qm_free` and `tn_arb` are clean and `tn_fl` and `tn_mcr_pend` miss hold at BC by 4.0 and 4.8 ps. The other 16 partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
+| `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off of this build (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_qm_free`, `tn_arb`, `tn_adm_pool`, `tn_adm_pend` and `tn_wd` are clean, and `tn_fl` and `tn_mcr_pend` miss hold at BC by 1.9 and 4.8 ps. The other 13 partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only, `tn_ing` was stopped in detailed route, and five split units are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the final RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
@@ -512,11 +512,19 @@ The runs of this build below were made with that sign-off on the final RTL.
 | tn_egr_port | 32,503 | 4,716 | 32% | +1,032.5 | +84.0 | +1,469.5 | +37.4 | 0 | 0 | 172,732 | yes |
 | tn_qm_free | 5,821 | 3,103 | 41% | +1,035.2 | +66.8 | +1,240.3 | +13.0 | 0 | 0 | 37,394 | yes |
 | tn_arb | 199 | 26 | 48% | +1,444 | +142 | +1,664 | +66 | 0 | 0 | 525 | yes |
-| tn_fl | 12,980 | 4,203 | 32% | +1,035.3 | +49.6 | +1,472.4 | -4.0 | 0 | 0 | 85,524 | no, hold at BC |
+| tn_adm_pool | 1,617 | 199 | 42% | +1,175.6 | +103.1 | +1,540.2 | +84.5 | 0 | 0 | 4,430 | yes |
+| tn_adm_pend | 3,919 | 506 | 43% | +808.3 | +90.9 | +1,122.6 | +41.2 | 0 | 0 | 13,215 | yes |
+| tn_wd | 4,651 | 639 | 42% | +1,041.2 | +93.1 | +1,474.3 | +41.6 | 0 | 0 | 16,556 | yes |
+| tn_fl | 13,711 | 4,256 | 32% | +1,035.3 | +53.0 | +1,472.4 | -1.9 | 0 | 0 | 86,305 | no, hold at BC |
 | tn_mcr_pend | 11,243 | 6,036 | 41% | +1,116.3 | +48.5 | +1,294.6 | -4.8 | 0 | 0 | 149,596 | no, hold at BC |
 
-`tn_fl` and `tn_mcr_pend` were laid out before the flow repaired hold to
-15 ps beyond the uncertainty, and hold by 6.0 and 5.2 ps without it. The
+`tn_fl` misses hold at BC by 1.9 ps after two runs, the second with the
+flow repairing hold to 15 ps beyond the uncertainty (the first, with the
+repair aimed at zero, missed by 4.0 ps), so it holds by 8.1 ps without the
+uncertainty. `tn_mcr_pend` was laid out with the repair aimed at zero and
+holds by 5.2 ps without the uncertainty. `tn_adm_pool`, `tn_adm_pend` and
+`tn_wd` were laid out again for the new sign-off, with their logic of the
+earlier runs. The
 partitions below were laid out on earlier builds whose logic they share
 with this one, and were timed for setup at WC and for hold at BC only,
 without the hold uncertainty, so none of them is signed off by the rule
@@ -535,15 +543,12 @@ partitions and then the split unit `tn_mcr` with its 18 blocks (16
 | tn_adm_ing | 32,100 | 0 | 4,233 | 31% | +827 | +48 | 0 | 0 | 179,668 |
 | tn_csr_sch | 15,689 | 0 | 2,366 | 43% | +978 | +56 | 0 | 0 | 120,127 |
 | tn_adm_queue_port | 9,100 | 0 | 1,040 | 43% | +533 | +53 | 0 | 0 | 33,195 |
-| tn_adm_pend | 3,919 | 0 | 506 | 43% | +808 | +51 | 0 | 0 | 13,215 |
-| tn_adm_pool | 1,617 | 0 | 199 | 42% | +1,176 | +94 | 0 | 0 | 4,430 |
 | tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,613 |
-| tn_wd | 4,651 | 0 | 639 | 42% | +1,041 | +52 | 0 | 0 | 16,556 |
 | tn_egr_rel | 26,088 | 0 | 3,533 | 41% | +849 | +50 | 0 | 0 | 112,441 |
 | tn_qm_fifo | 14,446 | 0 | 1,969 | 42% | +1,055 | +52 | 0 | 0 | 64,149 |
 | tn_qm_bank | 11,186 | 0 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
 
-`tn_wd` keeps the platform's grid, and `tn_egr_rel`, `tn_qm_fifo` and
+`tn_egr_rel`, `tn_qm_fifo` and
 `tn_qm_bank` were laid out with the platform's grid before the M7 supply
 pins were added, so their abstracts cannot be used by their units.
 `tn_buf_bank` and the six other split units are not routed, and `tn_ing`
@@ -592,14 +597,15 @@ Unbuilt or not run:
    connection check of `make synth`, which passed on this build.
 2. Layout is not complete (`make pnr`, small size), so `make pnr` over the
    whole list fails. The sign-off now times setup and hold at both corners
-   with a hold uncertainty of 10 ps, and only the six partitions laid out in
-   this build were timed that way: `tn_sch`, `tn_egr_port`, `tn_qm_free` and
-   `tn_arb` pass, and `tn_fl` and `tn_mcr_pend` miss hold at BC by 4.0 and
-   4.8 ps, because they were routed before the flow repaired hold beyond the
-   uncertainty. The other 16 partitions and the split unit `tn_mcr` keep
-   figures of earlier builds (setup at WC and hold at BC without the
-   uncertainty, several of them within 5 to 9 ps at BC), and must be laid
-   out again to be signed off. Of the seven split units only `tn_mcr` was
+   with a hold uncertainty of 10 ps, and only the nine partitions laid out
+   in this build were timed that way. `tn_sch`, `tn_egr_port`, `tn_qm_free`,
+   `tn_arb`, `tn_adm_pool`, `tn_adm_pend` and `tn_wd` pass. `tn_fl` misses
+   hold at BC by 1.9 ps after two runs, the second with hold repaired to
+   15 ps beyond the uncertainty, and `tn_mcr_pend` by 4.8 ps in a run with
+   the repair aimed at zero. The other 13 partitions and the split unit
+   `tn_mcr` keep figures of earlier builds (setup at WC and hold at BC
+   without the uncertainty, several of them within 5 to 9 ps at BC), and
+   must be laid out again to be signed off. Of the seven split units only `tn_mcr` was
    routed. `tn_ing` was taken through global route with no overflow and
    +522 ps, and its detailed route was stopped twice to leave memory to
    other runs (`syn/README`, Split unit runs). `tn_egr`, `tn_csr`, `tn_adm`,
