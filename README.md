@@ -570,19 +570,18 @@ netlist and all 17 of the `tn_egr_port` netlist. It was not run on the
 final RTL (`syn/README`, Gate level).
 
 `make check` through `.ci/run` on a clean clone with an empty HOME passed on
-the final RTL of this build, on six of the eight cores of the build machine
-(`taskset -c 0-5 bash .ci/run`, so `JOBS=6`), in 19 minutes 33 seconds
-beside a run of `make gate`. It passed lint, elaboration and the 8 proofs,
-and 296 tests with the six expected failures of known issues 8, 10, 36 and
-37, each accepted only on its documented shortfall. Every unit met the
-coverage gate, all 76 counted cover points were hit, and of the 106 live
-mutants 92 were killed, 2 proved by eqy and 10 by the miter, with rows 107
-and 118 waived in that run. They were proved by the miter afterwards, in a
-clean copy and again after the fix of the runner above (`python3
-dv/mutants/run_mutants.py 107 118`). On the RTL before the scheduler and egress
-changes of this build, with 250 tests, `taskset -c 0,1 make check JOBS=2`
-passed in 44 minutes 30 seconds. The two-core run was not repeated on the
-final RTL (known issue 38).
+the final RTL and tests of this build, on six of the eight cores of the
+build machine (`taskset -c 0-5 bash .ci/run`, so `JOBS=6`), in 41 minutes
+24 seconds beside four layout runs (19 minutes 33 seconds beside one `make
+gate` on the commit before the mutant runner's fix). It passed lint,
+elaboration and the 8 proofs, and 296 tests with the six expected failures
+of known issues 8, 10, 36 and 37, each accepted only on its documented
+shortfall. Every unit met the coverage gate, all 76 counted cover points
+were hit, and all 106 live mutants were killed (92) or proved equivalent (2
+by eqy, 12 by the miter). On the RTL before the scheduler and egress changes
+of this build, with 250 tests, `taskset -c 0,1 make check JOBS=2` passed in
+44 minutes 30 seconds. The two-core run was not repeated on the final RTL
+(known issue 38).
 
 ## Known issues
 
