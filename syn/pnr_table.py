@@ -75,8 +75,9 @@ def faults(run, row):
     if int(row["unrouted"]):
         found.append(f"{run}: {row['unrouted']} unrouted nets")
     for check, corner in (("setup", "WC"), ("hold", "WC"), ("setup", "BC"), ("hold", "BC")):
-        slack = float(row[f"{check}_{corner.lower()}"])
-        if slack < 0 or row[f"{check}_{corner.lower()}"].startswith("-"):
+        slack = row[f"{check}_{corner.lower()}"]
+        # a slack below zero reads as negative even where it rounds to -0.0
+        if slack.startswith("-"):
             found.append(f"{run}: {check} slack {slack} ps at {corner}")
     return found
 
