@@ -128,4 +128,9 @@ export CORE_UTILIZATION = 25
 # five blocks (MPL-0045), so the blocks are set in rows before it runs
 export MACRO_PLACEMENT_TCL = $(TN_ROOT)/syn/place_blocks.tcl
 export PDN_TCL = $(TN_ROOT)/syn/pdn_blocks.tcl
+# The blocks are fixed before global placement, and its routability-driven mode counts the
+# channels between them as congestion: on tn_egr it reverted to its snapshot 14 times in
+# 1 hour 40 minutes with the weighted congestion still at 1.29. The unit's own cells are
+# placed for wire length and timing only, and global route judges the result.
+export GPL_ROUTABILITY_DRIVEN = 0
 endif
