@@ -1361,8 +1361,10 @@ Performance
 Line rate is 25 Gb/s with 20 bytes of preamble and gap per packet. Each
 delivery figure counts the data bytes delivered in the measured window
 against the bytes offered in that window, which are the data bytes, without
-preamble and gap, that the sources present by their schedules. Every offered
-byte that is admitted must leave after drain.
+preamble and gap, that the sources present by their schedules. For the hot
+spot, each port above 4 counts instead the bytes offered to it in the window
+that it delivers, in the window or after it. Every offered byte that is
+admitted must leave after drain.
 
 In the hot-spot case ports 0 to 3 send back to back at line rate, half lossy
 frames of the simple IMIX (64, 576 and 1,518 bytes in the ratio 7:4:1) and
@@ -1370,7 +1372,8 @@ half lossless 129-byte frames, which the link partner stops as
 `Headroom sizing`_ assumes. Of each kind, 70% go to port 4 and the rest to
 ports above 4 at random. The ports above 4 send lossy IMIX frames at a load of
 80% among themselves, each frame to another of them at random, and they are
-the other ports that the requirement measures.
+the other ports that the requirement measures. The pattern needs at least six
+ports (at four ports there is no port 4).
 
 Multicast
 ---------

@@ -940,9 +940,11 @@ Weaknesses:
     The other cases that check it never withhold room, so there the check
     of a run's length cannot fail.
 45. `test_hot_spot_incast` (`dv/top/test_admission.py`) holds every other
-    port to 0.99 of an ideal output-queued switch fed the same arrivals, not
-    to 0.99 of the offered load that the requirements and the specification
-    (Performance) name.46. `a_pace_hold` of `tn_egr_port` restates the pace term of the read issue,
+    port to 0.99 of an ideal output-queued switch fed the same arrivals over
+    its window. It does not count, as the specification (Performance) does,
+    the bytes offered to each port in the window that the port delivers in
+    the window or after it.
+46. `a_pace_hold` of `tn_egr_port` restates the pace term of the read issue,
     so it cannot fail while that term is in place, and no assertion checks
     that the start hold or the pace hold never delays a read of a packet
     that has begun. The egress line-rate cases of `dv/unit/test_egr.py` and
