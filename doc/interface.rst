@@ -925,10 +925,12 @@ The scheduler of a port decides in this order:
    groups.
 3. Within a group, the queue with the largest deficit (see below).
 
-The tier (step 1 or 2) and the group are decided over the queues that may be
-served, and the selection is made among the eligible queues of that tier and
-group. While none of them is eligible the port waits, so a lower group never
-takes a slot while a queue of a higher group may be served.
+The tier (step 1 or 2), the group and, in step 2, the largest deficit are
+decided over the queues that may be served, and the selection is made among
+the eligible queues so chosen. While none of them is eligible the port
+waits, so a lower group never takes a slot while a queue of a higher group
+may be served, and a queue of a smaller deficit never takes the slot of a
+queue whose next descriptor is not yet ready.
 
 Within a group the queues share the port in proportion to their quanta by
 deficit weighted round robin (DWRR). Every queue has a deficit in bytes. DWRR
@@ -941,12 +943,13 @@ their deficits add up to less than zero, each of them adds its quantum to its
 deficit, so credit is handed out in proportion to the quanta as fast as the
 group sends. A port credits the group of the last packet charged on it, at
 most once every two cycles. A queue whose deficit has reached 65,536 bytes
-takes no credit and is left out of the sum. The scheduler selects the eligible
-queue of the group with the largest deficit, and between equal deficits the
-turn rotates. A queue whose last selection has not been charged, or that was
-chosen in the previous cycle and may still be waiting for its grant, is passed
-over while another eligible queue of the group has no selection outstanding
-and a deficit of zero or more.
+takes no credit and is left out of the sum. The scheduler chooses, among the
+queues of the group that may be served, the one with the largest deficit,
+and selects it once it is eligible. Between equal deficits the turn rotates
+among the eligible ones. A queue whose last selection has not been charged,
+or that was chosen in the previous cycle and may still be waiting for its
+grant, is passed over while another eligible queue of the group has no
+selection outstanding and a deficit of zero or more.
 
 A deficit can become negative, and the debt is carried. A queue that becomes
 empty loses a positive deficit and keeps a negative one, and a paused queue
@@ -1249,7 +1252,7 @@ Reset and initialization
 ------------------------
 
 ``i_rst_n`` is synchronous and active low, and it resets the whole block,
-which has one clock domain. While it is low, every output is at its reset
+which has one clock domain. One cycle low is enough. While it is low, every output is at its reset
 value:
 
 ================= =====================================================

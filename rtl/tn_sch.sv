@@ -258,17 +258,20 @@ module tn_sch
   end
 
   // per-port choice: queues below their minimum first, then the highest group, then dwrr
-  // The tier and the group are taken from the queues that may be served, so a port whose top
-  // queue is refetching its head waits for it rather than handing the slot to a lower group.
-  // The largest deficit is read from the registered compare matrix, one cycle late. A queue
-  // whose last selection is not yet in that matrix is passed over while its group has
-  // another candidate that is not in debt, because passing over in favour of a queue in debt
-  // hands the low quanta extra slots at short packets.
+  // The tier, the group and the largest deficit are taken from the queues that may be served,
+  // so a port whose chosen queue is refetching its head waits for it rather than handing the
+  // slot to a lower group or a smaller deficit. The largest deficit is read from the
+  // registered compare matrix, one cycle late. A queue whose last selection is not yet in that
+  // matrix is passed over while its group has an eligible queue that is not in debt, because
+  // passing over in favour of a queue in debt hands the low quanta extra slots at short
+  // packets.
   always_comb begin
     logic [NUM_CLASSES-1:0] candidate;
+    logic [NUM_CLASSES-1:0] ready;
     logic [NUM_CLASSES-1:0] fresh;
     logic [NUM_CLASSES-1:0] choice;
     logic [NUM_CLASSES-1:0] best;
+    logic [NUM_CLASSES-1:0] pick;
     logic [NUM_CLASSES-1:0] contender;
     logic [ NUM_LEVELS-1:0] level;
     logic [    CLASS_W-1:0] top_group;
@@ -285,12 +288,12 @@ module tn_sch
         if (level[g]) top_group = CLASS_W'(g);
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        candidate[c] = eligible[p*NUM_CLASSES+c] && contender[c]
-            && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
+        candidate[c] = contender[c] && (i_sch_cfg[p*NUM_CLASSES+c].group == top_group);
       end
+      ready = eligible[p*NUM_CLASSES+:NUM_CLASSES];
 
-      // largest deficit among the candidates with no selection outstanding
-      fresh = candidate & ~outstanding[p*NUM_CLASSES+:NUM_CLASSES]
+      // largest deficit, among the eligible candidates with no selection outstanding if any
+      fresh = candidate & ready & ~outstanding[p*NUM_CLASSES+:NUM_CLASSES]
           & solvent[p*NUM_CLASSES+:NUM_CLASSES];
       choice = (top_min || (fresh == '0)) ? candidate : fresh;
       for (int a = 0; a < NUM_CLASSES; a++) begin
@@ -299,15 +302,16 @@ module tn_sch
           if (b != a && choice[b] && above_r[p][b][a] && !top_min) best[a] = 1'b0;
         end
       end
+      pick = best & ready;
 
       // the request still waiting for the arbiter may take the last credit
-      req_nxt[p] = (candidate != '0) && (credit_r[p] > CREDIT_W'(req_r[p]));
+      req_nxt[p] = (pick != '0) && (credit_r[p] > CREDIT_W'(req_r[p]));
       req_class_nxt[p] = '0;
       for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-        if (best[c]) req_class_nxt[p] = CLASS_SH'(c);
+        if (pick[c]) req_class_nxt[p] = CLASS_SH'(c);
       end
       for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-        if (best[c] && (CLASS_SH'(c) >= class_ptr_r[p])) req_class_nxt[p] = CLASS_SH'(c);
+        if (pick[c] && (CLASS_SH'(c) >= class_ptr_r[p])) req_class_nxt[p] = CLASS_SH'(c);
       end
       req_min_nxt[p] = top_min;
     end
@@ -518,7 +522,6 @@ module tn_sch
     req_class_r     <= req_class_nxt;
     granted_class_r <= req_class_r;
     req_min_r       <= req_min_nxt;
-    charge_r        <= charge_nxt;
     p_class_r       <= p_class_nxt;
     p_min_r         <= p_min_nxt;
     p_bytes_r       <= p_bytes_nxt;
@@ -545,6 +548,7 @@ module tn_sch
       class_ptr_r    <= '0;
       sel_r          <= '0;
       ret_r          <= '0;
+      charge_r       <= '0;
       p_charge_r     <= '0;
       q_busy_r       <= '0;
       p_busy_r       <= '0;
@@ -565,6 +569,7 @@ module tn_sch
       class_ptr_r    <= class_ptr_nxt;
       sel_r          <= sel_nxt;
       ret_r          <= sel_r;
+      charge_r       <= charge_nxt;
       p_charge_r     <= p_charge_nxt;
       q_busy_r       <= q_busy_nxt;
       p_busy_r       <= p_busy_nxt;
@@ -634,6 +639,11 @@ module tn_sch
     a_selected_eligible :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !sel_nxt[k].valid || sel_nxt[k].drain || allowed[sel_nxt[k].qid[Q_W-1:0]]);
+
+    a_charge_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !charge_r[k].valid || ((q_flight_r[charge_r[k].qid[Q_W-1:0]] != '0)
+      && (p_flight_r[charge_r[k].qid[Q_W-1:CLASS_SH]] != '0)));
 
     a_desc_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
