@@ -1,6 +1,6 @@
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import traffic
 from regs import (CONFIG_ARRAYS, DROP_REASONS, ENTRIES_PER_PORT, GLOBAL, NUM_DROP_REASONS,
@@ -8,7 +8,7 @@ from regs import (CONFIG_ARRAYS, DROP_REASONS, ENTRIES_PER_PORT, GLOBAL, NUM_DRO
                   WD_CTRL_ENABLE, WD_FIELDS, address, default_shared_size)
 from test_admission import make_env, program
 from test_corners import wait_for
-from tn_env import record_result, run_top_module
+from tn_env import CLOCK_PS, read, record_result, run_top_module
 from model.tn_model import (LINE_RATE_BPS, GlbCfg, PgCfg, QCfg, SchCfg, cells_of,
                             min_burst, rate_code)
 
@@ -434,6 +434,111 @@ async def reset_clears_new_state(dut):
     env.assert_clean()
 
 
+CHARGE_SIZES = traffic.SizeDist(low=64, high=128)
+CHARGE_BURST = 11284
+# valid bits of lanes 0 and 1 of the descriptors that the queue manager returns in the
+# cycle with reset low
+CHARGE_INSTANTS = ((1, 0), (0, 1), (1, 1), (0, 0))
+CHARGE_WARMUP = 1500
+CHARGE_SEARCH = 6000
+CHARGE_CYCLES = 2500
+CHARGE_LOAD = 0.6
+CHARGE_SLACK = 2000
+
+
+def returned_lanes(handle):
+    """Valid bits of the two lanes of the dequeued-descriptor bus, lane 0 first; valid is
+    the top bit of each lane."""
+    word = read(handle)
+    width = len(handle) // 2
+    return tuple((word >> (width * lane + width - 1)) & 1 for lane in range(2))
+
+
+@cocotb.test()
+async def reset_one_cycle_charge(dut):
+    """One-cycle resets while egress sends, in cycles in which the queue manager returns a
+    descriptor on lane 0, on lane 1, on both or on neither. After each, every port shaper
+    and the maximum shapers of one port run at line rate, every new packet leaves and the
+    counters read as after power-up."""
+    env, _, _ = make_env(dut, seed=67, line_rate=False)
+    env.watchdog(200000)
+    await env.start()
+    regs = env.regs
+    deq_desc = dut.u_top.deq_desc
+    classes = tuple(range(env.num_classes))
+    line = rate_code(LINE_RATE_BPS)
+    bound = env.num_cells // 8 + 64
+    budget = CHARGE_CYCLES + CHARGE_SLACK
+    rounds = []
+
+    # the shapers of one round stay on through the traffic of the next, up to its reset
+    for index, wanted in enumerate(CHARGE_INSTANTS):
+        # bus-rate traffic up to a cycle with the wanted lanes and an egress beat
+        start = env.cycle + 10
+        env.send_uniform(start, start + CHARGE_WARMUP + 500 + CHARGE_SEARCH, 1.0,
+                         CHARGE_SIZES, classes=classes)
+        await ClockCycles(dut.clk, 10 + CHARGE_WARMUP + env.rng.randrange(500))
+        searched = 0
+        while searched < CHARGE_SEARCH:
+            await FallingEdge(dut.clk)
+            searched += 1
+            if read(dut.tx_tvalid_all) and returned_lanes(deq_desc) == wanted:
+                break
+        else:
+            env.scoreboard.error(f"round {index}: lanes {wanted} with an egress beat not seen "
+                                 f"in {CHARGE_SEARCH} cycles")
+            env.assert_clean()
+
+        # reset goes low at this falling edge and is sampled at the next rising one
+        reset_cycle = env.cycle
+        env.log.info(f"round {index}: one-cycle reset after cycle {reset_cycle}, lanes {wanted}")
+        release = cocotb.start_soon(env.reset(cycles=1, wait_init=False))
+        await Timer(CLOCK_PS // 4, unit="ps")
+        held = returned_lanes(deq_desc)
+        if read(dut.rst_n) or held != wanted:
+            env.scoreboard.error(f"round {index}: rst_n {read(dut.rst_n)} and lanes {held} "
+                                 f"in the reset cycle, wanted {wanted}")
+        await release
+
+        # poll STATUS to time the sweep
+        released = env.release_cycle
+        for _ in range(bound):
+            if await regs.read("STATUS") & 1:
+                break
+        sweep = env.cycle - released
+        if sweep > bound + 8:
+            env.scoreboard.error(f"round {index}: INIT_DONE seen {sweep} cycles after reset, "
+                                 f"bound {bound}")
+        checked = await check_reset_values(env)
+        checked += await check_new_reset_values(env)
+
+        # line-rate port shapers everywhere and maximum shapers on one port
+        shaped = index % env.num_ports
+        for port in range(env.num_ports):
+            await regs.write("PORT_RATE", line, port)
+            await regs.write("PORT_BURST", CHARGE_BURST, port)
+        for cls in classes:
+            await regs.write("MAX_RATE", line, port=shaped, entry=cls)
+            await regs.write("MAX_BURST", CHARGE_BURST, port=shaped, entry=cls)
+        await regs.commit()
+
+        start = env.cycle + 10
+        packets = env.send_uniform(start, start + CHARGE_CYCLES, CHARGE_LOAD, CHARGE_SIZES,
+                                   classes=classes)
+        await wait_for(env, lambda: not env.feeding() and not env.scoreboard.outstanding(),
+                       budget, f"round {index}: every new packet out")
+        drained = env.cycle - start
+        await env.finish()
+        rounds.append({"lanes": list(wanted), "reset_cycle": reset_cycle,
+                       "search_cycles": searched, "sweep_cycles": sweep,
+                       "registers_checked": checked, "shaped_port": shaped,
+                       "packets_after": packets, "drain_cycles": drained})
+        env.log.info(f"round {index}: {rounds[-1]}")
+
+    record_result(f"reset_one_cycle_charge_{env.num_ports}ports", {"rounds": rounds,
+                                                                  "drain_budget": budget})
+
+
 @pytest.mark.parametrize("build", ("small", "full"))
 def test_reset_new_state(monkeypatch, build):
     run_top_module(monkeypatch, "test_reset", build, "reset_clears_new_state")
@@ -448,6 +553,8 @@ def test_reset_new_state(monkeypatch, build):
     pytest.param("reset_alone", "full", marks=pytest.mark.measure),
     ("reset_pulses", "small"),
     ("reset_pulses", "full"),
+    ("reset_one_cycle_charge", "small"),
+    ("reset_one_cycle_charge", "full"),
 ], ids=lambda value: value)
 def test_reset(monkeypatch, build, testcase):
     run_top_module(monkeypatch, "test_reset", build, testcase)
