@@ -437,8 +437,9 @@ async def reset_clears_new_state(dut):
 CHARGE_SIZES = traffic.SizeDist(low=64, high=128)
 CHARGE_BURST = 11284
 # valid bits of lanes 0 and 1 of the descriptors that the queue manager returns in the
-# cycle with reset low
-CHARGE_INSTANTS = ((1, 0), (0, 1), (1, 1), (0, 0))
+# cycle with reset low. Lane 1 is never seen to carry a descriptor without lane 0, so no
+# instant has lane 1 alone.
+CHARGE_INSTANTS = ((1, 0), (1, 1), (0, 0), (1, 0))
 CHARGE_WARMUP = 1500
 CHARGE_SEARCH = 6000
 CHARGE_CYCLES = 2500
@@ -457,7 +458,7 @@ def returned_lanes(handle):
 @cocotb.test()
 async def reset_one_cycle_charge(dut):
     """One-cycle resets while egress sends, in cycles in which the queue manager returns a
-    descriptor on lane 0, on lane 1, on both or on neither. After each, every port shaper
+    descriptor on lane 0 alone, on both lanes or on neither. After each, every port shaper
     and the maximum shapers of one port run at line rate, every new packet leaves and the
     counters read as after power-up."""
     env, _, _ = make_env(dut, seed=67, line_rate=False)
