@@ -1108,3 +1108,28 @@ Scheduler and egress review
        four. Every request is asserted to name an eligible queue.
      - ``dv/unit/test_sch_order.py`` (``shaped_members_debt``, both sizes;
        fails at 16 ports with the 19-bit deficit)
+   * - 72
+     - One port, every class in one group, quantum 4,096 for class 1 and
+       256 for the others, 64-byte packets from one ingress port per class
+       at the bus rate. Class 1 never sends two packets in a row and takes
+       0.500 of the bytes against 0.842 at 4 ports and 0.696 at 16. The
+       largest deficit was taken among the eligible queues only, so while
+       class 1 refetched its next descriptor every credit of the port went
+       to a queue of a smaller deficit, however deep its debt.
+     - high
+     - The largest deficit is taken over the queues of the group that may
+       be served, and the port waits while that queue is not eligible.
+       Between equal deficits the turn rotates among the eligible ones.
+     - ``dv/top/test_dwrr_bus.py`` (``dwrr_bus_64``, both sizes; fails on
+       the old choice)
+   * - 73
+     - ``i_rst_n`` low for one cycle while ``tn_qm`` returns a dequeued
+       descriptor. ``charge_r`` of ``tn_sch`` had no reset, so the
+       descriptor stayed valid across the reset and decremented the flight
+       counters that the reset had just cleared. They wrapped to 3, and
+       every queue of a port under a port shaper then waited for a charge
+       that never came.
+     - high
+     - ``charge_r`` is reset. A charge is asserted to find its queue and
+       port in flight (``a_charge_in_flight``).
+     - ``dv/top/test_reset.py`` (``reset_one_cycle_charge``, both sizes)
