@@ -271,7 +271,7 @@ switch falls short by the same amount (known issue 37).
 | requirements' corner cases (paused and unpaused copies, group rewrite with copies pending, error flag after cells written, two admissions into the last free cell, flush beside shared copies) | as the model | passes at both parameter ends | `make test`, `dv/top/test_corners.py` |
 | lossless incast of 129-byte frames, back to back at line rate, headroom at the formula (351 cells) | no drop | no drop, 231, 231 and 230 frames from three senders. Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_admission.py` (`test_lossless_incast_129`) |
 | lossless headroom, 129-byte frames at line rate | no drop at the formula | no drop at 351 cells at both ends; at most 342 used, so 350 does not drop either, and the first drop comes at 339 (see known issues). Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_headroom.py` |
-| DWRR byte shares, backlogged queues, every 256 KB window: quanta of 64 to 4,096 bytes at ratios up to 1:16 in groups of four and eight queues (one, half or all but one at the top weight, the defect cases scaled into range, random sets), packets of 64, 65, 128, 129, 256, 512, 1,024, 1,500 and 1,518 bytes and random 64 to 1,518 | error at most 0.02 | 16 ports: worst 0.0136 (1,518 bytes, one quantum of 4,096 beside seven of 256), 0.0123 with random sizes and at most 0.0046 below 256 bytes; 4 ports: worst 0.0150 (1,500 bytes, 4,096 beside three of 256), 0.0077 random and at most 0.0022 below 256 bytes. Sizes below 256 bytes are run with the bench's egress at the bus rate (known issue 13). The figures were read with deficits of 19 bits, which none of these cases reaches, and the cases of `make test` passed again after the deficits were widened | `make test` and `make measure` (16-port sizes below 256 bytes), `dv/unit/test_sch.py` (`dwrr_shares`, `dwrr_shares_long`, `dwrr_shares_mixed_sizes`, `dwrr_shares_mid`, `dwrr_shares_128`, `dwrr_shares_64`, `dwrr_shares_65`) |
+| DWRR byte shares, backlogged queues, every 256 KB window: at the top level one port with its egress at the bus rate and each class fed by its own ingress port, 64-byte packets with quantum 4,096 beside 256, and 64 to 128-byte packets with quanta 104, 1,664, 624 and 104 (104 for classes 4 to 7) and 203 and 3,248 beside 624 and 203; in the unit bench quanta of 64 to 4,096 bytes at ratios up to 1:16 in groups of four and eight queues (one, half or all but one at the top weight, the defect cases scaled into range, random sets), packets of 64, 65, 128, 129, 256, 512, 1,024, 1,500 and 1,518 bytes and random 64 to 1,518 | error at most 0.02 | top level, 64-byte packets and `i_tx_tready` high: worst 0.0023 at 16 ports (class 1 at 0.6963 against 0.6957) and 0.0007 at 4 (0.8419 against 0.8421); 64 to 128 bytes: at most 0.0030 at 16 ports and 0.0025 at 4. Unit bench: 16 ports worst 0.0136 (1,518 bytes, one quantum of 4,096 beside seven of 256), 0.0105 with random sizes and at most 0.0046 below 256 bytes; 4 ports worst 0.0150 (1,500 bytes, 4,096 beside three of 256), 0.0109 random and at most 0.0022 below 256 bytes. The unit bench runs sizes below 256 bytes with its egress at the bus rate (known issue 13). All figures are of the final RTL | `make test`, `dv/top/test_dwrr_bus.py` (`dwrr_bus_64`, `dwrr_bus_mixed`, `dwrr_bus_pair`); `make test` and `make measure` (16-port sizes below 256 bytes), `dv/unit/test_sch.py` (`dwrr_shares`, `dwrr_shares_long`, `dwrr_shares_mixed_sizes`, `dwrr_shares_mid`, `dwrr_shares_128`, `dwrr_shares_64`, `dwrr_shares_65`) |
 | strict priority between groups with the top group's head refetched after every dequeue (64-byte packets of a group-1 queue from two ports and of a group-0 queue from a third, pause on every class released after 400 cycles; four 1,000-byte packets each in a group-7 and a group-0 queue released at once) | no lower-group packet while the top group holds one | no group-0 packet begins while the higher queue holds packets, with `i_tx_tready` high and high at random in 68% of cycles, and the order H H H H L L L L, at both ends | `make test`, `dv/top/test_priority_rate.py` (`priority_backlog_ready`, `priority_backlog_random`, `priority_release`), `dv/unit/test_sch.py` (`pause_release_priority`, `pause_release_order`), `dv/unit/test_sch_order.py` (`top_group_refetch`) |
 | egress line rate beside release: 100 packets of 129 bytes queued per port behind pause, then errored 9,216-byte packets at the bus rate from every ingress port (or from four, behind line-rate MACs) | every port at least 7.353 wire bytes per cycle from first beat to last | `i_tx_tready` high: 7.863 on every port at 16 ports and 8.765 at 4; line-rate MACs: 7.362 on every port at both ends (see known issue 15); unit form with `tn_buf`'s grant and one 72-cell chain every 72 cycles: 7.871 to 8.015 | `make test`, `dv/top/test_priority_rate.py` (`rate_release_ready`, `rate_release_mac`), `dv/unit/test_egr.py` (`release_line_rate`) |
 | maximum and port shaper rates, 1% to 100% of line rate | error at most 1% | at most 0.12% in `dv/top/test_shaping.py` (a queue maximum shaper at 10% under a port shaper at 60%, and a port shaper at 50%, both at 4 ports), and at most 0.02% for the maximum shapers alone at both ends (1% shaper). Measured by `make check` (coverage run) on this build | `make test`, `dv/unit/test_sch.py`, `dv/top/test_shaping.py` |
@@ -294,6 +294,7 @@ switch falls short by the same amount (known issue 37).
 | every port flushed at once: the soak with a flush of every port in each round (seeds 1 and 2, the second in `make measure`), and a directed case with 40 two-copy packets queued per port while errored 9,216-byte packets arrive at the bus rate on every port | in the soak the checks of the row above, and in the directed case no copy leaves, `DROP_FLUSH` and every `Q_DROP_COUNT` equal the copies that the test queued, `DROP_ERROR` counts the errored packets, and no assertion fires. In both, no record waits and no run without room lasts past the specification's bounds, and the directed case at 16 ports withholds room at least once | with these checks the soak passes for seeds 1 and 2 at 4 ports and the directed case at 4 ports, with 160 copies of 80 packets flushed (`python3 -m pytest -q -n 2 dv/top/test_soak.py -k small`). At 16 ports the soak passes for seed 1, with up to 619 copies queued when a flush began, and the directed case passes with 640 copies of 320 packets flushed (`-k "test_soak_flush_all_full and 1 or test_flush_all_backlog and full"`). Seed 2 passed at both ends in `make measure` on this build with every check, its longest record wait counting every cycle 1 cycle at 4 ports and 10 at 16 ports, with room never withheld. With the record checks, seed 1 and the directed case pass at both ends, and `make check` (coverage run) on this build confirmed their figures in this row. The longest record wait counting every cycle was 1 cycle in both at 4 ports (bound 40,687) and 10 in the soak at 16 ports, none of which withheld room, and 526 in the directed case at 16 ports (bound 273,343), where room was withheld twice for up to 516 cycles in a row (bound 17,083) | `make test`, `dv/top/test_soak.py` (`soak_flush_all`, `flush_all_backlog`) |
 | initialization sweep | at most NUM_CELLS/8 + 64 cycles | 2,053 cycles at 32,768 cells (bound 4,160), 261 at 4,096 (bound 576). Confirmed by `make check` (coverage run) on this build | `make test`, `dv/top/test_reset.py` |
 | reset of an idle block (`reset_alone`) and in mid-traffic (`reset_restores_everything`), each with an APB access presented in the first cycle after reset | the access answered with its wait states, no ingress beat or word taken while `STATUS` shows the sweep, every register at its reset value, clean traffic after | passes at 4 ports in `make test` and at 16 ports in `make measure` on this build | `make test`, `dv/top/test_reset.py` |
+| reset of exactly one cycle while egress sends, in cycles in which the queue manager returns a descriptor on lane 0, on both lanes and on neither, then every port shaper and the maximum shapers of one port at line rate with a burst of 11,284 bytes | every register and counter at its reset value, every new packet out, no assertion | passes at both ends, four resets per run, every new packet out within 2,608 cycles of a budget of 4,500 | `make test`, `dv/top/test_reset.py` (`reset_one_cycle_charge`) |
 
 The shaping tests and `default_alpha_incast` flush their backlogs at the end
 (`dv/top/flush_backlog.py`). The copies still waiting for a flushed port
@@ -709,7 +710,13 @@ Weaknesses:
 13. The DWRR share bound is measured in `dv/unit/test_sch.py` with one seed
     per case, over quanta of 64 to 4,096 bytes at ratios up to 1:16, groups
     of four and eight queues, and fixed sizes of 64 to 1,518 bytes and random
-    ones, not over every setting the specification allows. Sizes below 256
+    ones, and at the top level (`dv/top/test_dwrr_bus.py`) for three
+    settings only, not over every setting the specification allows. Of the
+    top-level cases only `dwrr_bus_64` fails on the scheduler that took the
+    largest deficit among the eligible queues. With 64 to 128-byte packets
+    that scheduler kept every share within 0.01 in every stimulus tried, so
+    a failure of it with such packets, with class 1 at 0.48 against 0.67,
+    was not reproduced and the mixed-size cases do not guard against it. Sizes below 256
     bytes are run with the bench's egress at the bus rate of 8 bytes per
     cycle, because at four times line rate a queue of such packets is asked
     for one more often than the queue manager can give it one, and its share
