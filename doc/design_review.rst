@@ -1049,7 +1049,7 @@ Scheduler and egress review
        the same rounds and send their long packets one after another, and a
        large quantum sends alone for most of a round.
      - medium
-     - DWRR selects the eligible queue with the largest deficit and credits
+     - DWRR selects by the largest deficit (row 72) and credits
        a group whenever its deficits add up to less than zero, so credit
        follows the bytes the group sends. Quanta are limited to 64 to 4,096
        bytes (specification, Scheduling).
@@ -1117,18 +1117,20 @@ Scheduler and egress review
        class 1 refetched its next descriptor every credit of the port went
        to a queue of a smaller deficit, however deep its debt.
      - high
-     - The largest deficit is taken over the queues of the group that may
-       be served, and the port waits while that queue is not eligible.
-       Between equal deficits the turn rotates among the eligible ones.
+     - Unless an eligible queue of the group that is not in debt has no
+       selection outstanding, the largest deficit is taken over the queues
+       of the group that may be served, and the port waits while that queue
+       is not eligible. Between equal deficits the turn rotates among the
+       eligible ones.
      - ``dv/top/test_dwrr_bus.py`` (``dwrr_bus_64``, both sizes; fails on
        the old choice)
    * - 73
      - ``i_rst_n`` low for one cycle while ``tn_qm`` returns a dequeued
        descriptor. ``charge_r`` of ``tn_sch`` had no reset, so the
        descriptor stayed valid across the reset and decremented the flight
-       counters that the reset had just cleared. They wrapped to 3, and
-       every queue of a port under a port shaper then waited for a charge
-       that never came.
+       counters that the reset had just cleared. They wrapped to 3, and the
+       charged queue under a maximum shaper and every queue of a port under
+       a port shaper then waited for a charge that never came.
      - high
      - ``charge_r`` is reset. A charge is asserted to find its queue and
        port in flight (``a_charge_in_flight``).

@@ -925,12 +925,10 @@ The scheduler of a port decides in this order:
    groups.
 3. Within a group, the queue with the largest deficit (see below).
 
-The tier (step 1 or 2), the group and, in step 2, the largest deficit are
-decided over the queues that may be served, and the selection is made among
-the eligible queues so chosen. While none of them is eligible the port
-waits, so a lower group never takes a slot while a queue of a higher group
-may be served, and a queue of a smaller deficit never takes the slot of a
-queue whose next descriptor is not yet ready.
+The tier (step 1 or 2) and the group are decided over the queues that may
+be served, and only an eligible queue is selected. While no queue chosen by
+the steps is eligible the port waits, so a lower group never takes a slot
+while a queue of a higher group may be served.
 
 Within a group the queues share the port in proportion to their quanta by
 deficit weighted round robin (DWRR). Every queue has a deficit in bytes. DWRR
@@ -943,13 +941,13 @@ their deficits add up to less than zero, each of them adds its quantum to its
 deficit, so credit is handed out in proportion to the quanta as fast as the
 group sends. A port credits the group of the last packet charged on it, at
 most once every two cycles. A queue whose deficit has reached 65,536 bytes
-takes no credit and is left out of the sum. The scheduler chooses, among the
-queues of the group that may be served, the one with the largest deficit,
-and selects it once it is eligible. Between equal deficits the turn rotates
-among the eligible ones. A queue whose last selection has not been charged,
-or that was chosen in the previous cycle and may still be waiting for its
-grant, is passed over while another eligible queue of the group has no
-selection outstanding and a deficit of zero or more.
+takes no credit and is left out of the sum. A queue has a selection
+outstanding from its request until the selection is charged. While an
+eligible queue of the group has no selection outstanding and a deficit of
+zero or more, the scheduler selects the one of largest deficit among such
+queues. Otherwise it takes the queue of largest deficit among the queues of
+the group that may be served, and selects it once it is eligible. Between
+equal deficits the turn rotates among the eligible queues.
 
 A deficit can become negative, and the debt is carried. A queue that becomes
 empty loses a positive deficit and keeps a negative one, and a paused queue
@@ -1252,7 +1250,7 @@ Reset and initialization
 ------------------------
 
 ``i_rst_n`` is synchronous and active low, and it resets the whole block,
-which has one clock domain. One cycle low is enough. While it is low, every output is at its reset
+which has one clock domain. A reset of one cycle is enough. While it is low, every output is at its reset
 value:
 
 ================= =====================================================

@@ -259,12 +259,12 @@ module tn_sch
 
   // per-port choice: queues below their minimum first, then the highest group, then dwrr
   // The tier, the group and the largest deficit are taken from the queues that may be served,
-  // so a port whose chosen queue is refetching its head waits for it rather than handing the
-  // slot to a lower group or a smaller deficit. The largest deficit is read from the
-  // registered compare matrix, one cycle late. A queue whose last selection is not yet in that
-  // matrix is passed over while its group has an eligible queue that is not in debt, because
-  // passing over in favour of a queue in debt hands the low quanta extra slots at short
-  // packets.
+  // and the port waits while the chosen queue refetches its head. The largest deficit is read
+  // from the registered compare matrix, one cycle late, so while the group has an eligible
+  // queue that is neither outstanding nor in debt the choice is made among those only. The
+  // debt condition matters because passing over in favour of a queue in debt hands the low
+  // quanta extra slots at short packets. A selection is outstanding from its request until its
+  // charge.
   always_comb begin
     logic [NUM_CLASSES-1:0] candidate;
     logic [NUM_CLASSES-1:0] ready;
@@ -292,7 +292,7 @@ module tn_sch
       end
       ready = eligible[p*NUM_CLASSES+:NUM_CLASSES];
 
-      // largest deficit, among the eligible candidates with no selection outstanding if any
+      // largest deficit, among the eligible solvent candidates with none outstanding if any
       fresh = candidate & ready & ~outstanding[p*NUM_CLASSES+:NUM_CLASSES]
           & solvent[p*NUM_CLASSES+:NUM_CLASSES];
       choice = (top_min || (fresh == '0)) ? candidate : fresh;

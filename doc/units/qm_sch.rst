@@ -227,16 +227,16 @@ served, ``i_q_ready`` is set and it was not selected in the previous cycle.
 Each port takes its tier and its group from the queues that may be served.
 When one of them is below its minimum rate, the port is in the minimum tier
 and only such queues count. The top group is the highest group among the
-counted queues. The candidates are the eligible queues of that tier and
-group. A port with no candidate makes no request, so a lower group never
-takes a slot while the head of a higher queue is being read again in
+counted queues. The candidates are the queues of that tier and group that
+may be served. In the minimum tier the chosen candidate is the first
+eligible one from the class after the port's last selection. Otherwise it is
+the candidate with the largest deficit, and equal deficits are taken in the
+same rotating order among the eligible ones. A port requests only when the
+chosen candidate is eligible, so neither a lower group nor a smaller deficit
+takes a slot while the head of the chosen queue is being read again in
 ``tn_qm`` (seven cycles after every dequeue) or while the queue waits out the
-cycle after its selection. In the minimum tier the chosen candidate is the
-first from the class after the port's last selection. Otherwise it is the
-candidate with the largest deficit, and equal deficits are taken in the same
-rotating order. A port requests when it holds a credit and has a candidate,
-counting a request still waiting in the second stage as a credit already
-spent.
+cycle after its selection. A port requests when it holds a credit, counting
+a request still waiting in the second stage as a credit already spent.
 
 The deficits are compared in a registered matrix (``above_r``), which holds
 for every pair of classes of a port whether the first has the larger
@@ -246,7 +246,8 @@ selection is seen in the matrix five cycles after the request. A queue is
 therefore counted as outstanding while its request waits in the second stage
 and while its busy bit is set (see Token buckets), and in the cycle between
 the two it is not eligible. An outstanding candidate is passed over while
-the group has a candidate that is neither outstanding nor in debt. The debt
+the group has an eligible candidate that is neither outstanding nor in debt,
+and the largest deficit is then taken among those only. The debt
 condition matters at short packets above line rate, where the port selects
 more often than a charge returns. With 64-byte packets at four times line
 rate, passing over in favour of queues in debt raised the worst share error
