@@ -43,9 +43,9 @@ top-level test and leaving reset from X with every control output known.
 |---|---|
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
-| `make synth` at full size | met unit by unit: every unit met setup by at least 462 ps and the connection check passed in the last `make synth`, and after their last changes `tn_adm` meets it by 823 ps, `tn_sch` by 328 ps and `tn_egr_port` by 1,198 ps (`make synth-units UNITS=<unit> TN_SIZE=full`). `tn_egr` with its 16 port blocks and the connection check were not run again on the final RTL, and the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
+| `make synth` at full size | met unit by unit: every unit met setup by at least 462 ps and the connection check passed in the last `make synth`, and after their last changes `tn_adm` meets it by 823 ps, `tn_sch` by 275 ps and `tn_egr_port` by 1,198 ps (`make synth-units UNITS=<unit> TN_SIZE=full`). `tn_egr` with its 16 port blocks and the connection check were not run again on the final RTL, and the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
 | `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off of this build (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_egr_rel`, `tn_qm_free`, `tn_arb`, `tn_adm_pool`, `tn_adm_pend` and `tn_wd` are clean, and `tn_fl` and `tn_mcr_pend` miss hold at BC by 1.9 and 4.8 ps. The other 12 partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only. The global placement of the split unit `tn_egr` had not converged after 1 hour 40 minutes, `tn_ing` was stopped in detailed route, and `tn_csr`, `tn_adm`, `tn_qm` and `tn_buf` are not laid out (known issues 1 and 2) |
-| netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the final RTL of this build, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
+| netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the final RTL, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
 
@@ -370,16 +370,17 @@ beside two layout runs on a machine of eight cores:
 The count assertion `a_slots_conserved` also runs in every `tn_qm` unit test.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`, deliberate test
-faults applied to a copy of the RTL): the table holds 122 rows. 16 are
-retired because a redesign removed or rewrote their lines, and the other 106
-(54 in control logic, 52 in data) are all killed or proved equivalent, with
-none waived. 92 are killed by the named testcases of their unit tests (row
+faults applied to a copy of the RTL): the table holds 123 rows. 16 are
+retired because a redesign removed or rewrote their lines, and the other 107
+(55 in control logic, 52 in data) are all killed or proved equivalent, with
+none waived. 93 are killed by the named testcases of their unit tests (row
 103 by the testbench's cycle watchdog), 2 are proved equivalent with eqy
 (rows 1 and 36), and 12 by a miter of both copies in SymbiYosys (rows 26, 65,
 74 and 114 combinationally, rows 5, 11, 20, 59, 73, 107, 118 and 120 by
 k-induction from reset with a relation between the copies' registers). Row
 106 is retired with the round-based DWRR, row 122 puts a fault on the sign
-test of the credit sum, and row 121 on the pace test of egress. The target
+test of the credit sum, row 121 on the pace test of egress, and row 123, put
+by hand, on the hold of a port for its queue of largest deficit. The target
 ends with these counts and fails on any row that is open, survives, does not
 build or is not decided. The unmutated side of the miters is read again at
 the start of every run, so that no miter compares against a side kept from
@@ -399,7 +400,7 @@ left and the faults of rows 43 and 90 are now that of row 105. Each
 retired or redrawn row says in its note where its fault went. Rows 118 and
 120 survive their testcases and are proved equivalent instead.
 
-The whole table took 20 minutes and 20 CPU-minutes with `taskset -c 4,5
+The whole table of 122 rows took 20 minutes and 20 CPU-minutes with `taskset -c 4,5
 make mutants` (two rows at a time), from an empty compiler cache, on a
 machine shared with other jobs. Inside `make check` it runs beside the
 coverage run (times at the end of this section). Each worker
@@ -420,12 +421,12 @@ its 23 objects again, in 7.9 CPU-seconds against 35.6 for the first build.
 | `tn_ing` | 5 | 4 | 0 | 1 | 0 | 1 |
 | `tn_mcr` | 10 | 8 | 0 | 2 | 0 | 0 |
 | `tn_qm` | 12 | 10 | 0 | 2 | 0 | 2 |
-| `tn_sch` | 7 | 5 | 0 | 2 | 0 | 6 |
+| `tn_sch` | 8 | 6 | 0 | 2 | 0 | 6 |
 | `tn_wd` | 7 | 6 | 0 | 1 | 0 | 0 |
 
 Coverage (line and branch coverage of Verilator 5.052 over the tests of
 `make test` at both parameter ends) was taken by the run of `make check`
-through `.ci/run` on six cores described at the end of this section. Every
+through `.ci/run` on four cores described at the end of this section. Every
 test passed apart from the six marked as expected failures
 (`pending_full_lossless` at 4 ports, `egress_short_packets` at both ends,
 `uniform_offered` at 16 ports and `uniform_mesh` at both ends over the
@@ -449,19 +450,19 @@ has no cover statements of its own. Toggles were not collected in that run.
 | tn_pkg | 2/2 (100.0%) | none |
 | tn_qm | 88/91 (96.7%) | 80/82 (97.6%) |
 | tn_ram | 35/35 (100.0%) | 57/58 (98.3%) |
-| tn_sch | 84/85 (98.8%) | 62/62 (100.0%) |
+| tn_sch | 83/85 (97.6%) | 62/62 (100.0%) |
 | tn_top | 3/3 (100.0%) | none |
 | tn_wd | 9/9 (100.0%) | 24/24 (100.0%) |
 
-Of the 23 line and branch points left unhit, 8 are in the constant
+Of the 24 line and branch points left unhit, 8 are in the constant
 functions that give the reset value of the `tn_csr` shadow configuration
 and the scan masks of `tn_qm`, which run at elaboration only, and 9 are the
 empty defaults of register-field cases in `tn_csr` that the address decode
-never reaches. The other 6 are the two saturating exits of the pending
+never reaches. The other 7 are the two saturating exits of the pending
 count in `tn_adm_pend`, a write to a row still waiting in the link queue of
 `tn_buf_link`, the partial-write mask of one macro arrangement of `tn_ram_1r1w`, which no
 tested instance uses with partial writes, the saturation of a DWRR deficit at
-its lower bound in `tn_sch`, which `a_deficit_range` holds is never reached,
+either bound in `tn_sch` (two lines), which `a_deficit_range` holds is never reached,
 and one side of the finished-copy record condition at line 456 of `tn_egr.sv`.
 
 Synthesis at full size (16 ports, 32,768 cells, 8 classes, 4,096 groups,
@@ -470,7 +471,8 @@ corner, 2,353 ps clock, ideal clock, no wires, ports at 20% of the period),
 measured by one run of `make synth` from start to end over all 13 units on
 the RTL of this build before the scheduler changes and the read pace of
 egress, in 49 minutes, one unit at a time on two threads. The `tn_sch` row
-is of the final RTL. Every unit meets setup with at least 328 ps of slack.
+is of the final RTL. Every unit meets setup, `tn_sch` with the least slack
+(+275 ps, below the 300 ps margin kept elsewhere, known issue 47).
 The full tables, the largest structures of each unit and the connection
 check are in `syn/README`.
 
@@ -479,7 +481,7 @@ check are in `syn/README`.
 | tn_arb | 912 | 58 | 0 | +608 | grant registered, was +304 |
 | tn_wd | 5,737 | 771 | 1 regfile | +1,011 | |
 | tn_fl | 23,395 | 2,704 | 64 regfile | +1,059 | allocation promised a cycle ahead |
-| tn_sch | 226,432 | 11,940 | 0 | +328 | DWRR by the largest deficit, measured by `make synth-units UNITS=tn_sch TN_SIZE=full` on the final RTL; 137,069 cells and +462 ps with round-based DWRR |
+| tn_sch | 225,778 | 11,940 | 0 | +275 | DWRR by the largest deficit, measured by `make synth-units UNITS=tn_sch TN_SIZE=full` on the final RTL (+508 ps register to register); 137,069 cells and +462 ps with round-based DWRR |
 | tn_csr | 216,786 | 39,229 | 1 regfile | +966 | |
 | tn_adm | 624,316 | 26,011 | 0 | +811 | was 629,759 cells and +192 ps before the third timing attempt |
 | tn_mcr | 28,725 | 5,182 | 64 regfile | +1,067 | |
@@ -509,7 +511,7 @@ The runs of this build below were made with that sign-off on the final RTL.
 
 | run | cells | area (um^2) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | DRC errors | unrouted nets | wire (um) | signed off |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| tn_sch | 26,342 | 3,276 | 42% | +367.9 | +61.9 | +1,161.6 | +26.7 | 0 | 0 | 138,859 | yes |
+| tn_sch | 27,034 | 3,353 | 42% | +398.2 | +60.6 | +1,185.0 | +26.1 | 0 | 0 | 147,411 | yes |
 | tn_egr_port | 32,503 | 4,716 | 32% | +1,032.5 | +84.0 | +1,469.5 | +37.4 | 0 | 0 | 172,732 | yes |
 | tn_egr_rel | 26,288 | 3,563 | 41% | +798.8 | +89.8 | +1,161.6 | +40.3 | 0 | 0 | 114,755 | yes |
 | tn_qm_free | 5,821 | 3,103 | 41% | +1,035.2 | +66.8 | +1,240.3 | +13.0 | 0 | 0 | 37,394 | yes |
@@ -517,28 +519,28 @@ The runs of this build below were made with that sign-off on the final RTL.
 | tn_adm_pool | 1,617 | 199 | 42% | +1,175.6 | +103.1 | +1,540.2 | +84.5 | 0 | 0 | 4,430 | yes |
 | tn_adm_pend | 3,919 | 506 | 43% | +808.3 | +90.9 | +1,122.6 | +41.2 | 0 | 0 | 13,215 | yes |
 | tn_wd | 4,651 | 639 | 42% | +1,041.2 | +93.1 | +1,474.3 | +41.6 | 0 | 0 | 16,556 | yes |
+| tn_ram_1r1w | 6,803 | 1,004 | 41% | +979.9 | +89.0 | +1,455.3 | +39.9 | 0 | 0 | 24,996 | yes |
+| tn_mcr_grp | 7,522 | 1,028 | 41% | +1,063.0 | +79.0 | +1,483.0 | +34.9 | 0 | 0 | 32,497 | yes |
 | tn_fl | 13,711 | 4,256 | 32% | +1,035.3 | +53.0 | +1,472.4 | -1.9 | 0 | 0 | 86,305 | no, hold at BC |
-| tn_mcr_pend | 11,243 | 6,036 | 41% | +1,116.3 | +48.5 | +1,294.6 | -4.8 | 0 | 0 | 149,596 | no, hold at BC |
+| tn_mcr_pend | 11,343 | 6,043 | 41% | +1,116.3 | +49.9 | +1,294.6 | -4.0 | 0 | 0 | 151,663 | no, hold at BC |
 
 `tn_fl` misses hold at BC by 1.9 ps after two runs, the second with the
 flow repairing hold to 15 ps beyond the uncertainty (the first, with the
 repair aimed at zero, missed by 4.0 ps), so it holds by 8.1 ps without the
-uncertainty. `tn_mcr_pend` was laid out with the repair aimed at zero and
-holds by 5.2 ps without the uncertainty. `tn_adm_pool`, `tn_adm_pend` and
-`tn_wd` were laid out again for the new sign-off, with their logic of the
-earlier runs. The
-partitions below were laid out on earlier builds whose logic they share
-with this one, and were timed for setup at WC and for hold at BC only,
-without the hold uncertainty, so none of them is signed off by the rule
-above. The run of `tn_ram_1r1w tn_mcr_grp tn_mcr_pend` laid out the three
-partitions and then the split unit `tn_mcr` with its 18 blocks (16
-`tn_ram_1r1w`).
+uncertainty. `tn_mcr_pend` misses it by 4.0 ps after two runs, the second
+with the same repair margin (the first missed by 4.8 ps), so it holds by
+6.0 ps without the uncertainty. `tn_adm_pool`, `tn_adm_pend`, `tn_wd`,
+`tn_ram_1r1w`, `tn_mcr_grp` and `tn_mcr_pend` were laid out again for the
+new sign-off, with their logic of the earlier runs. The partitions below
+were laid out on earlier builds whose logic they share with this one, and
+were timed for setup at WC and for hold at BC only, without the hold
+uncertainty, so none of them is signed off by the rule above. The split
+unit `tn_mcr` was laid out with its 18 blocks (16 `tn_ram_1r1w`) from the
+earlier runs of its three partitions.
 
 | run | cells | blocks | area (um^2) | utilization | setup at WC (ps) | hold at BC (ps) | DRC errors | unrouted nets | wire (um) |
 |---|---|---|---|---|---|---|---|---|---|
 | tn_mcr (blocks) | 4,869 | 18 | 65,784 | 25% | +250 | +34 | 0 | 0 | 132,892 |
-| tn_mcr_grp | 7,522 | 0 | 1,028 | 41% | +1,063 | +45 | 0 | 0 | 32,497 |
-| tn_ram_1r1w | 6,803 | 0 | 1,004 | 41% | +980 | +50 | 0 | 0 | 24,996 |
 | tn_csr_cnt | 18,079 | 0 | 2,524 | 43% | +1,009 | +47 | 0 | 0 | 106,255 |
 | tn_ing_port | 16,134 | 0 | 2,490 | 42% | +692 | +48 | 0 | 0 | 78,281 |
 | tn_csr_cfg | 21,921 | 0 | 3,132 | 32% | +991 | +56 | 0 | 0 | 141,434 |
@@ -556,31 +558,26 @@ and `tn_ing` was stopped in detailed route (known issue 2).
 
 Gate level (Icarus Verilog with the ASAP7 cell models, every flop starting
 at X with reset the only initialization, small size). In one run of `make
-gate` from start to end, in a clean copy of the repository, on the RTL of
-this build before the DWRR deficits of `tn_sch` were widened from 19 to 21
-bits (one width and one assertion, not run again since), the netlist of `tn_top` assembled from its units left reset
-from X with every control output and every macro enable known through 1,000
-idle cycles, and passed the `broadcast` smoke test through the top-level
-environment with no wrapper. The whole target took 25 minutes 35 seconds,
-beside `.ci/run` and a layout run. On the RTL before the scheduler and
-egress changes the netlist had 949,362 cells, 136,175 flops, 64 RAM and 120
-regfile macros, and the target peaked at 8.2 GB. `make gate-units`, run on
-the final egress RTL and the scheduler before the deficit widening, passed
-the reset checks and 29 of the 30 testcases of the two netlists. The
-testbench of `record_rotation` read signals of `u_rel` that the flattened
-netlist of `tn_egr` keeps only under escaped names, and after its fix the
-testcase passed on the same netlist. The `tn_sch` netlist of the final RTL
-then passed its reset check and all 13 of its testcases (`syn/README`, Gate
-level).
+gate` from start to end on the final RTL, in a clean copy of the
+repository, the netlist of `tn_top` assembled from its units (955,218
+cells, 136,316 flops, 64 RAM and 120 regfile macros) left reset from X with
+every control output and every macro enable known through 1,000 idle
+cycles, and passed the `broadcast` smoke test through the top-level
+environment with no wrapper. The whole target took 27 minutes 39 seconds
+beside `.ci/run` and three layout runs. An earlier run peaked at 8.2 GB.
+`make gate-units` ran on the final RTL for both netlists: `tn_egr_port`
+passed its reset check and all 17 testcases, and `tn_sch` (26,679 cells)
+its reset check and all 13 testcases, in a test step of 28 minutes 40
+seconds (`syn/README`, Gate level).
 
 `make check` through `.ci/run` on a clean clone with an empty HOME passed on
-the final RTL and tests of this build, on four of the eight cores of the
-build machine (`taskset -c 0-3 bash .ci/run`, so `JOBS=4`), in 48 minutes
-47 seconds beside two layout runs, a full-size synthesis and a gate-level
-run. It passed lint, elaboration and the 8 proofs, and 311 tests with the
+the final RTL and tests, on four of the eight cores of the
+build machine (`taskset -c 0-3 bash .ci/run`, so `JOBS=4`), in 37 minutes
+26 seconds beside three layout runs, `make gate` and a full-size synthesis.
+It passed lint, elaboration and the 8 proofs, and 319 tests with the
 six expected failures of known issues 8, 10, 36 and 37, each accepted only
 on its documented shortfall. Every unit met the coverage gate, all 76
-counted cover points were hit, and all 106 live mutants were killed (92) or
+counted cover points were hit, and all 107 live mutants were killed (93) or
 proved equivalent (2 by eqy, 12 by the miter). The two-core run, which is
 of the RTL before the scheduler and egress changes, is given in known issue
 38.
@@ -645,11 +642,11 @@ Unbuilt or not run:
 Missed targets and failing checks:
 
 7. Two area budgets are missed after two attempts each, which were measured
-   with `make synth-units UNITS=<unit> TN_SIZE=full`. `tn_sch` has 226,432
+   with `make synth-units UNITS=<unit> TN_SIZE=full`. `tn_sch` has 225,778
    cells against 79,700 (was 239,045, 160,129 after the first attempt and
    137,069 after the second), most of it the 16-way multiplexers of the
    bucket sweep and, since DWRR selects by the largest deficit, the deficit
-   compare matrices, the credit sums and one credit adder per queue (89,363
+   compare matrices, the credit sums and one credit adder per queue (88,709
    cells more than with round-based DWRR), and `tn_adm` has 571,073 against 350,000 (was 700,551, then
    577,905 after the first attempt, 629,759 after the timing fixes and
    624,316 before its ingress profile fields were held per (port, priority
@@ -719,8 +716,10 @@ Weaknesses:
     was not reproduced and the mixed-size cases do not guard against it. Sizes below 256
     bytes are run with the bench's egress at the bus rate of 8 bytes per
     cycle, because at four times line rate a queue of such packets is asked
-    for one more often than the queue manager can give it one, and its share
-    then fell to about half of its weight. At 16 ports the short packets are
+    for one more often than the queue manager can give it one, and with the
+    scheduler that took the largest deficit among the eligible queues only
+    its share then fell to about half of its weight. The bench was not run
+    at that rate with the final scheduler. At 16 ports the short packets are
     paced by the two dequeue lanes as well. Shares beside a queue held by its
     maximum shaper are not measured. A queue whose deficit reaches 65,536
     bytes takes no more credit, so a queue that cannot be dequeued as fast
@@ -873,10 +872,12 @@ Weaknesses:
     figures in the reason, under the same strict mark as known issue 36. No
     other destination rule was tried for the mix.
 38. `make check` is above the half hour that the requirements aim at on two
-    cores, and was not timed on two cores on the final RTL, which added 46
-    tests (the scheduler's share cases, the strict-priority and line-rate
-    cases and the egress pace case). The six-core `.ci/run` of 19 minutes
-    33 seconds (end of Measured results) took 103 CPU-minutes of user time.
+    cores, and was not timed on two cores on the final RTL, which runs 319
+    tests against the 250 of the run below (the scheduler's share cases,
+    the strict-priority, line-rate, top-level DWRR and one-cycle reset
+    cases and the egress pace case among the new ones). The four-core
+    `.ci/run` of 37 minutes 26 seconds (end of Measured results) took 120
+    CPU-minutes of user time.
     On the RTL before those changes, `taskset -c 0,1 make check JOBS=2` in a
     clean copy of the repository passed in 44 minutes 30 seconds (82 CPU-
     minutes of user time), with every other job of the machine kept off its
@@ -956,3 +957,11 @@ Weaknesses:
     that the start hold or the pace hold never delays a read of a packet
     that has begun. The egress line-rate cases of `dv/unit/test_egr.py` and
     `dv/top/test_priority_rate.py` check the rates that the holds must keep.
+47. At full size `tn_sch` meets 425 MHz before placement by 275 ps, below
+    the 300 ps margin that the other units keep and that the connection
+    check demands between units (`make synth-units UNITS=tn_sch
+    TN_SIZE=full`). The path starts at its input `i_deq_desc`, which the
+    constraints give 471 ps of the period, and runs 43 cells into
+    `deficit_r`. Register to register it has +508 ps. The connection check
+    of `make synth`, which would time `i_deq_desc` from the register of
+    `tn_qm` that drives it, was not run on the final RTL.
