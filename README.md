@@ -521,6 +521,7 @@ The runs of this build below were made with that sign-off on the final RTL.
 | tn_wd | 4,651 | 639 | 42% | +1,041.2 | +93.1 | +1,474.3 | +41.6 | 0 | 0 | 16,556 | yes |
 | tn_ram_1r1w | 6,803 | 1,004 | 41% | +979.9 | +89.0 | +1,455.3 | +39.9 | 0 | 0 | 24,996 | yes |
 | tn_mcr_grp | 7,522 | 1,028 | 41% | +1,063.0 | +79.0 | +1,483.0 | +34.9 | 0 | 0 | 32,497 | yes |
+| tn_adm_queue_port | 9,100 | 1,040 | 43% | +532.8 | +94.6 | +1,232.5 | +43.0 | 0 | 0 | 33,195 | yes |
 | tn_fl | 13,711 | 4,256 | 32% | +1,035.3 | +53.0 | +1,472.4 | -1.9 | 0 | 0 | 86,305 | no, hold at BC |
 | tn_mcr_pend | 11,343 | 6,043 | 41% | +1,116.3 | +49.9 | +1,294.6 | -4.0 | 0 | 0 | 151,663 | no, hold at BC |
 
@@ -530,8 +531,8 @@ repair aimed at zero, missed by 4.0 ps), so it holds by 8.1 ps without the
 uncertainty. `tn_mcr_pend` misses it by 4.0 ps after two runs, the second
 with the same repair margin (the first missed by 4.8 ps), so it holds by
 6.0 ps without the uncertainty. `tn_adm_pool`, `tn_adm_pend`, `tn_wd`,
-`tn_ram_1r1w`, `tn_mcr_grp` and `tn_mcr_pend` were laid out again for the
-new sign-off, with their logic of the earlier runs. The partitions below
+`tn_ram_1r1w`, `tn_mcr_grp`, `tn_mcr_pend` and `tn_adm_queue_port` were
+laid out again for the new sign-off, with their logic of the earlier runs. The partitions below
 were laid out on earlier builds whose logic they share with this one, and
 were timed for setup at WC and for hold at BC only, without the hold
 uncertainty, so none of them is signed off by the rule above. The split
@@ -546,7 +547,6 @@ earlier runs of its three partitions.
 | tn_csr_cfg | 21,921 | 0 | 3,132 | 32% | +991 | +56 | 0 | 0 | 141,434 |
 | tn_adm_ing | 32,100 | 0 | 4,233 | 31% | +827 | +48 | 0 | 0 | 179,668 |
 | tn_csr_sch | 15,689 | 0 | 2,366 | 43% | +978 | +56 | 0 | 0 | 120,127 |
-| tn_adm_queue_port | 9,100 | 0 | 1,040 | 43% | +533 | +53 | 0 | 0 | 33,195 |
 | tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,613 |
 | tn_qm_fifo | 14,446 | 0 | 1,969 | 42% | +1,055 | +52 | 0 | 0 | 64,149 |
 | tn_qm_bank | 11,186 | 0 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
