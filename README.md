@@ -44,7 +44,7 @@ top-level test and leaving reset from X with every control output known.
 | every feature of the requirements built and tested | met |
 | no known data corruption or hang | met since the release engine holds back shared-copy updates while its admission queue lacks room for their chains (known issue 35) |
 | `make synth` at full size | met unit by unit: every unit met setup by at least 462 ps and the connection check passed in the last `make synth`, and after their last changes `tn_adm` meets it by 823 ps, `tn_sch` by 275 ps and `tn_egr_port` by 1,198 ps (`make synth-units UNITS=<unit> TN_SIZE=full`). `tn_egr` with its 16 port blocks and the connection check were not run again on the final RTL, and the whole netlist of `tn_top` was not timed with OpenSTA (known issue 1) |
-| `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off of this build (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_egr_rel`, `tn_qm_free`, `tn_arb`, `tn_adm_pool`, `tn_adm_pend` and `tn_wd` are clean, and `tn_fl` and `tn_mcr_pend` miss hold at BC by 1.9 and 4.8 ps. The other 12 partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only. The global placement of the split unit `tn_egr` had not converged after 1 hour 40 minutes, `tn_ing` was stopped in detailed route, and `tn_csr`, `tn_adm`, `tn_qm` and `tn_buf` are not laid out (known issues 1 and 2) |
+| `make pnr`, every partition and split unit routed clean with setup and hold at both corners | not met: with the sign-off (both checks at both corners, hold against a 10 ps uncertainty) `tn_sch`, `tn_egr_port`, `tn_egr_rel`, `tn_qm_free`, `tn_arb`, `tn_adm_pool`, `tn_adm_pend`, `tn_wd`, `tn_ram_1r1w`, `tn_mcr_grp`, `tn_adm_queue_port` and `tn_adm_queue` are clean, and `tn_fl` and `tn_mcr_pend` miss hold at BC by 1.9 and 4.0 ps after two runs each. The other eight partitions and the split unit `tn_mcr` were routed on earlier builds with their present logic and timed for setup at WC and hold at BC only. The split unit `tn_egr` was placed and globally routed with no overflow but not detail-routed in two runs, `tn_ing` was stopped in detailed route, and `tn_csr`, `tn_adm`, `tn_qm` and `tn_buf` are not laid out (known issues 1 and 2) |
 | netlist passes a top-level test and leaves reset from X with every control output known | met at the small size by one run of `make gate` from start to end on the final RTL, on the netlist of `tn_top` assembled from its units and run with no wrapper (known issue 3) |
 
 ## Features
@@ -522,6 +522,7 @@ The runs of this build below were made with that sign-off on the final RTL.
 | tn_ram_1r1w | 6,803 | 1,004 | 41% | +979.9 | +89.0 | +1,455.3 | +39.9 | 0 | 0 | 24,996 | yes |
 | tn_mcr_grp | 7,522 | 1,028 | 41% | +1,063.0 | +79.0 | +1,483.0 | +34.9 | 0 | 0 | 32,497 | yes |
 | tn_adm_queue_port | 9,100 | 1,040 | 43% | +532.8 | +94.6 | +1,232.5 | +43.0 | 0 | 0 | 33,195 | yes |
+| tn_adm_queue | 9,288 | 1,123 | 43% | +433.2 | +96.5 | +943.5 | +44.1 | 0 | 0 | 37,613 | yes |
 | tn_fl | 13,711 | 4,256 | 32% | +1,035.3 | +53.0 | +1,472.4 | -1.9 | 0 | 0 | 86,305 | no, hold at BC |
 | tn_mcr_pend | 11,343 | 6,043 | 41% | +1,116.3 | +49.9 | +1,294.6 | -4.0 | 0 | 0 | 151,663 | no, hold at BC |
 
@@ -531,8 +532,8 @@ repair aimed at zero, missed by 4.0 ps), so it holds by 8.1 ps without the
 uncertainty. `tn_mcr_pend` misses it by 4.0 ps after two runs, the second
 with the same repair margin (the first missed by 4.8 ps), so it holds by
 6.0 ps without the uncertainty. `tn_adm_pool`, `tn_adm_pend`, `tn_wd`,
-`tn_ram_1r1w`, `tn_mcr_grp`, `tn_mcr_pend` and `tn_adm_queue_port` were
-laid out again for the new sign-off, with their logic of the earlier runs. The partitions below
+`tn_ram_1r1w`, `tn_mcr_grp`, `tn_mcr_pend`, `tn_adm_queue_port` and
+`tn_adm_queue` were laid out again for the new sign-off, with their logic of the earlier runs. The partitions below
 were laid out on earlier builds whose logic they share with this one, and
 were timed for setup at WC and for hold at BC only, without the hold
 uncertainty, so none of them is signed off by the rule above. The split
@@ -547,7 +548,6 @@ earlier runs of its three partitions.
 | tn_csr_cfg | 21,921 | 0 | 3,132 | 32% | +991 | +56 | 0 | 0 | 141,434 |
 | tn_adm_ing | 32,100 | 0 | 4,233 | 31% | +827 | +48 | 0 | 0 | 179,668 |
 | tn_csr_sch | 15,689 | 0 | 2,366 | 43% | +978 | +56 | 0 | 0 | 120,127 |
-| tn_adm_queue | 9,288 | 0 | 1,123 | 43% | +433 | +54 | 0 | 0 | 37,613 |
 | tn_qm_fifo | 14,446 | 0 | 1,969 | 42% | +1,055 | +52 | 0 | 0 | 64,149 |
 | tn_qm_bank | 11,186 | 0 | 3,772 | 41% | +938 | +21 | 0 | 0 | 80,968 |
 
@@ -572,8 +572,8 @@ seconds (`syn/README`, Gate level).
 
 `make check` through `.ci/run` on a clean clone with an empty HOME passed on
 the final RTL and tests, on four of the eight cores of the
-build machine (`taskset -c 0-3 bash .ci/run`, so `JOBS=4`), in 37 minutes
-26 seconds beside three layout runs, `make gate` and a full-size synthesis.
+build machine (`taskset -c 0-3 bash .ci/run`, so `JOBS=4`), in 34 minutes
+21 seconds beside three layout runs.
 It passed lint, elaboration and the 8 proofs, and 319 tests with the
 six expected failures of known issues 8, 10, 36 and 37, each accepted only
 on its documented shortfall. Every unit met the coverage gate, all 76
@@ -594,30 +594,35 @@ Unbuilt or not run:
    `tn_top` was not timed with OpenSTA. Timing between units rests on the
    connection check of `make synth`, which passed on this build.
 2. Layout is not complete (`make pnr`, small size), so `make pnr` over the
-   whole list fails. The sign-off now times setup and hold at both corners
-   with a hold uncertainty of 10 ps, and only the ten partitions laid out
-   in this build were timed that way. `tn_sch`, `tn_egr_port`, `tn_egr_rel`,
-   `tn_qm_free`, `tn_arb`, `tn_adm_pool`, `tn_adm_pend` and `tn_wd` pass.
-   `tn_fl` misses hold at BC by 1.9 ps after two runs, the second with hold
-   repaired to 15 ps beyond the uncertainty, and `tn_mcr_pend` by 4.8 ps in
-   a run with the repair aimed at zero. The other 12 partitions and the
-   split unit `tn_mcr` keep figures of earlier builds (setup at WC and hold
-   at BC without the uncertainty, several of them within 5 to 9 ps at BC),
-   and must be laid out again to be signed off. Of the seven split units
-   only `tn_mcr` was routed. `tn_ing` was taken through global route with
-   no overflow and +522 ps, and its detailed route was stopped twice to
-   leave memory to other runs. The first run of `tn_egr` with its five
-   blocks from this build's partitions was still in routability-driven
-   global placement after 1 hour 40 minutes, with the weighted routing
-   congestion falling only from 1.41 to 1.29 over 14 inflation rounds, and
-   was left unfinished (`syn/README`, Split unit runs). `tn_csr`, `tn_adm`, `tn_qm`
-   and `tn_buf` have not been laid out as split units.
+   whole list fails. The sign-off times setup and hold at both corners with
+   a hold uncertainty of 10 ps. `tn_sch`, `tn_egr_port`, `tn_egr_rel`,
+   `tn_qm_free`, `tn_arb`, `tn_adm_pool`, `tn_adm_pend`, `tn_wd`,
+   `tn_ram_1r1w`, `tn_mcr_grp`, `tn_adm_queue_port` and `tn_adm_queue`
+   pass. `tn_fl` misses
+   hold at BC by 1.9 ps and `tn_mcr_pend` by 4.0 ps, each after two runs,
+   the second with hold repaired to 15 ps beyond the uncertainty, so the
+   repair does not survive detailed route there. The other eight partitions
+   (`tn_ing_port`, `tn_adm_ing`, `tn_csr_cfg`, `tn_csr_cnt`,
+   `tn_csr_sch`, `tn_qm_fifo`, `tn_qm_bank` and `tn_buf_bank`) keep figures of earlier builds (setup at WC and hold at BC
+   without the uncertainty), and must be laid out again to be signed off.
    `tn_qm_fifo` and `tn_qm_bank` also have the platform's grid only, whose
    abstracts a unit cannot supply, and `tn_buf_bank` has no routed layout on
-   any RTL. A split unit needs every one of its partitions laid out in the
-   same work folder first. It has taken up to 19 GB in detailed route and a
-   partition up to 12.7 GB, so on a machine of 24 GB a split unit can run
-   beside small partitions only.
+   any RTL. Of the seven split units only `tn_mcr` was routed, on earlier
+   runs of its partitions. `tn_ing` was taken through global route with no
+   overflow and +522 ps, and its detailed route was stopped twice to leave
+   memory to other runs. `tn_egr` was run twice with its five blocks from
+   partitions of the final RTL and has no routed layout. The first run
+   stayed in routability-driven global placement for 1 hour 40 minutes. The
+   second, with that mode off, placed in 15 minutes, met setup after clock
+   tree synthesis (+84.8 ps at WC), and ended global route with no overflow
+   after 28 of its 30 extra iterations (60 minutes), but the buffering
+   after global route had EGR_REPAIR_LEFT nets left after EGR_REPAIR_TIME
+   and the run was stopped there (`syn/README`, Split unit runs). `tn_csr`,
+   `tn_adm`, `tn_qm` and `tn_buf` have not been laid out as split units. A
+   split unit needs every one of its partitions laid out in the same work
+   folder first. It has taken up to 19 GB in detailed route and a partition
+   up to 12.7 GB, so on a machine of 24 GB a split unit can run beside small
+   partitions only.
 3. The gate-level requirement is shown at the small size only, on a
    netlist of `tn_top` assembled from its units mapped with their
    hierarchy (`make gate`, `syn/README`). That netlist is not the flat
@@ -876,7 +881,7 @@ Weaknesses:
     tests against the 250 of the run below (the scheduler's share cases,
     the strict-priority, line-rate, top-level DWRR and one-cycle reset
     cases and the egress pace case among the new ones). The four-core
-    `.ci/run` of 37 minutes 26 seconds (end of Measured results) took 120
+    `.ci/run` of 34 minutes 21 seconds (end of Measured results) took 126
     CPU-minutes of user time.
     On the RTL before those changes, `taskset -c 0,1 make check JOBS=2` in a
     clean copy of the repository passed in 44 minutes 30 seconds (82 CPU-
