@@ -616,7 +616,7 @@ Unbuilt or not run:
    second, with that mode off, placed in 15 minutes, met setup after clock
    tree synthesis (+84.8 ps at WC), and ended global route with no overflow
    after 28 of its 30 extra iterations (60 minutes), but the buffering
-   after global route had EGR_REPAIR_LEFT nets left after EGR_REPAIR_TIME
+   after global route had 6,357 of its 29,357 nets left after 75 minutes
    and the run was stopped there (`syn/README`, Split unit runs). `tn_csr`,
    `tn_adm`, `tn_qm` and `tn_buf` have not been laid out as split units. A
    split unit needs every one of its partitions laid out in the same work
