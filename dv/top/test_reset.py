@@ -203,6 +203,20 @@ async def reset_restores_everything(dut):
         "xoff_before_reset": xoff_seen, "irq_before_reset": irq_seen})
 
 
+async def timed_sweep(env, bound, what):
+    """Cycles from the release of reset to INIT_DONE, polled in STATUS (a read takes four
+    cycles), checked against the bound of the sweep."""
+    released = env.release_cycle
+    for _ in range(bound):
+        if await env.regs.read("STATUS") & 1:
+            break
+    sweep = env.cycle - released
+    if sweep > bound + 8:
+        env.scoreboard.error(f"{what}: INIT_DONE seen {sweep} cycles after reset, "
+                             f"bound {bound}")
+    return sweep
+
+
 @cocotb.test()
 async def reset_pulses(dut):
     """A one-cycle reset in mid-traffic, and a second reset inside the sweep that follows."""
@@ -225,16 +239,7 @@ async def reset_pulses(dut):
             await ClockCycles(dut.clk, env.num_cells // 64)
             await env.reset(cycles=cycles, wait_init=False)
 
-        # poll STATUS to time the sweep; a read takes four cycles
-        released = env.release_cycle
-        for _ in range(bound):
-            if await env.regs.read("STATUS") & 1:
-                break
-        sweep = env.cycle - released
-        sweeps.append(sweep)
-        if sweep > bound + 8:
-            env.scoreboard.error(f"round {round_index}: INIT_DONE seen {sweep} cycles after "
-                                 f"reset, bound {bound}")
+        sweeps.append(await timed_sweep(env, bound, f"round {round_index}"))
         free = await env.regs.read("FREE_COUNT")
         if free != env.num_cells:
             env.scoreboard.error(f"round {round_index}: FREE_COUNT {free} after the sweep")
@@ -501,15 +506,7 @@ async def reset_one_cycle_charge(dut):
                                  f"in the reset cycle, wanted {wanted}")
         await release
 
-        # poll STATUS to time the sweep
-        released = env.release_cycle
-        for _ in range(bound):
-            if await regs.read("STATUS") & 1:
-                break
-        sweep = env.cycle - released
-        if sweep > bound + 8:
-            env.scoreboard.error(f"round {index}: INIT_DONE seen {sweep} cycles after reset, "
-                                 f"bound {bound}")
+        sweep = await timed_sweep(env, bound, f"round {index}")
         checked = await check_reset_values(env)
         checked += await check_new_reset_values(env)
 
